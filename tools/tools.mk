@@ -1,0 +1,10 @@
+GATESYN ?= gatesyn
+POPPY ?= poppy
+
+# synthesis reads each shipped build and refuses latches, loops, undriven and multiply driven nets
+.PHONY: elab
+elab:
+	@set -e; for n in $(SHIPPED); do \
+	  echo "elab: $(RTL_DIR)/cnr_rx_$$n.f"; \
+	  $(GATESYN) lint --top cnr_rx --rules chip --no-latches --check-all -F $(RTL_DIR)/cnr_rx_$$n.f; \
+	done
