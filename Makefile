@@ -1,0 +1,41 @@
+BUILD ?= build
+RTL_DIR := rtl
+VERILATOR ?= verilator
+SLANG ?= slang
+SBY ?= sby
+PYTHON ?= python3
+
+# shipped builds and the parameter sets that are tested besides them
+SHIPPED := 32 16 64
+LINT_VARIANTS := -GMAX_PREAMBLE=64 -GMAX_PREAMBLE=256 -GFF_TAPS=4
+
+.PHONY: all lint test elab formal coverage mutants synth clean
+all: lint test elab
+
+lint:
+	@set -e; for n in $(SHIPPED); do \
+	  echo "lint: $(RTL_DIR)/cnr_rx_$$n.f"; \
+	  $(VERILATOR) --lint-only -Wall $(RTL_DIR)/lint_waivers.vlt -F $(RTL_DIR)/cnr_rx_$$n.f --top-module cnr_rx; \
+	  $(SLANG) -q --error-limit=20 -F $(RTL_DIR)/cnr_rx_$$n.f --top cnr_rx; \
+	done
+	@set -e; for g in $(LINT_VARIANTS); do \
+	  echo "lint: $(RTL_DIR)/cnr_rx_32.f $$g"; \
+	  $(VERILATOR) --lint-only -Wall $(RTL_DIR)/lint_waivers.vlt -F $(RTL_DIR)/cnr_rx_32.f --top-module cnr_rx $$g; \
+	done
+
+test:
+	@$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --logs $(BUILD)/logs
+
+formal:
+	@$(PYTHON) dv/run_tests.py --list dv/formal.txt --known dv/known_failures.txt --logs $(BUILD)/logs
+
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/tools.mk
+-include $(wildcard dv/unit/*/unit.mk)
+-include $(wildcard dv/tb/tb.mk)
+-include $(wildcard dv/model/model.mk)

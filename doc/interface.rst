@@ -1,0 +1,255 @@
+Interface
+=========
+
+``cnr_rx`` is a bank of burst PSK demodulators that shares one datapath among ``NUM_CARRIERS`` carriers. It
+runs on one clock and one synchronous active-low reset. Samples arrive in a TDM frame with one slot per
+carrier. Software commands a search window per expected burst, and the block answers every window with exactly
+one descriptor and, for a burst that is found, exactly its commanded number of soft symbols.
+
+Parameters
+----------
+
+============== ======= =========== ====================================================
+Name           Default Range       Meaning
+============== ======= =========== ====================================================
+NUM_CARRIERS   32      16 to 64    slots per frame, even
+MAX_PREAMBLE   128     64 to 256   longest preamble in symbols, multiple of 32
+FF_TAPS        8       4 to 8      feed-forward equalizer taps at T/2
+============== ======= =========== ====================================================
+
+Derived at elaboration: the replay depth D is the next power of two at or above
+2 x 64 + 2 x MAX_PREAMBLE + 19 valid samples (512 for the default, 1024 at MAX_PREAMBLE 256), and the
+window queue holds D / 32 entries per carrier (16 and 32). Elaboration fails for a parameter set outside the
+ranges.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Streams follow AXI4-Stream rules: a transfer happens on a rising edge with
+``tvalid`` and ``tready`` both high, and a source holds ``tvalid`` and its payload until the transfer.
+
+==================== ===== ====== =========================================================================
+Port                 Dir   Width  Description
+==================== ===== ====== =========================================================================
+clk                  in    1      clock, 600 MHz in the reference flow
+rst_n                in    1      synchronous reset, active low
+s_axis_sample_tvalid in    1      a sample is present in this slot
+s_axis_sample_tdata  in    24     {Q[11:0], I[11:0]}, two's complement
+s_axis_sample_tuser  in    6      slot index of the beat
+s_axis_cmd_tvalid    in    1      command valid
+s_axis_cmd_tready    out   1      command accepted
+s_axis_cmd_tdata     in    128    command word
+m_axis_soft_tvalid   out   1      soft symbol valid
+m_axis_soft_tready   in    1      soft sink ready
+m_axis_soft_tdata    out   16     {Q[7:0], I[7:0]} soft values
+m_axis_soft_tuser    out   8      {abort, erasure, carrier[5:0]}
+m_axis_soft_tlast    out   1      last beat of a burst
+m_axis_desc_tvalid   out   1      descriptor valid
+m_axis_desc_tready   in    1      descriptor sink ready
+m_axis_desc_tdata    out   256    descriptor word
+s_axil_*             \-    \-     AXI4-Lite slave, 16-bit address, 32-bit data, no ``prot`` signals
+==================== ===== ====== =========================================================================
+
+The sample input has no ``tready`` and never stalls.
+
+Time base
+---------
+
+A frame has NUM_CARRIERS slots, and slot s of every frame belongs to carrier s. After reset the block aligns its
+slot counter to the first beat with ``tvalid`` high, taking that beat's ``tuser`` as its slot. Frame 0 is the
+frame of that beat. From then on an internal 48-bit frame index counts frames and is never loaded.
+
+The sample counter that software sees is the frame index plus an offset. The offset is 0 after reset. Loading
+the counter (LOAD_HI, then LOAD_LO, see the register map) changes only the offset, at the next frame
+boundary, so that the counter reads the loaded value in that frame. Command start counts are converted to the
+internal index with the offset in force when the command is accepted. A load therefore never moves a queued
+window.
+
+Samples
+-------
+
+A beat with ``tvalid`` high whose ``tuser`` equals the expected slot is the sample of that slot's carrier. A slot
+with ``tvalid`` low is idle: its carrier has no sample in that frame, and nothing in the carrier's processing
+advances. A carrier slower than the frame rate therefore leaves some of its slots idle. Its matched filter,
+search positions, replay delay and loops are all counted in its own valid samples.
+
+A beat whose ``tuser`` differs from the expected slot is dropped and counted in STAT_DROPS. The carrier of the
+expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
+that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
+takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
+every carrier ends aborted with reason REALIGN.
+
+Commands
+--------
+
+================ =========== ========================================================================
+Bits             Field       Meaning
+================ =========== ========================================================================
+[7:0]            carrier     carrier index
+[55:8]           start       window start on the sample counter, in frames
+[63:56]          window      width W in symbols, 1 to 64 (2W candidate positions)
+[71:64]          segments    preamble length L / 8, 4 to MAX_PREAMBLE / 8 (L = 32 to MAX_PREAMBLE)
+[73:72]          modulation  0 BPSK, 1 QPSK, 2 8PSK
+[78:76]          pilot_len   pilot block length P, 0 to 4 (0 means no pilots)
+[92:80]          payload     data symbols N, 1 to 4096
+[104:96]         spacing     data symbols between pilot blocks, 16 to 256 (ignored when P is 0)
+[127:112]        tag         software tag, returned in the descriptor
+other            reserved    must be zero
+================ =========== ========================================================================
+
+A burst consists of L BPSK preamble symbols from the carrier's preamble table, then N data symbols with a block
+of P pilot symbols after every ``spacing`` data symbols, but never after the last data symbol. Pilots are BPSK,
+and bit j of the carrier's pilot pattern gives pilot j of every block (1 means -1). BPSK symbols lie at +1 and
+-1 on the real axis, QPSK symbols at (+-1 +-j)/sqrt(2) with Gray mapping, and 8PSK symbols at exp(j pi k/4) with
+Gray mapping.
+
+The window [S, S+W) covers the candidate instants of preamble symbol 0's pulse centre at the matched-filter
+input. It opens at the carrier's first valid sample with frame index at or after S and covers that sample and
+the next 2W - 1 valid samples of the carrier.
+
+A command is accepted when its carrier's queue has room. While the addressed queue is full, ``tready`` stays
+low, which also holds commands for other carriers. An accepted command that fails a check still takes a queue
+entry and ends with an aborted descriptor. The checks, in priority order:
+
+================= =============== ===========================================================================
+Reason            Code            Condition
+================= =============== ===========================================================================
+CARRIER_RANGE     11              carrier >= NUM_CARRIERS. No queue entry is used; the descriptor follows
+                                  the descriptors already waiting for release
+FIELD             8               a field out of range or a reserved bit set
+DISABLED          15              the carrier is disabled in CARRIER_CFG
+TOO_CLOSE         9               the internal start is earlier than the current frame plus MIN_LEAD
+ORDER             10              the window starts before the end of the carrier's latest accepted window
+================= =============== ===========================================================================
+
+Commands for one carrier must therefore come in time order. A window whose start has already passed when the
+carrier's search reaches it ends aborted with reason LATE (12).
+
+Burst processing
+----------------
+
+The search of a window evaluates all 2W candidates and ends with the found or missed decision. A candidate
+passes when its normalized preamble correlation exceeds the threshold of the table ETA for its preamble
+length. A window with no passing candidate ends missed with reason NO_PEAK (1). Otherwise the burst is
+demodulated from the replay of the carrier's samples, D valid samples behind the live input, and must pass
+each handoff in turn:
+
+========================= ===================================== ================================
+State                     Leaves when                           Reason on failure
+========================= ===================================== ================================
+timing                    timing lock within TM_TIMEOUT symbols TIMING (2)
+training                  equalizer error below TRAIN_THR       TRAINING (3)
+                          within TRAIN_TIMEOUT symbols
+tracking                  at the end of the preamble: carrier   CARRIER (4), FREQUENCY (5),
+                          lock, coarse plus fine frequency      AMBIGUITY (6)
+                          within CAPTURE, ambiguity resolved
+payload                   after the last data symbol            none
+========================= ===================================== ================================
+
+A burst that fails before its payload ends missed and emits no soft symbols. In the payload a burst always
+delivers exactly N data symbols. Loss of lock, a frozen equalizer and phase slips are reported in the
+descriptor but do not stop it.
+
+A later burst on the same carrier whose footprint would start more than two samples before the earlier burst's
+nominal end is reported missed with reason OVERLAP (7). Otherwise the later burst's start always ends the
+earlier burst. If the earlier burst has delivered fewer than N data symbols at that moment, the missing ones
+are sent as erasures with its ``tlast``, before any symbol of the later burst, and its descriptor has the
+truncated bit set.
+
+Soft symbols
+------------
+
+Only data symbols are sent. Each beat carries one symbol:
+
+========== ============ ===============================================================================
+Field      Bits         Meaning
+========== ============ ===============================================================================
+soft I     tdata[7:0]   sat8(round(32 z_I)), z the equalized, derotated symbol at unit radius
+soft Q     tdata[15:8]  sat8(round(32 z_Q))
+carrier    tuser[5:0]   carrier index
+erasure    tuser[6]     the symbol was lost to a full buffer or to truncation, soft values are zero
+abort      tuser[7]     the beat closes a flushed burst, soft values are zero, tlast is set
+tlast      tlast        last data symbol of the burst, or the abort beat
+========== ============ ===============================================================================
+
+Beats of one carrier leave in symbol order. Carriers are served round robin, so bursts of different carriers
+interleave on the stream. When a carrier's soft buffer is full, every further symbol of that carrier becomes an
+erasure, written as soon as space returns and before newer symbols, so that the burst still delivers exactly N
+beats and its ``tlast``.
+
+Descriptors
+-----------
+
+Every window ends in exactly one descriptor. Per carrier, descriptors leave in command order, and the
+descriptor of a found burst follows its ``tlast`` beat. Across carriers the order is free.
+
+============ ========= ==============================================================================
+Bits         Field     Meaning
+============ ========= ==============================================================================
+[1:0]        outcome   0 found, 1 missed, 2 aborted
+[7:4]        reason    reason code, 0 for found
+[15:8]       carrier   carrier field of the command
+[31:16]      tag       software tag of the command
+[86:32]      arrival   instant of preamble symbol 0's pulse centre at the matched-filter input, in
+                       1/256 symbol (1/128 sample) on the sample counter
+[111:96]     frequency coarse plus fine frequency, signed, cycles per sample x 2^16
+[127:112]    gain      gain applied to the burst, unsigned Q4.12
+[151:128]    peak      correlation metric S of the peak
+[175:152]    runner    largest S more than one symbol from the peak
+[199:176]    threshold eta_K x 8 x E at the peak, the same scale as S
+[200]        tlock     timing loop locked at the end of the burst
+[201]        clock     carrier loop locked at the end of the burst
+[202]        frozen    the equalizer froze at least once during the burst
+[203]        gap       a dropped beat fell into the window or the burst
+[204]        overflow  at least one symbol became an erasure for a full buffer
+[205]        truncated the burst was ended by the next burst's start and padded with erasures
+[211:208]    slips     phase slips detected and undone, saturating
+[228:216]    count     data symbols delivered, including erasures
+[244:232]    erasures  erasures sent
+other        \-        zero
+============ ========= ==============================================================================
+
+The arrival time is the command's own start count plus the measured distance from the window's start on the
+internal index, so a counter load between command and descriptor never shifts it. For a carrier with idle
+slots the fraction is a fraction of the carrier's sample interval after the frame of the sample at or before
+the pulse centre. Fields that were never measured (arrival, frequency and gain of a window with no peak, every
+status field of an aborted window) are zero.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Reset
+-----
+
+``rst_n`` resets the single clock domain, which is the whole block. While it is low, ``s_axis_cmd_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``m_axis_soft_tvalid`` and
+``m_axis_desc_tvalid`` are low, and the sample input is ignored. Reset clears every queue, buffer and context,
+so no descriptor is sent for a window commanded before it, and the registers return to their reset values. In
+the first cycle after ``rst_n`` rises every port accepts a transfer. The first valid sample beat after reset
+aligns the time base.
+
+Meeting requests
+----------------
+
+=========================================== ==============================================================
+Requests that meet                           Outcome
+=========================================== ==============================================================
+commands for several carriers, one queue     ``tready`` low holds all of them until the full queue has room
+full
+counter load and a command in one frame      the command is converted with the offset in force in the cycle
+                                             it is accepted. The new offset applies from the next frame
+counter load and a COUNT_LO read             the read returns the counter of that cycle, before the load
+table write and a command for that carrier   a write while the carrier has an unreported window gets SLVERR;
+                                             the command is accepted as usual
+flush and a command for the same carrier     a command accepted in the cycle of the flush or later is not
+in one cycle                                 flushed
+flush and a burst's last symbol              a burst whose tlast beat is already in the soft buffer is not
+                                             cut, it ends found
+realign and a window being searched          the window ends aborted (REALIGN), even if a peak was found
+two windows ending in one clock              acquisition estimates are pipelined, each window keeps its own
+                                             results
+descriptors of several carriers ready        released round robin, order between carriers is free
+soft symbols of several carriers ready       round robin, one beat per clock
+=========================================== ==============================================================
