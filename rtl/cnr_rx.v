@@ -56,7 +56,6 @@ module cnr_rx #(
   localparam integer REPLAY_DEPTH = 1 << $clog2(REPLAY_NEED);
   localparam integer QUEUE_DEPTH = REPLAY_DEPTH / 32;
   localparam integer ETA_ENTRIES = MAX_PREAMBLE / 8 + 1;
-  localparam integer PRE_WORDS = MAX_PREAMBLE / 32;
 
   generate
     if (NUM_CARRIERS < 16 || NUM_CARRIERS > `CNR_MAX_CARRIERS || NUM_CARRIERS % 2 != 0) begin : g_bad_carriers
