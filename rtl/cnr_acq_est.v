@@ -1,0 +1,344 @@
+`include "cnr_defs.vh"
+
+module cnr_acq_est #(
+    parameter integer NUM_SEG = 16,
+    parameter integer LEVELS = $clog2(NUM_SEG),
+    parameter integer C_W = 9,
+    parameter integer S_W = 21,
+    parameter integer E_W = 18,
+    parameter integer T_W = 21,
+    parameter integer ITERATIONS = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`CNR_SHIFT_W-1:0] cfg_hist_shift,
+
+    input wire                     in_valid,
+    input wire [   `CNR_CAR_W-1:0] in_carrier,
+    input wire [  `CNR_QIDX_W-1:0] in_qidx,
+    input wire [   `CNR_SEG_W-1:0] in_segments,
+    input wire                     in_found,
+    input wire [  `CNR_CAND_W-1:0] in_index,
+    input wire [          S_W-1:0] in_peak,
+    input wire [          T_W-1:0] in_thresh,
+    input wire [          S_W-1:0] in_runner,
+    input wire [          E_W-1:0] in_energy,
+    input wire [          S_W-1:0] in_before,
+    input wire [          S_W-1:0] in_after,
+    input wire [2*C_W*NUM_SEG-1:0] in_corr,
+
+    output wire                     res_valid,
+    output wire [   `CNR_CAR_W-1:0] res_carrier,
+    output wire [  `CNR_QIDX_W-1:0] res_qidx,
+    output wire                     res_found,
+    output wire [  `CNR_CAND_W-1:0] res_index,
+    output wire [  `CNR_FRAC_W-1:0] res_frac,
+    output wire [ `CNR_PHASE_W-1:0] res_freq,
+    output wire [  `CNR_GAIN_W-1:0] res_gain,
+    output wire [`CNR_METRIC_W-1:0] res_peak,
+    output wire [`CNR_METRIC_W-1:0] res_runner,
+    output wire [`CNR_METRIC_W-1:0] res_thresh
+);
+
+  localparam integer LATENCY = 4 + LEVELS + ITERATIONS;
+  localparam integer BRANCH_LATENCY = 12;
+  localparam integer DIV_W = S_W + 3;
+  localparam integer DIV_STEPS = 8;
+  localparam integer TOP = S_W + (S_W % 2);
+  localparam integer HALF_W = 4;
+  localparam integer RSQRT_ENTRIES = 96;
+  localparam integer TABLE_W = 16;
+  localparam integer SIDE_W = `CNR_CAR_W + `CNR_QIDX_W + 1 + `CNR_CAND_W + 2 * S_W + T_W;
+
+  generate
+    if (LATENCY <= BRANCH_LATENCY || S_W > `CNR_METRIC_W || T_W > `CNR_METRIC_W || TOP < 16) begin : g_bad_widths
+      cnr_elab_error_acq_est_widths u_error ();
+    end
+  endgenerate
+
+  // round(2^15 / sqrt(m)) at the centre of each 1/32 step of m in [1, 4)
+  function [RSQRT_ENTRIES*TABLE_W-1:0] rsqrt_table;
+    input integer entries;
+    integer entry;
+    integer bit_index;
+    reg [63:0] root;
+    reg [63:0] trial;
+    reg [63:0] divisor;
+    begin
+      rsqrt_table = {RSQRT_ENTRIES * TABLE_W{1'b0}};
+      for (entry = 0; entry < entries; entry = entry + 1) begin
+        divisor = {32'd0, 2 * (entry + 32) + 1};
+        root = 64'd0;
+        for (bit_index = TABLE_W; bit_index >= 0; bit_index = bit_index - 1) begin
+          trial = root | (64'd1 << bit_index);
+          if ((2 * trial - 1) * (2 * trial - 1) * divisor <= (64'd1 << 38)) begin
+            root = trial;
+          end
+        end
+        rsqrt_table[entry*TABLE_W+:TABLE_W] = root[TABLE_W-1:0];
+      end
+    end
+  endfunction
+
+  // round(1024 sqrt(56 K)), since S - E is 56 K |a|^2 on average
+  function [33*TABLE_W-1:0] scale_table;
+    input integer entries;
+    integer segments;
+    integer bit_index;
+    reg [63:0] root;
+    reg [63:0] trial;
+    begin
+      scale_table = {33 * TABLE_W{1'b0}};
+      for (segments = 1; segments < entries; segments = segments + 1) begin
+        root = 64'd0;
+        for (bit_index = TABLE_W; bit_index >= 0; bit_index = bit_index - 1) begin
+          trial = root | (64'd1 << bit_index);
+          if ((2 * trial - 1) * (2 * trial - 1) <= ({32'd0, 224 * segments} << 20)) begin
+            root = trial;
+          end
+        end
+        scale_table[segments*TABLE_W+:TABLE_W] = root[TABLE_W-1:0];
+      end
+    end
+  endfunction
+
+  localparam [RSQRT_ENTRIES*TABLE_W-1:0] RSQRT = rsqrt_table(RSQRT_ENTRIES);
+  localparam [33*TABLE_W-1:0] SCALE = scale_table(33);
+
+  // valid and side fields
+  reg        [                LATENCY-1:0] valid_pipe_reg;
+  wire       [                 SIDE_W-1:0] side_out;
+  wire       [             `CNR_CAR_W-1:0] out_carrier;
+  wire       [            `CNR_QIDX_W-1:0] out_qidx;
+  wire                                     out_found;
+  wire       [            `CNR_CAND_W-1:0] out_index;
+  wire       [                    S_W-1:0] out_peak;
+  wire       [                    S_W-1:0] out_runner;
+  wire       [                    T_W-1:0] out_thresh;
+  wire       [           `CNR_PHASE_W-1:0] out_freq;
+  wire       [            `CNR_FRAC_W-1:0] out_frac;
+  wire       [            `CNR_GAIN_W-1:0] out_gain;
+
+  // fraction
+  reg signed [                      S_W:0] diff1_reg;
+  reg signed [                    S_W+1:0] twice1_reg;
+  reg        [                    S_W-1:0] after1_reg;
+  wire       [                    S_W-1:0] diff_negated;
+  reg signed [                    S_W+2:0] den2_reg;
+  reg        [                    S_W-1:0] mag2_reg;
+  reg                                      neg2_reg;
+  reg                                      zero2_reg;
+  reg        [    DIV_W*(DIV_STEPS+1)-1:0] rem_reg;
+  reg        [    DIV_W*(DIV_STEPS+1)-1:0] divisor_reg;
+  reg        [DIV_STEPS*(DIV_STEPS+1)-1:0] quotient_reg;
+  reg        [                DIV_STEPS:0] neg_pipe_reg;
+  reg        [                DIV_STEPS:0] zero_pipe_reg;
+  reg        [                DIV_STEPS:0] sat_pipe_reg;
+  wire       [              DIV_STEPS-1:0] quotient;
+  wire       [              DIV_STEPS-1:0] rounded;
+  wire       [              DIV_STEPS-1:0] frac_mag;
+  reg        [            `CNR_FRAC_W-1:0] frac_reg;
+
+  // gain
+  reg signed [                      S_W:0] excess1_reg;
+  reg        [                    S_W-1:0] clamp2_reg;
+  reg        [                    S_W-1:0] clamp3_reg;
+  reg        [                 HALF_W-1:0] half3_reg;
+  // fixed-point products keep only the bits between their range and their rounding point
+  // verilator lint_off UNUSEDSIGNAL
+  reg        [                    TOP-1:0] mant4_reg;
+  reg        [                TABLE_W-1:0] root5_reg;
+  reg        [                       15:0] mant5_reg;
+  reg        [                TABLE_W-1:0] root6_reg;
+  reg        [                       15:0] mant6_reg;
+  reg        [                       16:0] square6_reg;
+  reg        [                TABLE_W-1:0] root7_reg;
+  reg        [                       17:0] prod7_reg;
+  reg        [                TABLE_W-1:0] root8_reg;
+  reg        [                       15:0] newton8_reg;
+  reg        [                       16:0] refined9_reg;
+  reg        [                       31:0] scaled10_reg;
+  reg        [                       31:0] shifted11_reg;
+  reg        [            `CNR_GAIN_W-1:0] gain_reg;
+  reg        [           `CNR_SHIFT_W-1:0] shift_pipe_reg [ 0:9];
+  reg        [                TABLE_W-1:0] scale_pipe_reg [ 0:8];
+  reg        [                 HALF_W-1:0] half_pipe_reg  [4:10];
+  reg        [                 HALF_W-1:0] half_next;
+  wire       [                       32:0] square_full;
+  wire       [                       31:0] prod_full;
+  wire       [                       32:0] newton_full;
+  wire       [                        5:0] shift_total;
+  wire       [                       17:0] newton_diff;
+  wire       [                        6:0] rsqrt_index;
+  wire       [                       32:0] gain_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  integer                                  step;
+
+  // frequency
+  cnr_acq_freq #(
+      .NUM_SEG   (NUM_SEG),
+      .C_W       (C_W),
+      .LEVELS    (LEVELS),
+      .ITERATIONS(ITERATIONS)
+  ) u_freq (
+      .clk        (clk),
+      .in_corr    (in_corr),
+      .in_segments(in_segments),
+      .out_freq   (out_freq)
+  );
+
+  // parabola through the peak and its neighbours, offset (after - before) / (2 (2 peak - before - after))
+  always @(posedge clk) begin
+    diff1_reg  <= $signed({1'b0, in_after}) - $signed({1'b0, in_before});
+    twice1_reg <= $signed({1'b0, in_peak, 1'b0}) - $signed({2'b00, in_before});
+    after1_reg <= in_after;
+  end
+
+  always @(posedge clk) begin
+    den2_reg  <= {twice1_reg[S_W+1], twice1_reg} - $signed({3'b000, after1_reg});
+    mag2_reg  <= diff1_reg[S_W] ? diff_negated : diff1_reg[S_W-1:0];
+    neg2_reg  <= diff1_reg[S_W];
+    zero2_reg <= (diff1_reg == 0);
+  end
+
+  assign diff_negated = -diff1_reg[S_W-1:0];
+
+  // one quotient bit per stage, in 1/256 sample
+  always @(posedge clk) begin
+    rem_reg[0+:DIV_W] <= {3'b000, mag2_reg};
+    divisor_reg[0+:DIV_W] <= {den2_reg[DIV_W-2:0], 1'b0};
+    quotient_reg[0+:DIV_STEPS] <= {DIV_STEPS{1'b0}};
+    neg_pipe_reg[0] <= neg2_reg;
+    zero_pipe_reg[0] <= zero2_reg;
+    sat_pipe_reg[0] <= (den2_reg <= 0) || ($signed({3'b000, mag2_reg}) >= den2_reg);
+    for (step = 0; step < DIV_STEPS; step = step + 1) begin
+      if ({rem_reg[step*DIV_W+:DIV_W-1], 1'b0} >= divisor_reg[step*DIV_W+:DIV_W]) begin
+        rem_reg[(step+1)*DIV_W+:DIV_W] <= {rem_reg[step*DIV_W+:DIV_W-1], 1'b0} - divisor_reg[step*DIV_W+:DIV_W];
+        quotient_reg[(step+1)*DIV_STEPS+:DIV_STEPS] <= {
+          quotient_reg[step*DIV_STEPS+:DIV_STEPS-1], 1'b1
+        };
+      end else begin
+        rem_reg[(step+1)*DIV_W+:DIV_W] <= {rem_reg[step*DIV_W+:DIV_W-1], 1'b0};
+        quotient_reg[(step+1)*DIV_STEPS+:DIV_STEPS] <= {
+          quotient_reg[step*DIV_STEPS+:DIV_STEPS-1], 1'b0
+        };
+      end
+      divisor_reg[(step+1)*DIV_W+:DIV_W] <= divisor_reg[step*DIV_W+:DIV_W];
+      neg_pipe_reg[step+1] <= neg_pipe_reg[step];
+      zero_pipe_reg[step+1] <= zero_pipe_reg[step];
+      sat_pipe_reg[step+1] <= sat_pipe_reg[step];
+    end
+  end
+
+  assign quotient = quotient_reg[DIV_STEPS*DIV_STEPS+:DIV_STEPS];
+  assign rounded = (quotient + 1'b1) >> 1;
+  assign frac_mag = zero_pipe_reg[DIV_STEPS] ? {DIV_STEPS{1'b0}} : (sat_pipe_reg[DIV_STEPS] ? 8'd64 : rounded);
+
+  always @(posedge clk) begin
+    frac_reg <= neg_pipe_reg[DIV_STEPS] ? -frac_mag : frac_mag;
+  end
+
+  // gain 2^24 / (2^shift sqrt((S - E) / (56 K))), from 1 / sqrt(S - E) by table and one Newton step
+  always @(*) begin : p_half
+    integer position;
+    half_next = {HALF_W{1'b0}};
+    for (position = 0; position < S_W; position = position + 1) begin
+      if (clamp2_reg[position]) begin
+        half_next = position[HALF_W:1];
+      end
+    end
+  end
+
+  assign rsqrt_index = mant4_reg[TOP-1-:7] - 7'd32;
+  assign newton_diff = 18'd49152 - prod7_reg;
+  assign square_full = root5_reg * root5_reg + 33'd16384;
+  assign prod_full   = mant6_reg * square6_reg[15:0];
+  assign newton_full = root8_reg * newton8_reg + 33'd16384;
+  assign shift_total = {2'b00, half_pipe_reg[10]} + {2'b00, shift_pipe_reg[9]};
+  assign gain_full   = {1'b0, shifted11_reg} + 33'd1;
+
+  always @(posedge clk) begin
+    excess1_reg <= $signed({1'b0, in_peak}) - $signed({{(S_W - E_W + 1) {1'b0}}, in_energy});
+    clamp2_reg <= (excess1_reg <= 0) ? {{(S_W - 1) {1'b0}}, 1'b1} : excess1_reg[S_W-1:0];
+    clamp3_reg <= clamp2_reg;
+    half3_reg <= half_next;
+    mant4_reg <= {{(TOP - S_W) {1'b0}}, clamp3_reg} << (TOP - 2 - 2 * half3_reg);
+    root5_reg <= RSQRT[rsqrt_index*TABLE_W+:TABLE_W];
+    mant5_reg <= mant4_reg[TOP-1-:16];
+    root6_reg <= root5_reg;
+    mant6_reg <= mant5_reg;
+    square6_reg <= square_full[31:15];
+    root7_reg <= root6_reg;
+    prod7_reg <= {1'b0, prod_full[31:15]} + {17'd0, prod_full[14]};
+    root8_reg <= root7_reg;
+    newton8_reg <= (prod7_reg > 18'd49152) ? 16'd0 : newton_diff[15:0];
+    refined9_reg <= newton_full[31:15];
+    scaled10_reg <= refined9_reg[15:0] * scale_pipe_reg[8];
+    shifted11_reg <= scaled10_reg >> shift_total;
+    gain_reg <= (gain_full[32:1] > 32'hFFFF) ? 16'hFFFF : gain_full[16:1];
+  end
+
+  always @(posedge clk) begin : p_gain_side
+    integer d;
+    shift_pipe_reg[0] <= cfg_hist_shift;
+    scale_pipe_reg[0] <= SCALE[in_segments*TABLE_W+:TABLE_W];
+    for (d = 1; d < 10; d = d + 1) begin
+      shift_pipe_reg[d] <= shift_pipe_reg[d-1];
+    end
+    for (d = 1; d < 9; d = d + 1) begin
+      scale_pipe_reg[d] <= scale_pipe_reg[d-1];
+    end
+    half_pipe_reg[4] <= half3_reg;
+    for (d = 5; d <= 10; d = d + 1) begin
+      half_pipe_reg[d] <= half_pipe_reg[d-1];
+    end
+  end
+
+  // alignment with the frequency branch
+  cnr_acq_delay #(
+      .WIDTH(SIDE_W),
+      .DEPTH(LATENCY)
+  ) u_side (
+      .clk     (clk),
+      .in_data ({in_carrier, in_qidx, in_found, in_index, in_peak, in_runner, in_thresh}),
+      .out_data(side_out)
+  );
+
+  cnr_acq_delay #(
+      .WIDTH(`CNR_FRAC_W + `CNR_GAIN_W),
+      .DEPTH(LATENCY - BRANCH_LATENCY)
+  ) u_branch (
+      .clk     (clk),
+      .in_data ({frac_reg, gain_reg}),
+      .out_data({out_frac, out_gain})
+  );
+
+  always @(posedge clk) begin : p_valid
+    integer d;
+    if (!rst_n) begin
+      valid_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_pipe_reg[0] <= in_valid;
+      for (d = 1; d < LATENCY; d = d + 1) begin
+        valid_pipe_reg[d] <= valid_pipe_reg[d-1];
+      end
+    end
+  end
+
+  assign {out_carrier, out_qidx, out_found, out_index, out_peak, out_runner, out_thresh} = side_out;
+
+  assign res_valid = valid_pipe_reg[LATENCY-1];
+  assign res_carrier = out_carrier;
+  assign res_qidx = out_qidx;
+  assign res_found = out_found;
+  assign res_index = out_index;
+  assign res_frac = out_found ? out_frac : {`CNR_FRAC_W{1'b0}};
+  assign res_freq = out_found ? out_freq : {`CNR_PHASE_W{1'b0}};
+  assign res_gain = out_found ? out_gain : {`CNR_GAIN_W{1'b0}};
+  assign res_peak = {{(`CNR_METRIC_W - S_W) {1'b0}}, out_peak};
+  assign res_runner = {{(`CNR_METRIC_W - S_W) {1'b0}}, out_runner};
+  assign res_thresh = {{(`CNR_METRIC_W - T_W) {1'b0}}, out_thresh};
+
+endmodule
