@@ -164,7 +164,8 @@ Only data symbols are sent. Each beat carries one symbol:
 ========== ============ ===============================================================================
 Field      Bits         Meaning
 ========== ============ ===============================================================================
-soft I     tdata[7:0]   sat8(round(32 z_I)), z the equalized, derotated symbol at unit radius
+soft I     tdata[7:0]   floor(32 z_I + 1/2) saturated to -128..127, z the equalized symbol at
+                        unit radius
 soft Q     tdata[15:8]  sat8(round(32 z_Q))
 carrier    tuser[5:0]   carrier index
 erasure    tuser[6]     the symbol was lost to a full buffer or to truncation, soft values are zero
@@ -173,9 +174,9 @@ tlast      tlast        last data symbol of the burst, or the abort beat
 ========== ============ ===============================================================================
 
 Beats of one carrier leave in symbol order. Carriers are served round robin, so bursts of different carriers
-interleave on the stream. When a carrier's soft buffer is full, every further symbol of that carrier becomes an
-erasure, written as soon as space returns and before newer symbols, so that the burst still delivers exactly N
-beats and its ``tlast``.
+interleave on the stream. Each carrier has a soft buffer of 64 data symbols. A data symbol that arrives while its
+carrier's buffer holds 64 symbols becomes an erasure. Erasures take no buffer space and keep their place in
+symbol order, so the burst still delivers exactly N beats and its ``tlast``.
 
 Descriptors
 -----------

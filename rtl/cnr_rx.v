@@ -338,7 +338,9 @@ module cnr_rx #(
   cnr_regs #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .MAX_PREAMBLE(MAX_PREAMBLE),
-      .ETA_ENTRIES (ETA_ENTRIES)
+      .ETA_ENTRIES (ETA_ENTRIES),
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .FF_TAPS     (FF_TAPS)
   ) u_regs (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -1,0 +1,267 @@
+`include "cnr_defs.vh"
+
+module cnr_output_arb #(
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer CIDX_W = 5,
+    parameter integer POS_W = 19,
+    parameter integer RING_W = 6,
+    parameter integer END_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // write-side pointers
+    input  wire [     NUM_CARRIERS*POS_W-1:0] wpos,
+    input  wire [NUM_CARRIERS*(RING_W+1)-1:0] ring_wr_ptr,
+    input  wire [ NUM_CARRIERS*(END_W+1)-1:0] end_wr_ptr,
+    output wire [NUM_CARRIERS*(RING_W+1)-1:0] ring_rd_ptr,
+
+    // ring and end list writes
+    input wire                              ring_wr_en,
+    input wire [                CIDX_W-1:0] ring_wr_carrier,
+    input wire [                RING_W-1:0] ring_wr_slot,
+    input wire [POS_W+`CNR_SOFT_DATA_W-1:0] ring_wr_data,
+    input wire                              end_wr_en,
+    input wire [                CIDX_W-1:0] end_wr_carrier,
+    input wire [                 END_W-1:0] end_wr_slot,
+    input wire [   POS_W+1+`CNR_QIDX_W-1:0] end_wr_data,
+
+    // soft symbols
+    output wire                        m_axis_soft_tvalid,
+    input  wire                        m_axis_soft_tready,
+    output wire [`CNR_SOFT_DATA_W-1:0] m_axis_soft_tdata,
+    output wire [`CNR_SOFT_USER_W-1:0] m_axis_soft_tuser,
+    output wire                        m_axis_soft_tlast,
+
+    // accepted tlast beats
+    output wire                   done_valid,
+    input  wire                   done_ready,
+    output wire [ `CNR_CAR_W-1:0] done_carrier,
+    output wire [`CNR_QIDX_W-1:0] done_qidx
+);
+
+  localparam integer RING_ENTRIES = NUM_CARRIERS << RING_W;
+  localparam integer END_ENTRIES = NUM_CARRIERS << END_W;
+  localparam integer RING_DATA_W = POS_W + `CNR_SOFT_DATA_W;
+  localparam integer END_DATA_W = POS_W + 1 + `CNR_QIDX_W;
+  localparam integer BEAT_W = `CNR_SOFT_DATA_W + `CNR_SOFT_USER_W + 1 + `CNR_QIDX_W;
+  localparam integer DONE_W = `CNR_CAR_W + `CNR_QIDX_W;
+  localparam integer OUT_DEPTH = 4;
+  localparam integer DONE_DEPTH = 8;
+
+  integer                               c;
+
+  // read-side pointers
+  reg     [     NUM_CARRIERS*POS_W-1:0] hpos_reg;
+  reg     [NUM_CARRIERS*(RING_W+1)-1:0] rd_ptr_reg;
+  reg     [ NUM_CARRIERS*(END_W+1)-1:0] end_rd_reg;
+
+  // grant stage
+  reg     [           NUM_CARRIERS-1:0] has_beat;
+  reg     [           NUM_CARRIERS-1:0] has_beat_reg;
+  reg                                   done_valid_reg;
+  reg     [             `CNR_CAR_W-1:0] done_carrier_reg;
+  reg     [           NUM_CARRIERS-1:0] eligible;
+  reg     [           NUM_CARRIERS-1:0] upper;
+  reg     [             `CNR_CAR_W-1:0] pick_upper;
+  reg     [             `CNR_CAR_W-1:0] pick_any;
+  reg                                   found_upper;
+  reg                                   found_any;
+  reg     [             `CNR_CAR_W-1:0] last_grant_reg;
+  wire                                  grant;
+  wire    [             `CNR_CAR_W-1:0] grant_carrier;
+  wire    [                 CIDX_W-1:0] grant_index;
+  wire                                  room;
+
+  // beat stage
+  reg                                   beat_valid_reg;
+  reg     [             `CNR_CAR_W-1:0] beat_carrier_reg;
+  wire    [                 CIDX_W-1:0] beat_index;
+  reg     [                  POS_W-1:0] beat_pos_reg;
+  reg                                   beat_ring_ne_reg;
+  reg                                   beat_end_ne_reg;
+  wire    [            RING_DATA_W-1:0] ring_rd_data;
+  wire    [             END_DATA_W-1:0] end_rd_data;
+  wire                                  beat_real;
+  wire                                  beat_last;
+  wire                                  beat_abort;
+  wire    [                 BEAT_W-1:0] beat_word;
+
+  // output queue
+  wire                                  out_ready;
+  wire                                  out_valid;
+  wire    [                 BEAT_W-1:0] out_word;
+  wire    [                        2:0] out_count;
+  wire                                  done_push;
+  wire                                  done_in_ready;
+  wire    [                        3:0] done_count;
+  wire    [            `CNR_QIDX_W-1:0] out_qidx;
+
+  // carriers with a beat, from flops to keep the compare off the grant path. The flag lags the pointers by a
+  // cycle, so a carrier also sits out the cycle after its beat stage.
+  always @(*) begin
+    for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
+      has_beat[c] = (hpos_reg[c*POS_W+:POS_W] != wpos[c*POS_W+:POS_W]);
+      eligible[c] = has_beat_reg[c] && !(beat_valid_reg && beat_carrier_reg == c[`CNR_CAR_W-1:0]) &&
+          !(done_valid_reg && done_carrier_reg == c[`CNR_CAR_W-1:0]);
+      upper[c] = (c[`CNR_CAR_W-1:0] > last_grant_reg);
+    end
+  end
+
+  // round robin from the carrier after the last grant
+  always @(*) begin
+    pick_upper  = {`CNR_CAR_W{1'b0}};
+    pick_any    = {`CNR_CAR_W{1'b0}};
+    found_upper = 1'b0;
+    found_any   = 1'b0;
+    for (c = NUM_CARRIERS - 1; c >= 0; c = c - 1) begin
+      if (eligible[c] && upper[c]) begin
+        pick_upper  = c[`CNR_CAR_W-1:0];
+        found_upper = 1'b1;
+      end
+      if (eligible[c]) begin
+        pick_any  = c[`CNR_CAR_W-1:0];
+        found_any = 1'b1;
+      end
+    end
+  end
+
+  // space for the beat in flight and its possible tlast report
+  assign room = ({1'b0, out_count} + {3'd0, beat_valid_reg} < OUT_DEPTH[3:0]) &&
+      ({1'b0, done_count} + {2'd0, out_count} + {4'd0, beat_valid_reg} < DONE_DEPTH[4:0]);
+  assign grant = found_any && room && out_ready && done_in_ready;
+  assign grant_carrier = found_upper ? pick_upper : pick_any;
+  assign grant_index = grant_carrier[CIDX_W-1:0];
+  assign beat_index = beat_carrier_reg[CIDX_W-1:0];
+
+  cnr_ram_1r1w #(
+      .WIDTH (RING_DATA_W),
+      .DEPTH (RING_ENTRIES),
+      .ADDR_W(CIDX_W + RING_W)
+  ) u_ring (
+      .clk    (clk),
+      .rd_en  (grant),
+      .rd_addr({grant_index, rd_ptr_reg[grant_index*(RING_W+1)+:RING_W]}),
+      .rd_data(ring_rd_data),
+      .wr_en  (ring_wr_en),
+      .wr_addr({ring_wr_carrier, ring_wr_slot}),
+      .wr_data(ring_wr_data)
+  );
+
+  cnr_ram_1r1w #(
+      .WIDTH (END_DATA_W),
+      .DEPTH (END_ENTRIES),
+      .ADDR_W(CIDX_W + END_W)
+  ) u_ends (
+      .clk    (clk),
+      .rd_en  (grant),
+      .rd_addr({grant_index, end_rd_reg[grant_index*(END_W+1)+:END_W]}),
+      .rd_data(end_rd_data),
+      .wr_en  (end_wr_en),
+      .wr_addr({end_wr_carrier, end_wr_slot}),
+      .wr_data(end_wr_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      has_beat_reg   <= {NUM_CARRIERS{1'b0}};
+      last_grant_reg <= {`CNR_CAR_W{1'b0}};
+    end else begin
+      beat_valid_reg <= grant;
+      done_valid_reg <= beat_valid_reg;
+      has_beat_reg   <= has_beat;
+      if (grant) begin
+        last_grant_reg <= grant_carrier;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid_reg) begin
+      done_carrier_reg <= beat_carrier_reg;
+    end
+    if (grant) begin
+      beat_carrier_reg <= grant_carrier;
+      beat_pos_reg <= hpos_reg[grant_index*POS_W+:POS_W];
+      beat_ring_ne_reg <= (ring_wr_ptr[grant_index*(RING_W+1)+:RING_W+1] !=
+          rd_ptr_reg[grant_index*(RING_W+1)+:RING_W+1]);
+      beat_end_ne_reg <= (end_wr_ptr[grant_index*(END_W+1)+:END_W+1] !=
+          end_rd_reg[grant_index*(END_W+1)+:END_W+1]);
+    end
+  end
+
+  // beat: stored symbol at its position, otherwise an erasure
+  assign beat_real = beat_ring_ne_reg && (ring_rd_data[RING_DATA_W-1:`CNR_SOFT_DATA_W] == beat_pos_reg);
+  assign beat_last = beat_end_ne_reg && (end_rd_data[END_DATA_W-1:1+`CNR_QIDX_W] == beat_pos_reg);
+  assign beat_abort = beat_last && end_rd_data[`CNR_QIDX_W];
+  assign beat_word = {
+    beat_real ? ring_rd_data[`CNR_SOFT_DATA_W-1:0] : {`CNR_SOFT_DATA_W{1'b0}},
+    beat_abort,
+    !beat_real && !beat_abort,
+    beat_carrier_reg,
+    beat_last,
+    end_rd_data[`CNR_QIDX_W-1:0]
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hpos_reg   <= {(NUM_CARRIERS * POS_W) {1'b0}};
+      rd_ptr_reg <= {(NUM_CARRIERS * (RING_W + 1)) {1'b0}};
+      end_rd_reg <= {(NUM_CARRIERS * (END_W + 1)) {1'b0}};
+    end else if (beat_valid_reg) begin
+      hpos_reg[beat_index*POS_W+:POS_W] <= beat_pos_reg + 1'b1;
+      if (beat_real) begin
+        rd_ptr_reg[beat_index*(RING_W+1)+:RING_W+1] <=
+            rd_ptr_reg[beat_index*(RING_W+1)+:RING_W+1] + 1'b1;
+      end
+      if (beat_last) begin
+        end_rd_reg[beat_index*(END_W+1)+:END_W+1] <=
+            end_rd_reg[beat_index*(END_W+1)+:END_W+1] + 1'b1;
+      end
+    end
+  end
+
+  cnr_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat_valid_reg),
+      .s_ready(out_ready),
+      .s_data (beat_word),
+      .m_valid(out_valid),
+      .m_ready(m_axis_soft_tready),
+      .m_data (out_word),
+      .count  (out_count)
+  );
+
+  assign m_axis_soft_tvalid = rst_n && out_valid;
+  assign m_axis_soft_tdata = out_word[BEAT_W-1-:`CNR_SOFT_DATA_W];
+  assign m_axis_soft_tuser = out_word[`CNR_QIDX_W+1+:`CNR_SOFT_USER_W];
+  assign m_axis_soft_tlast = out_word[`CNR_QIDX_W];
+  assign out_qidx = out_word[`CNR_QIDX_W-1:0];
+
+  // tlast reports once the beat is taken
+  assign done_push = m_axis_soft_tvalid && m_axis_soft_tready && m_axis_soft_tlast;
+
+  cnr_fifo #(
+      .WIDTH(DONE_W),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(done_push),
+      .s_ready(done_in_ready),
+      .s_data ({m_axis_soft_tuser[`CNR_CAR_W-1:0], out_qidx}),
+      .m_valid(done_valid),
+      .m_ready(done_ready),
+      .m_data ({done_carrier, done_qidx}),
+      .count  (done_count)
+  );
+
+  assign ring_rd_ptr = rd_ptr_reg;
+
+endmodule
