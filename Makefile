@@ -30,7 +30,7 @@ formal:
 	@$(PYTHON) dv/run_tests.py --list dv/formal.txt --known dv/known_failures.txt --logs $(BUILD)/logs
 
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -166,10 +166,10 @@ Field      Bits         Meaning
 ========== ============ ===============================================================================
 soft I     tdata[7:0]   floor(32 z_I + 1/2) saturated to -128..127, z the equalized symbol at
                         unit radius
-soft Q     tdata[15:8]  sat8(round(32 z_Q))
+soft Q     tdata[15:8]  floor(32 z_Q + 1/2) saturated to -128..127
 carrier    tuser[5:0]   carrier index
 erasure    tuser[6]     the symbol was lost to a full buffer or to truncation, soft values are zero
-abort      tuser[7]     the beat closes a flushed burst, soft values are zero, tlast is set
+abort      tuser[7]     the beat closes a flushed burst, soft values zero, erasure clear, tlast set
 tlast      tlast        last data symbol of the burst, or the abort beat
 ========== ============ ===============================================================================
 
@@ -254,3 +254,4 @@ two windows ending in one clock              acquisition estimates are pipelined
 descriptors of several carriers ready        released round robin, order between carriers is free
 soft symbols of several carriers ready       round robin, one beat per clock
 =========================================== ==============================================================
+
