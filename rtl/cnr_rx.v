@@ -233,8 +233,6 @@ module cnr_rx #(
   wire [`CNR_ARRIVAL_FRAC_W-1:0] tm_arrival_frac;
 
   // equalizer and carrier
-  wire                       rot_valid;
-  wire [     `CNR_CAR_W-1:0] rot_carrier;
   wire [  `CNR_SAMPLE_W-1:0] rot_cos;
   wire [  `CNR_SAMPLE_W-1:0] rot_sin;
   wire                       eqo_valid;
@@ -242,6 +240,8 @@ module cnr_rx #(
   wire                       eqo_sym;
   wire [  `CNR_SAMPLE_W-1:0] eqo_z_i;
   wire [  `CNR_SAMPLE_W-1:0] eqo_z_q;
+  wire [  `CNR_SAMPLE_W-1:0] eqo_x_i;
+  wire [  `CNR_SAMPLE_W-1:0] eqo_x_q;
   wire [                2:0] eqo_decision;
   wire [     `CNR_KIND_W-1:0] eqo_kind;
   wire                       eqo_known;
@@ -751,8 +751,6 @@ module cnr_rx #(
       .tm_tlock         (tm_tlock),
       .tm_arrival_lo    (tm_arrival_lo),
       .tm_arrival_frac  (tm_arrival_frac),
-      .rot_valid        (rot_valid),
-      .rot_carrier      (rot_carrier),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
       .eqo_valid        (eqo_valid),
@@ -760,6 +758,8 @@ module cnr_rx #(
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
+      .eqo_x_i          (eqo_x_i),
+      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),
@@ -797,8 +797,6 @@ module cnr_rx #(
       .tm_carrier       (tm_carrier),
       .tm_launch        (tm_launch),
       .tm_freq          (tm_freq),
-      .rot_valid        (rot_valid),
-      .rot_carrier      (rot_carrier),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
       .eqo_valid        (eqo_valid),
@@ -806,6 +804,8 @@ module cnr_rx #(
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
+      .eqo_x_i          (eqo_x_i),
+      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),

@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Record streams and expected outcomes for the carrier unit bench.
+
+Every case is a burst after coarse derotation: the record carries the coarse
+frequency, the samples carry a residual frequency and phase that the carrier
+loop must find. Expected outcomes follow from the capture limit, the known
+residual and the slip rule, never from the design.
+"""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "eq"))
+import gen_eq_vectors as eqv  # noqa: E402
+
+CAPTURE_LIMIT = 737
+TIMING_SYMBOLS = 8
+PILOT_PATTERN = 0b0110
+CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
+
+
+def layout(rng, preamble, payload, mod, pilot_len, spacing):
+    points = {eqv.MOD_QPSK: (1, 3, 5, 7), eqv.MOD_8PSK: tuple(range(8))}[mod]
+    kinds, known, truth = [], [], []
+    bits = rng.integers(0, 2, preamble)
+    for bit in bits:
+        kinds.append(eqv.KIND_PREAMBLE)
+        known.append(int(bit))
+        truth.append(4 if bit else 0)
+    for n in range(payload):
+        kinds.append(eqv.KIND_DATA)
+        known.append(0)
+        truth.append(int(rng.choice(points)))
+        if pilot_len and (n + 1) % spacing == 0 and n + 1 < payload:
+            for i in range(pilot_len):
+                bit = (PILOT_PATTERN >> i) & 1
+                kinds.append(eqv.KIND_PILOT)
+                known.append(bit)
+                truth.append(4 if bit else 0)
+    return kinds, known, truth
+
+
+def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
+              spacing=32, step_at=None, seed=3):
+    rng = np.random.default_rng(seed)
+    kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
+    if step_at is not None:
+        # the step falls eight symbols ahead of a pilot block, clear of the feed-forward span
+        following = next(k for k in range(step_at, len(kinds)) if kinds[k] == eqv.KIND_PILOT)
+        step_at = following - 8
+    symbols = eqv.point(np.array(truth))
+    count = eqv.LEAD + 2 * len(symbols)
+    t = (np.arange(count) - eqv.LEAD) / 2.0
+    phase = 1.0 + 2 * np.pi * residual * t
+    if step_at is not None:
+        phase = phase + np.where(np.arange(count) >= eqv.LEAD + 2 * step_at - 1, np.pi / 4, 0.0)
+    noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
+    states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
+    burst = eqv.Burst(stream, kinds, known, mod, states, qidx=3, freq=coarse & 0xFFFF)
+    rows = eqv.visits(burst, pre_end=preamble - 1)
+    eqv.write_rows(os.path.join(out_dir, f"{name}_stim.txt"), rows)
+
+    # expected outcome
+    fine = residual / 2 * 65536
+    found = abs(coarse + fine) <= CAPTURE_LIMIT
+    classes = [IGNORE if kind == eqv.KIND_PREAMBLE else CARE for kind in kinds]
+    slips = 0
+    if step_at is not None:
+        slips = 1
+        snap = None
+        blocks = []
+        k = step_at + 3
+        while k < len(kinds):
+            if kinds[k] == eqv.KIND_PILOT and kinds[k - 1] != eqv.KIND_PILOT:
+                blocks.append(k)
+            k += 1
+        # averaged over two pilots, or confirmed by the second block
+        snap = blocks[0] + 1 if pilot_len >= 2 else blocks[1]
+        for k in range(step_at - 3, step_at + 3):
+            classes[k] = IGNORE
+        for k in range(step_at + 3, snap + 1):
+            classes[k] = OFF_BY_ONE
+        for k in range(snap + 1, min(snap + 3, len(kinds))):
+            classes[k] = IGNORE
+    with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
+        f.write(f"{int(found)} {5 if not found else 0} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
+                f"{kinds.count(eqv.KIND_DATA)}\n")
+        for k in range(len(kinds)):
+            f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
+
+
+def main():
+    out_dir = sys.argv[1]
+    os.makedirs(out_dir, exist_ok=True)
+    make_case(out_dir, "plus2", eqv.MOD_QPSK, 655, 0.001)
+    make_case(out_dir, "minus2", eqv.MOD_8PSK, -655, -0.001, seed=4)
+    make_case(out_dir, "over", eqv.MOD_QPSK, 819, 0.0005, seed=5)
+    make_case(out_dir, "slip2", eqv.MOD_8PSK, 100, 0.0, pilot_len=2, spacing=32, step_at=64 + 100, seed=6)
+    make_case(out_dir, "slip1", eqv.MOD_8PSK, 100, 0.0, pilot_len=1, spacing=16, step_at=64 + 100, seed=7)
+    make_case(out_dir, "clean", eqv.MOD_8PSK, -300, 0.0003, esn0_db=18.0, payload=1024, pilot_len=1, spacing=16,
+              seed=8)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,66 @@
+`include "cnr_defs.vh"
+
+module cnr_carrier_sva (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   tm_valid,
+    input wire                   eqo_valid,
+    input wire [ `CNR_CAR_W-1:0] eqo_carrier,
+    input wire                   sym_valid,
+    input wire [ `CNR_CAR_W-1:0] sym_carrier,
+    input wire                   sym_strobe,
+    input wire                   sym_end,
+    input wire                   sym_launch,
+    input wire [ `CNR_OUT_W-1:0] sym_outcome,
+    input wire [ `CNR_RSN_W-1:0] sym_reason,
+    input wire [`CNR_SLIP_W-1:0] sym_slips
+);
+
+  // the equalizer record follows the timing record by nine cycles, the output by twelve more
+  a_input_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_valid |-> ##9 eqo_valid);
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) eqo_valid |-> ##12 sym_valid);
+  // carrier of each equalizer record, twelve records back
+  reg     [`CNR_CAR_W-1:0] carrier_pipe[1:12];
+  integer                  k;
+
+  always @(posedge clk) begin
+    carrier_pipe[1] <= eqo_carrier;
+    for (k = 2; k <= 12; k = k + 1) begin
+      carrier_pipe[k] <= carrier_pipe[k-1];
+    end
+  end
+
+  a_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> sym_carrier == carrier_pipe[12]);
+  a_strobe_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_strobe || sym_end || sym_launch |-> sym_valid);
+
+  // a found burst carries no reason, a missed one always does
+  a_found_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_end && sym_outcome == `CNR_OUT_FOUND |-> sym_reason == `CNR_RSN_NONE);
+  a_missed_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_end && sym_outcome == `CNR_OUT_MISSED |-> sym_reason != `CNR_RSN_NONE);
+  c_slip_reported :
+  cover property (@(posedge clk) disable iff (!rst_n) sym_end && sym_slips != 4'd0);
+
+endmodule
+
+bind cnr_carrier cnr_carrier_sva u_carrier_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tm_valid   (tm_valid),
+    .eqo_valid  (eqo_valid),
+    .eqo_carrier(eqo_carrier),
+    .sym_valid  (sym_valid),
+    .sym_carrier(sym_carrier),
+    .sym_strobe (sym_strobe),
+    .sym_end    (sym_end),
+    .sym_launch (sym_launch),
+    .sym_outcome(sym_outcome),
+    .sym_reason (sym_reason),
+    .sym_slips  (sym_slips)
+);
