@@ -122,8 +122,14 @@ TOO_CLOSE         9               the internal start is earlier than the current
 ORDER             10              the window starts before the end of the carrier's latest accepted window
 ================= =============== ===========================================================================
 
-Commands for one carrier must therefore come in time order. A window whose start has already passed when the
-carrier's search reaches it ends aborted with reason LATE (12).
+Commands for one carrier must therefore come in time order. A command whose start is at least MIN_LEAD + 1
+frames ahead of the sample counter at the handshake is never TOO_CLOSE or LATE. ``s_axis_cmd_tready`` is low
+during reset and in the first cycle after it, and for one cycle after a command for the same carrier is
+accepted. The carrier's enable bit is sampled at the handshake.
+
+A window ends aborted with reason LATE (12) in three cases: its start has already passed when the carrier's
+search reaches it, its first candidate has passed before the carrier's previous window finishes, or its search
+result arrives after the replay has reached the burst's launch sample.
 
 Burst processing
 ----------------
@@ -150,8 +156,10 @@ A burst that fails before its payload ends missed and emits no soft symbols. In 
 delivers exactly N data symbols. Loss of lock, a frozen equalizer and phase slips are reported in the
 descriptor but do not stop it.
 
-A later burst on the same carrier whose footprint would start more than two samples before the earlier burst's
-nominal end is reported missed with reason OVERLAP (7). Otherwise the later burst's start always ends the
+The footprint of a burst of T symbols (T = L + N + P floor((N - 1) / spacing)) runs from 5 samples before
+its peak candidate to 2(T - 1) + 5 samples after it. A later burst on the same carrier whose footprint would
+start more than two samples before the end of the last launched burst's footprint is reported missed with
+reason OVERLAP (7). Otherwise the later burst's start always ends the
 earlier burst. If the earlier burst has delivered fewer than N data symbols at that moment, the missing ones
 are sent as erasures with its ``tlast``, before any symbol of the later burst, and its descriptor has the
 truncated bit set.
@@ -249,6 +257,10 @@ in one cycle                                 flushed
 flush and a burst's last symbol              a burst whose tlast beat is already in the soft buffer is not
                                              cut, it ends found
 realign and a window being searched          the window ends aborted (REALIGN), even if a peak was found
+flush or realign and a window with an        every window accepted before the flush cycle and not yet
+outcome                                      released ends aborted with FLUSH (or REALIGN), and the later
+                                             of two such requests gives the reason. A launched burst still
+                                             delivers its soft symbols or abort beat before its descriptor
 two windows ending in one clock              acquisition estimates are pipelined, each window keeps its own
                                              results
 descriptors of several carriers ready        released round robin, order between carriers is free
