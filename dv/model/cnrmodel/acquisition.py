@@ -1,0 +1,145 @@
+import functools
+from dataclasses import dataclass
+
+import numpy as np
+from scipy.stats import beta
+
+from . import params
+from .pulses import composite_pulse
+
+
+def eta(segments, pfa=params.ETA_PFA):
+    """Threshold on S / (8 E) for K segments (L = 8K) from the Beta(K, L - K) law."""
+    length = params.SEGMENT * segments
+    return float(beta.isf(pfa, segments, length - segments))
+
+
+def eta_table(pfa=params.ETA_PFA):
+    """eta_K for K = 4..MAX_PREAMBLE/8 as (float, register code)."""
+    table = {}
+    for k in range(4, params.MAX_PREAMBLE // params.SEGMENT + 1):
+        value = eta(k, pfa)
+        table[k] = (value, params.eta_code(value))
+    return table
+
+
+def eta_register(segments):
+    """The threshold exactly as the register holds it."""
+    return params.eta_code(eta(segments)) / float(1 << params.ETA_W)
+
+
+@functools.lru_cache(maxsize=None)
+def frac_correction(alpha):
+    """Odd polynomial (c1, c3, c5) mapping the parabola vertex to the pulse offset.
+
+    The vertex through S at the peak and its two neighbours (half a symbol
+    apart) is biased because S follows the squared raised cosine, not a
+    parabola. The fit is over offsets of -0.5 .. 0.5 sample.
+    """
+    times, response = composite_pulse(alpha)
+    shape = lambda t: np.interp(t, times, response) ** 2
+    offset = np.linspace(-0.5, 0.5, 201)
+    prev, peak, succ = shape(-1 - offset), shape(-offset), shape(1 - offset)
+    vertex = 0.5 * (prev - succ) / (prev - 2 * peak + succ)
+    basis = np.stack([vertex, vertex ** 3, vertex ** 5], axis=-1)
+    coefficients, *_ = np.linalg.lstsq(basis, offset, rcond=None)
+    return tuple(float(c) for c in coefficients)
+
+
+def segment_correlations(hist, preamble, first, count):
+    """C_k(m) for candidates m = first .. first + count - 1.
+
+    hist has shape (..., n). Returns an array (..., K, count).
+    """
+    length = len(preamble)
+    segments = length // params.SEGMENT
+    symbols = 1.0 - 2.0 * np.asarray(preamble, dtype=float)
+    shape = hist.shape[:-1] + (segments, count)
+    corr = np.zeros(shape, dtype=complex)
+    for k in range(segments):
+        for i in range(params.SEGMENT):
+            n = params.SEGMENT * k + i
+            start = first + params.SPS * n
+            corr[..., k, :] += symbols[n] * hist[..., start:start + count]
+    return corr
+
+
+def energies(hist, length, first, count):
+    power = np.abs(hist) ** 2
+    total = np.zeros(hist.shape[:-1] + (count,))
+    for n in range(length):
+        start = first + params.SPS * n
+        total += power[..., start:start + count]
+    return total
+
+
+@dataclass
+class Search:
+    found: np.ndarray       # bool per window
+    peak: np.ndarray        # candidate index of the peak (MF output sample)
+    peak_s: np.ndarray
+    runner_s: np.ndarray
+    threshold: np.ndarray   # eta * 8 * E at the peak
+    frac: np.ndarray        # fractional timing, samples, multiple of 1/128
+    freq: np.ndarray        # coarse frequency, cycles per sample, on the 16-bit grid
+    amplitude: np.ndarray   # preamble amplitude on the history scale
+    phase: np.ndarray       # carrier phase at the peak candidate, rad
+
+
+def search(hist, preamble, first, count, alpha, eta_value=None):
+    """Window search over candidates first .. first + count - 1 of hist (..., n).
+
+    The history must hold samples up to first + count + 2 L.
+    """
+    length = len(preamble)
+    segments = length // params.SEGMENT
+    if eta_value is None:
+        eta_value = eta_register(segments)
+
+    corr = segment_correlations(hist, preamble, first - 1, count + 2)
+    s_all = np.sum(np.abs(corr) ** 2, axis=-2)
+    e_all = energies(hist, length, first - 1, count + 2)
+    s_win = s_all[..., 1:-1]
+    threshold_win = eta_value * params.SEGMENT * e_all[..., 1:-1]
+    passing = s_win >= threshold_win
+
+    masked = np.where(passing, s_win, -1.0)
+    peak = np.argmax(masked, axis=-1)
+    found = np.take_along_axis(masked, peak[..., None], -1)[..., 0] >= 0.0
+
+    offsets = np.arange(count)
+    far = np.abs(offsets - peak[..., None]) > params.SPS
+    runner = np.max(np.where(far, s_win, 0.0), axis=-1)
+
+    take = lambda a, i: np.take_along_axis(a, i[..., None], -1)[..., 0]
+    s_prev = take(s_all, peak)
+    s_peak = take(s_all, peak + 1)
+    s_next = take(s_all, peak + 2)
+    curvature = s_prev - 2.0 * s_peak + s_next
+    with np.errstate(divide="ignore", invalid="ignore"):
+        frac = np.where(curvature < 0.0, 0.5 * (s_prev - s_next) / curvature, 0.0)
+    frac = np.clip(frac, -0.5, 0.5)
+    c1, c3, c5 = frac_correction(alpha)
+    frac = frac * (c1 + frac ** 2 * (c3 + c5 * frac ** 2))
+    steps = 1 << (params.ACQ_FRAC_W - 1)
+    frac = np.clip(np.floor(frac * steps + 0.5), -steps // 2, steps // 2) / steps
+
+    c_peak = np.take_along_axis(corr, (peak + 1)[..., None, None], -1)[..., 0]
+    phasor = np.sum(c_peak[..., 1:] * np.conj(c_peak[..., :-1]), axis=-1)
+    freq = np.angle(phasor) / (2 * np.pi * params.SEGMENT * params.SPS)
+    freq = np.floor(freq * (1 << params.PHASE_W) + 0.5) / (1 << params.PHASE_W)
+
+    f_sym = freq * params.SPS
+    with np.errstate(divide="ignore", invalid="ignore"):
+        loss = np.where(np.abs(f_sym) > 1e-9,
+                        np.abs(np.sin(np.pi * params.SEGMENT * f_sym)
+                               / (params.SEGMENT * np.sin(np.pi * f_sym))), 1.0)
+    amplitude = np.mean(np.abs(c_peak), axis=-1) / params.SEGMENT / loss
+
+    centre = params.SPS * (params.SEGMENT * np.arange(segments) + (params.SEGMENT - 1) / 2.0)
+    unwind = np.exp(-2j * np.pi * freq[..., None] * centre)
+    phase = np.angle(np.sum(c_peak * unwind, axis=-1)) / (2 * np.pi)
+    phase = 2 * np.pi * np.floor(phase * (1 << params.PHASE_W) + 0.5) / (1 << params.PHASE_W)
+
+    return Search(found, first + peak, s_peak, runner, take(threshold_win, peak), frac,
+                  freq, amplitude, phase)

@@ -1,0 +1,461 @@
+import json
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import demod, generator, params, receiver, tdm
+from .generator import BurstSpec
+from .pulses import rolloff_code
+
+MOD_CODES = {"bpsk": 0, "qpsk": 1, "8psk": 2}
+
+
+@dataclass
+class CarrierConfig:
+    rolloff: float = 0.25
+    rate: tuple = (1, 1)
+    noise_rms: float = 16.0
+    pilot_pattern: int = 0
+    active: bool = True
+
+
+@dataclass
+class Command:
+    carrier: int
+    start: int                   # frame counter
+    window: int                  # symbols
+    segments: int
+    modulation: int
+    pilot_len: int
+    payload: int
+    pilot_spacing: int
+    tag: int
+    cycle: int = 0
+    reserved: int = 0
+    burst: int = None            # index into the scenario's bursts
+
+    def word(self):
+        value = (self.carrier & 0xFF)
+        value |= (self.start & ((1 << 48) - 1)) << 8
+        value |= (self.window & 0xFF) << 56
+        value |= (self.segments & 0xFF) << 64
+        value |= (self.modulation & 0x3) << 72
+        value |= (self.pilot_len & 0x7) << 76
+        value |= (self.payload & 0x1FFF) << 80
+        value |= (self.pilot_spacing & 0x1FF) << 96
+        value |= (self.tag & 0xFFFF) << 112
+        return value | self.reserved
+
+
+@dataclass
+class Scenario:
+    name: str
+    num_carriers: int
+    frames: int
+    seed: int
+    carriers: dict
+    bursts: list
+    commands: list
+    errors: list
+    command_lead: int
+    acq_shift: int = params.ACQ_SHIFT
+    extra: dict = field(default_factory=dict)
+
+
+def load(path):
+    with open(path) as handle:
+        data = json.load(handle)
+    num_carriers = data.get("num_carriers", params.NUM_CARRIERS)
+    fill = data.get("fill", "noise")
+    default_noise = data.get("noise_rms", 16.0)
+    carriers = {}
+    for carrier in range(num_carriers):
+        carriers[carrier] = CarrierConfig(noise_rms=default_noise, active=(fill == "noise"))
+    for key, value in data.get("carriers", {}).items():
+        config = carriers[int(key)]
+        config.active = True
+        config.rolloff = value.get("rolloff", config.rolloff)
+        config.rate = tuple(value.get("rate", config.rate))
+        config.noise_rms = value.get("noise_rms", config.noise_rms)
+        config.pilot_pattern = value.get("pilot_pattern", config.pilot_pattern)
+
+    bursts = []
+    for index, item in enumerate(data.get("bursts", [])):
+        carrier = item["carrier"]
+        spec = BurstSpec(
+            carrier=carrier,
+            modulation=item.get("modulation", "qpsk"),
+            preamble=item.get("preamble", 64),
+            payload=item.get("payload", 256),
+            pilot_len=item.get("pilot_len", 0),
+            pilot_spacing=item.get("pilot_spacing", 16),
+            pilot_pattern=carriers[carrier].pilot_pattern,
+            esn0_db=item.get("esn0_db", 20.0),
+            freq=item.get("freq", 0.0),
+            phase=item.get("phase", 0.0),
+            ppm=item.get("ppm", 0.0),
+            echo_db=item.get("echo_db"),
+            echo_phase=item.get("echo_phase", 0.0),
+            arrival=float(item["arrival"]),
+            window=item.get("window", 16),
+            window_start=item.get("window_start"),
+            rolloff=carriers[carrier].rolloff,
+            tag=item.get("tag", index + 1),
+            seed=item.get("seed", 1000 + index),
+        )
+        bursts.append(spec)
+
+    if "random_bursts" in data:
+        bursts.extend(_random_bursts(data["random_bursts"], carriers, len(bursts)))
+
+    lead = data.get("command_lead", 256)
+    commands = []
+    for index, spec in enumerate(bursts):
+        commands.append(_burst_command(spec, index, carriers[spec.carrier], lead))
+    for item in data.get("commands", []):
+        command = Command(
+            carrier=item["carrier"], start=item["start"], window=item.get("window", 16),
+            segments=item.get("segments", 8), modulation=item.get("modulation", 1),
+            pilot_len=item.get("pilot_len", 0), payload=item.get("payload", 16),
+            pilot_spacing=item.get("pilot_spacing", 16), tag=item.get("tag", 0),
+            reserved=int(str(item.get("reserved", "0")), 0))
+        command.cycle = item.get("cycle", max(0, command.start - lead) * num_carriers)
+        command.extra_expect = item.get("expect")
+        commands.append(command)
+    if "noise_windows" in data:
+        commands.extend(_noise_windows(data["noise_windows"], num_carriers, lead))
+
+    # replay runs on valid samples, so the stream must carry every burst past
+    # the replay delay
+    frames = data["frames"]
+    for spec in bursts:
+        rate = carriers[spec.carrier].rate
+        tail = spec.arrival + generator.burst_duration(spec) + params.REPLAY_DEPTH + 256
+        frames = max(frames, int(np.ceil(tail * rate[1] / rate[0])) + 1)
+
+    return Scenario(
+        name=os.path.splitext(os.path.basename(path))[0],
+        num_carriers=num_carriers,
+        frames=frames,
+        seed=data.get("seed", 1),
+        carriers=carriers,
+        bursts=bursts,
+        commands=commands,
+        errors=data.get("errors", []),
+        command_lead=lead,
+        acq_shift=data.get("acq_shift", params.ACQ_SHIFT),
+    )
+
+
+def _random_bursts(rule, carriers, first_index):
+    """Bursts spread evenly over carriers, each with its own random offsets."""
+    rng = np.random.default_rng(rule.get("seed", 7))
+    chosen = rule.get("carriers", sorted(carriers))
+    spacing = rule.get("spacing", 320)
+    start = rule.get("first_arrival", 400)
+    ranges = {key: rule.get(key + "_range", 0.0) for key in ("freq", "ppm")}
+    bursts = []
+    for index in range(rule["count"]):
+        carrier = chosen[index % len(chosen)]
+        slot = index // len(chosen)
+        config = carriers[carrier]
+        bursts.append(BurstSpec(
+            carrier=carrier,
+            modulation=rule.get("modulation", "qpsk"),
+            preamble=rule.get("preamble", 64),
+            payload=rule.get("payload", 32),
+            pilot_len=rule.get("pilot_len", 0),
+            pilot_spacing=rule.get("pilot_spacing", 16),
+            pilot_pattern=config.pilot_pattern,
+            esn0_db=rule.get("esn0_db", 10.0),
+            freq=rng.uniform(-ranges["freq"], ranges["freq"]),
+            phase=rng.uniform(-np.pi, np.pi),
+            ppm=rng.uniform(-ranges["ppm"], ranges["ppm"]),
+            echo_db=rule.get("echo_db"),
+            echo_phase=rng.uniform(-np.pi, np.pi),
+            arrival=start + slot * spacing + rng.uniform(0.0, 8.0),
+            window=rule.get("window", 16),
+            rolloff=config.rolloff,
+            tag=(first_index + index + 1) & 0xFFFF,
+            seed=int(rng.integers(1 << 31)),
+        ))
+    return bursts
+
+
+def _noise_windows(rule, num_carriers, lead):
+    """Back-to-back search windows with no burst, for the false-detection count."""
+    commands = []
+    width = rule.get("window", 64)
+    segments = rule.get("preamble", 64) // params.SEGMENT
+    per_carrier = rule["per_carrier"]
+    first = rule.get("first_start", 300)
+    tag = rule.get("first_tag", 0x8000)
+    for number in range(per_carrier):
+        for carrier in rule.get("carriers", range(num_carriers)):
+            start = first + number * width * params.SPS
+            command = Command(carrier=carrier, start=start, window=width, segments=segments,
+                              modulation=1, pilot_len=0, payload=16, pilot_spacing=0,
+                              tag=tag & 0xFFFF)
+            command.cycle = max(0, start - lead) * num_carriers + carrier
+            tag += 1
+            commands.append(command)
+    return commands
+
+
+def _burst_command(spec, index, config, lead):
+    if spec.window_start is None:
+        window_start = int(np.floor(spec.arrival)) - spec.window
+    else:
+        window_start = spec.window_start
+    command = Command(
+        carrier=spec.carrier, start=window_start, window=spec.window,
+        segments=spec.preamble // params.SEGMENT, modulation=MOD_CODES[spec.modulation],
+        pilot_len=spec.pilot_len, payload=spec.payload,
+        pilot_spacing=spec.pilot_spacing if spec.pilot_len else 0, tag=spec.tag, burst=index)
+    command.window_sample = window_start
+    command.lead = lead
+    return command
+
+
+def build(scenario):
+    """Carrier streams, slot stream and per-burst truth."""
+    frames = scenario.frames
+    preambles = {c: generator.preamble_table(c) for c in range(scenario.num_carriers)}
+    streams = {}
+    masks = {}
+    for carrier, config in scenario.carriers.items():
+        if not config.active:
+            continue
+        mask = tdm.valid_frames(config.rate, frames)
+        length = int(np.sum(mask))
+        rng = np.random.default_rng([scenario.seed, carrier])
+        wave = generator.noise(length, config.noise_rms, rng)
+        streams[carrier] = wave
+        masks[carrier] = mask
+
+    for command in scenario.commands:
+        if command.burst is None:
+            continue
+        sample_frames = np.nonzero(masks[command.carrier])[0]
+        command.start = int(sample_frames[command.window_sample])
+        command.cycle = max(0, command.start - command.lead) * scenario.num_carriers
+
+    truths = []
+    for spec in scenario.bursts:
+        config = scenario.carriers[spec.carrier]
+        length = len(streams[spec.carrier])
+        wave, truth = generator.burst_signal(spec, preambles[spec.carrier], config.noise_rms,
+                                             length)
+        streams[spec.carrier] = streams[spec.carrier] + wave
+        sample_frames = np.nonzero(masks[spec.carrier])[0]
+        whole = int(np.floor(spec.arrival))
+        truth.arrival_frame = sample_frames[whole] + (spec.arrival - whole)
+        truths.append(truth)
+
+    quantized = {}
+    for carrier, wave in streams.items():
+        i, q = generator.quantize_input(wave)
+        quantized[carrier] = (masks[carrier], i, q)
+    if 0 not in quantized:
+        # frame 0 must open with a valid beat in slot 0 so that the slot counter
+        # aligns on the first line
+        mask = np.zeros(frames, dtype=bool)
+        mask[0] = True
+        quantized[0] = (mask, np.zeros(1, dtype=np.int64), np.zeros(1, dtype=np.int64))
+    stream = tdm.interleave(scenario.num_carriers, frames, quantized)
+    tdm.inject_errors(stream, scenario.errors)
+    return stream, truths, preambles
+
+
+def _validate(command, scenario, last_end):
+    """Reason code for a command that fails intake validation, or 0."""
+    if command.carrier >= scenario.num_carriers:
+        return 11
+    fields_ok = (
+        1 <= command.window <= params.MAX_WINDOW
+        and 4 <= command.segments <= params.MAX_PREAMBLE // params.SEGMENT
+        and command.modulation <= 2
+        and command.pilot_len <= 4
+        and 1 <= command.payload <= params.MAX_PAYLOAD
+        and (command.pilot_len == 0 or 16 <= command.pilot_spacing <= 256)
+        and command.reserved == 0
+    )
+    if not fields_ok:
+        return 8
+    if last_end.get(command.carrier) is not None and command.start < last_end[command.carrier]:
+        return 10
+    return 0
+
+
+@dataclass
+class Expected:
+    command: Command
+    outcome: int
+    reason: int
+    arrival: float = None        # frame counter, samples
+    freq: float = None           # cycles per sample
+    count: int = 0
+    truth_arrival: float = None  # frame counter, samples
+    truth_symbols: np.ndarray = None
+    soft: np.ndarray = None
+    detail: dict = field(default_factory=dict)
+
+
+def expected_results(scenario, stream, truths, preambles):
+    carriers = tdm.deinterleave(stream)
+    fronts = {}
+    for carrier, config in scenario.carriers.items():
+        samples = carriers[carrier]
+        if len(samples.x) == 0:
+            continue
+        y, hist = receiver.front_end(samples.x[None, :], config.rolloff, scenario.acq_shift)
+        fronts[carrier] = (samples, y, hist)
+
+    results = []
+    last_end = {}
+    for command in sorted(scenario.commands, key=lambda c: c.cycle):
+        reason = _validate(command, scenario, last_end)
+        expect = getattr(command, "extra_expect", None)
+        if expect:
+            results.append(Expected(command, expect["outcome"], expect["reason"]))
+            continue
+        if reason:
+            results.append(Expected(command, receiver.OUTCOME_ABORTED, reason))
+            continue
+        last_end[command.carrier] = command.start + command.window * params.SPS
+        results.append(_receive_window(command, scenario, fronts, truths, preambles))
+    return results
+
+
+def _receive_window(command, scenario, fronts, truths, preambles):
+    config = scenario.carriers[command.carrier]
+    samples, y, hist = fronts[command.carrier]
+    # first carrier sample at or after the start frame
+    first_sample = int(np.searchsorted(samples.frame, command.start))
+    count = command.window * params.SPS
+    length = command.segments * params.SEGMENT
+    truth = None if command.burst is None else truths[command.burst]
+
+    modulation = {v: k for k, v in MOD_CODES.items()}[command.modulation]
+    rng = np.random.default_rng(0)
+    layout = generator.burst_layout(preambles[command.carrier][:length], modulation,
+                                    command.payload, command.pilot_len, command.pilot_spacing,
+                                    config.pilot_pattern, rng)
+    known = np.where(layout.kinds != generator.KIND_DATA, layout.symbols, 0.0)[None, :]
+    frame = demod.Frame(modulation, layout.kinds, known, length, command.pilot_len)
+    settings = demod.Settings(alpha=config.rolloff)
+    result = receiver.receive(y, hist, first_sample + params.MF_DELAY, count, frame, settings,
+                              scenario.acq_shift)
+
+    expected = Expected(command, int(result.outcome[0]), int(result.reason[0]))
+    if truth is not None:
+        expected.truth_arrival = truth.arrival_frame
+        expected.detail["truth_freq"] = truth.freq_cps
+        expected.detail["truth_phase"] = truth.spec.phase
+        expected.detail["truth_amplitude"] = truth.amplitude
+        expected.detail["truth_ppm"] = truth.spec.ppm
+        expected.truth_symbols = truth.layout.symbols[truth.layout.kinds == generator.KIND_DATA]
+    expected.detail["peak_s"] = float(result.search.peak_s[0])
+    expected.detail["runner_s"] = float(result.search.runner_s[0])
+    expected.detail["threshold"] = float(result.search.threshold[0])
+    if result.search.found[0]:
+        expected.detail["coarse_freq"] = float(result.search.freq[0])
+        expected.detail["coarse_frac"] = float(result.search.frac[0])
+        expected.detail["start_phase"] = float(result.search.phase[0])
+        expected.detail["gain_word"] = int(receiver.gain_word(
+            result.search.amplitude * receiver.history_scale(scenario.acq_shift))[0])
+        expected.detail["peak_frame"] = int(samples.frame[min(result.search.peak[0],
+                                                               len(samples.frame) - 1)])
+    if expected.outcome == receiver.OUTCOME_FOUND:
+        arrival = float(result.arrival[0])
+        whole = int(np.floor(arrival))
+        expected.arrival = samples.frame[whole] + (arrival - whole)
+        expected.freq = float(result.freq[0])
+        expected.count = command.payload
+        expected.soft = result.detail.soft[0]
+        expected.detail["slips"] = int(result.detail.slips[0])
+        gap_span = samples.gap[max(0, first_sample):result.launch[0] + 2 * layout.kinds.size + 64]
+        expected.detail["gap"] = bool(np.any(gap_span))
+    return expected
+
+
+def export(path, outdir):
+    scenario = load(path)
+    stream, truths, preambles = build(scenario)
+    results = expected_results(scenario, stream, truths, preambles)
+    os.makedirs(outdir, exist_ok=True)
+
+    with open(os.path.join(outdir, "samples.hex"), "w") as handle:
+        mask = (1 << params.IN_W) - 1
+        lines = [f"{int(v):x} {int(s):02x} {int(q) & mask:03x} {int(i) & mask:03x}\n"
+                 for v, s, q, i in zip(stream.valid, stream.slot, stream.q, stream.i)]
+        handle.writelines(lines)
+
+    with open(os.path.join(outdir, "commands.hex"), "w") as handle:
+        for command in sorted(scenario.commands, key=lambda c: c.cycle):
+            handle.write(f"{command.cycle:010x} {command.word():032x}\n")
+
+    with open(os.path.join(outdir, "pre.hex"), "w") as handle:
+        for carrier in range(scenario.num_carriers):
+            bits = preambles[carrier]
+            for word_index in range(params.MAX_PREAMBLE // 32):
+                word = 0
+                for bit in range(32):
+                    word |= int(bits[32 * word_index + bit]) << bit
+                handle.write(f"{carrier:02x} {word_index:x} {word:08x}\n")
+
+    with open(os.path.join(outdir, "carriers.txt"), "w") as handle:
+        handle.write("# carrier rolloff_code pilot_pattern rate_num rate_den active\n")
+        for carrier, config in scenario.carriers.items():
+            handle.write(f"{carrier} {rolloff_code(config.rolloff)} {config.pilot_pattern:x} "
+                         f"{config.rate[0]} {config.rate[1]} {int(config.active)}\n")
+        handle.write(f"# acq_shift {scenario.acq_shift}\n")
+
+    with open(os.path.join(outdir, "expected_desc.txt"), "w") as handle:
+        handle.write("# outcome reason tag carrier arrival freq count truth_arrival\n")
+        for item in results:
+            command = item.command
+            steps = 1 << params.ARRIVAL_FRAC_W
+            arrival = -1 if item.arrival is None else int(np.floor(item.arrival * steps + 0.5))
+            freq = 0 if item.freq is None else int(np.floor(item.freq * 65536 + 0.5))
+            truth = "-" if item.truth_arrival is None else f"{item.truth_arrival * steps:.3f}"
+            handle.write(f"{item.outcome} {item.reason} {command.tag} {command.carrier} "
+                         f"{arrival} {freq} {item.count} {truth}\n")
+
+    with open(os.path.join(outdir, "expected_soft.txt"), "w") as handle:
+        for item in results:
+            if item.soft is None:
+                continue
+            handle.write(f"burst {item.command.carrier} {item.command.tag} {len(item.soft)}\n")
+            for z in item.soft:
+                handle.write(f"{32 * z.real:.4f} {32 * z.imag:.4f}\n")
+
+    with open(os.path.join(outdir, "truth_symbols.txt"), "w") as handle:
+        for item in results:
+            if item.truth_symbols is None:
+                continue
+            handle.write(f"burst {item.command.carrier} {item.command.tag} "
+                         f"{len(item.truth_symbols)}\n")
+            for z in item.truth_symbols:
+                handle.write(f"{z.real:+.6f} {z.imag:+.6f}\n")
+
+    with open(os.path.join(outdir, "truth.json"), "w") as handle:
+        json.dump([_truth_record(item) for item in results], handle, indent=1)
+    return scenario, results
+
+
+def _truth_record(item):
+    record = {
+        "tag": item.command.tag,
+        "carrier": item.command.carrier,
+        "start": item.command.start,
+        "outcome": item.outcome,
+        "reason": receiver.REASONS.get(item.reason, str(item.reason)),
+        "arrival_model": item.arrival,
+        "arrival_truth": item.truth_arrival,
+        "freq_model": item.freq,
+    }
+    record.update({k: (float(v) if isinstance(v, (np.floating, float)) else v)
+                   for k, v in item.detail.items()})
+    return record

@@ -1,0 +1,62 @@
+import argparse
+import sys
+
+from common import np, run_batches, verdict
+
+from cnrmodel import params
+from cnrmodel.generator import BurstSpec
+
+TARGET = 0.99
+
+
+def main():
+    parser = argparse.ArgumentParser(description="detection rate at low Es/N0 per preamble length")
+    parser.add_argument("--full", action="store_true", help="2,000 bursts per length")
+    parser.add_argument("--bursts", type=int, default=None)
+    parser.add_argument("--esn0", type=float, default=3.0)
+    parser.add_argument("--preambles", type=int, nargs="*", default=[32, 64, 128])
+    parser.add_argument("--modulation", default="qpsk")
+    parser.add_argument("--rolloff", type=float, default=0.25)
+    parser.add_argument("--freq", type=float, default=0.02)
+    parser.add_argument("--ppm", type=float, default=100.0)
+    parser.add_argument("--window", type=int, default=16)
+    parser.add_argument("--seed", type=int, default=31)
+    args = parser.parse_args()
+    if args.bursts is None:
+        args.bursts = 2000 if args.full else 300
+
+    print(f"{args.modulation.upper()}, Es/N0 {args.esn0} dB, {args.bursts} bursts per length, "
+          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, window {args.window} symbols")
+    print("   L   passed   located   found    missed by reason")
+    ok = True
+    for preamble in args.preambles:
+        template = BurstSpec(modulation=args.modulation, preamble=preamble, payload=16,
+                             esn0_db=args.esn0, rolloff=args.rolloff, window=args.window)
+        passed = found = located = total = 0
+        reasons = np.zeros(16, dtype=np.int64)
+        for batch, result in run_batches(template, args.bursts, args.seed + preamble,
+                                         freq_range=args.freq, ppm_range=args.ppm,
+                                         window=args.window):
+            truth = np.array([t.arrival for t in batch.truths]) + params.MF_DELAY
+            coarse = result.search.peak + result.search.frac
+            hit = result.search.found & (np.abs(coarse - truth) <= 1.0)
+            passed += int(np.sum(result.search.found))
+            located += int(np.sum(hit))
+            found += int(np.sum((result.outcome == 0) & hit))
+            reasons += np.bincount(result.reason[result.outcome != 0], minlength=16)
+            total += len(truth)
+        rate = found / total
+        detail = ", ".join(f"{name} {count}" for name, count in
+                           zip(("none", "no_peak", "timing", "training", "carrier", "frequency",
+                                "ambiguity"), reasons[:7]) if count)
+        print(f"{preamble:4d}  {passed / total:7.4f}  {located / total:7.4f}  {rate:7.4f}   "
+              f"{detail or '-'}")
+        if preamble >= 64:
+            ok &= rate >= TARGET
+        elif rate < TARGET:
+            print(f"       L = {preamble} below {TARGET:.0%}, a known limit of 8-symbol segments")
+    return verdict(ok, f"found >= {TARGET:.0%} at L >= 64")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
