@@ -1,0 +1,209 @@
+`include "cnr_defs.vh"
+
+module cnr_timing_nco #(
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer CAR_W = `CNR_CAR_W,
+    parameter integer PHASE_F = 28,
+    parameter integer STEP_W = 27,
+    parameter integer MU_W = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // visit, stage 0
+    input wire                   in_valid,
+    input wire [      CAR_W-1:0] in_carrier,
+    input wire                   in_sample_valid,
+    input wire                   in_launch,
+    input wire [`CNR_FRAC_W-1:0] in_frac,
+
+    // loop filter output, stage 1
+    input wire signed [STEP_W-1:0] in_step,
+
+    // strobes, stage 2
+    output reg                  out_valid,
+    output reg  [    CAR_W-1:0] out_carrier,
+    output reg  [          1:0] out_count,
+    output reg                  out_first_sym,
+    output wire [     MU_W-1:0] out_mu0,
+    output wire [     MU_W-1:0] out_mu1,
+    output reg  [PHASE_F+2-1:0] out_pos0,
+    output reg  [PHASE_F+2-1:0] out_pos1,
+    output reg  [PHASE_F+2-1:0] out_phase,
+    output reg                  out_running,
+    output reg                  out_sample_valid,
+    output reg                  out_launch
+);
+
+  localparam integer PHASE_W = PHASE_F + 2;
+  localparam integer SUM_W = PHASE_F + 4;
+  localparam integer STATE_W = PHASE_W + 3;
+  localparam integer SPAN = 2;
+  localparam integer CTX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+
+  generate
+    if (SPAN > `CNR_LOOP_SPAN) begin : g_bad_span
+      cnr_elab_error_nco_span u_error ();
+    end
+  endgenerate
+
+  wire        [    STATE_W-1:0] ctx_rd_data;
+  reg                           ctx_wr_en;
+  reg         [    STATE_W-1:0] ctx_wr_data;
+
+  // stage 1
+  reg                           s1_valid_reg;
+  reg         [      CAR_W-1:0] s1_carrier_reg;
+  reg                           s1_sample_valid_reg;
+  reg                           s1_launch_reg;
+  reg         [`CNR_FRAC_W-1:0] s1_frac_reg;
+
+  wire        [    PHASE_W-1:0] s1_phase;
+  wire                          s1_next_sym;
+  wire                          s1_started;
+  wire                          s1_running;
+  wire signed [      SUM_W-1:0] s1_step;
+  wire signed [      SUM_W-1:0] s1_one;
+  wire signed [      SUM_W-1:0] s1_pos1;
+  // the integer bits above the phase range are zero whenever two strobes fall in one sample
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [      SUM_W-1:0] s1_pos2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // stage 2
+  reg                           s2_valid_reg;
+  reg         [      CAR_W-1:0] s2_carrier_reg;
+  reg                           s2_sample_valid_reg;
+  reg                           s2_launch_reg;
+  reg         [`CNR_FRAC_W-1:0] s2_frac_reg;
+  reg         [    PHASE_W-1:0] s2_phase_reg;
+  reg                           s2_next_sym_reg;
+  reg                           s2_started_reg;
+  reg                           s2_running_reg;
+  reg         [      SUM_W-1:0] s2_pos1_reg;
+  reg         [    PHASE_W-1:0] s2_pos2_reg;
+
+  reg                           strobe0;
+  reg                           strobe1;
+  reg         [    PHASE_W-1:0] phase_next;
+  reg                           next_sym_next;
+  reg                           running_next;
+  reg                           started_next;
+  wire        [    PHASE_W-1:0] launch_phase;
+
+  cnr_context_ram #(
+      .WIDTH       (STATE_W),
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CTX_W)
+  ) u_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (in_valid),
+      .rd_carrier(in_carrier[CTX_W-1:0]),
+      .rd_data   (ctx_rd_data),
+      .wr_en     (ctx_wr_en),
+      .wr_carrier(s2_carrier_reg[CTX_W-1:0]),
+      .wr_data   (ctx_wr_data)
+  );
+
+  // context fields
+  assign s1_phase    = ctx_rd_data[PHASE_W-1:0];
+  assign s1_next_sym = ctx_rd_data[PHASE_W];
+  assign s1_started  = ctx_rd_data[PHASE_W+1];
+  assign s1_running  = ctx_rd_data[PHASE_W+2];
+
+  // next two strobe positions with the step of the previous visit
+  assign s1_step = {{(SUM_W - STEP_W) {in_step[STEP_W-1]}}, in_step};
+  assign s1_one  = {{(SUM_W - PHASE_F - 1) {1'b0}}, 1'b1, {PHASE_F{1'b0}}};
+  assign s1_pos1 = $signed({2'b00, s1_phase}) + s1_one + s1_step;
+  assign s1_pos2 = $signed({2'b00, s1_phase}) + (s1_one <<< 1) + (s1_step <<< 1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      out_valid    <= 1'b0;
+    end else begin
+      s1_valid_reg <= in_valid;
+      s2_valid_reg <= s1_valid_reg;
+      out_valid    <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_carrier_reg      <= in_carrier;
+    s1_sample_valid_reg <= in_sample_valid;
+    s1_launch_reg       <= in_launch;
+    s1_frac_reg         <= in_frac;
+
+    s2_carrier_reg      <= s1_carrier_reg;
+    s2_sample_valid_reg <= s1_sample_valid_reg;
+    s2_launch_reg       <= s1_launch_reg;
+    s2_frac_reg         <= s1_frac_reg;
+    s2_phase_reg        <= s1_phase;
+    s2_next_sym_reg     <= s1_next_sym;
+    s2_started_reg      <= s1_started;
+    s2_running_reg      <= s1_running;
+    s2_pos1_reg         <= s1_pos1;
+    s2_pos2_reg         <= s1_pos2[PHASE_W-1:0];
+  end
+
+  // the first interpolant of a burst lies 1 + frac samples after the launch sample,
+  // which is 2 + frac after the base of the visit that follows the launch
+  assign launch_phase = {2'b10, {PHASE_F{1'b0}}} +
+      {{(PHASE_W - PHASE_F + 7 - `CNR_FRAC_W) {s2_frac_reg[`CNR_FRAC_W-1]}}, s2_frac_reg, {(PHASE_F - 7) {1'b0}}};
+
+  // strobe selection and next phase
+  always @(*) begin
+    strobe0       = 1'b0;
+    strobe1       = 1'b0;
+    phase_next    = s2_phase_reg;
+    next_sym_next = s2_next_sym_reg;
+    running_next  = s2_running_reg;
+    started_next  = s2_started_reg;
+
+    if (s2_sample_valid_reg && s2_running_reg) begin
+      if (s2_phase_reg[PHASE_W-1:PHASE_F] == 2'd0) begin
+        strobe0 = 1'b1;
+        started_next = 1'b1;
+        if (s2_pos1_reg[SUM_W-1:PHASE_F] == {(SUM_W - PHASE_F) {1'b0}}) begin
+          strobe1 = 1'b1;
+          phase_next = s2_pos2_reg - {2'b01, {PHASE_F{1'b0}}};
+        end else begin
+          phase_next = s2_pos1_reg[PHASE_W-1:0] - {2'b01, {PHASE_F{1'b0}}};
+          next_sym_next = !s2_next_sym_reg;
+        end
+      end else begin
+        phase_next = s2_phase_reg - {2'b01, {PHASE_F{1'b0}}};
+      end
+    end
+
+    if (s2_launch_reg) begin
+      phase_next    = launch_phase;
+      next_sym_next = 1'b0;
+      running_next  = 1'b1;
+      started_next  = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    ctx_wr_en   = s2_valid_reg;
+    ctx_wr_data = {running_next, started_next, next_sym_next, phase_next};
+  end
+
+  always @(posedge clk) begin
+    out_carrier      <= s2_carrier_reg;
+    out_count        <= {strobe1, strobe0 && !strobe1};
+    out_first_sym    <= s2_next_sym_reg;
+    out_pos0         <= s2_phase_reg;
+    out_pos1         <= s2_pos1_reg[PHASE_W-1:0];
+    out_phase        <= phase_next;
+    out_running      <= s2_running_reg && s2_started_reg;
+    out_sample_valid <= s2_sample_valid_reg;
+    out_launch       <= s2_launch_reg;
+  end
+
+  assign out_mu0 = out_pos0[PHASE_F-1-:MU_W];
+  assign out_mu1 = out_pos1[PHASE_F-1-:MU_W];
+
+endmodule

@@ -1,0 +1,266 @@
+`include "cnr_defs.vh"
+
+module cnr_timing_seq #(
+    parameter integer MU_W = 15,
+    parameter integer KPRE_W = 9,
+    parameter integer SYMS_W = `CNR_TIMEOUT_W,
+    parameter integer SEQ_W = 1 + 2 + KPRE_W + 1 + `CNR_PLEN_W + `CNR_PAY_W + `CNR_PSPACE_W + SYMS_W +
+        `CNR_SEG_W + `CNR_PAY_W + `CNR_PLEN_W + `CNR_PSPACE_W + `CNR_MOD_W +
+    `CNR_QIDX_W
+) (
+    input wire clk,
+
+    // carrier state and strobes of the visit
+    input wire [           SEQ_W-1:0] in_seq,
+    input wire                        in_lock,
+    input wire [                 1:0] nco_count,
+    input wire                        nco_first_sym,
+    input wire [            MU_W-1:0] nco_mu0,
+    input wire [            MU_W-1:0] nco_mu1,
+    input wire [                31:0] pre_word,
+    input wire [`CNR_PILOT_PAT_W-1:0] pilot_pattern,
+    input wire [  `CNR_TIMEOUT_W-1:0] timeout,
+
+    // launch and flush of the visit
+    input wire                     launch,
+    input wire                     abort,
+    input wire [  `CNR_QIDX_W-1:0] launch_qidx,
+    input wire [   `CNR_MOD_W-1:0] launch_mod,
+    input wire [   `CNR_SEG_W-1:0] launch_segments,
+    input wire [   `CNR_PAY_W-1:0] launch_payload,
+    input wire [  `CNR_PLEN_W-1:0] launch_pilot_len,
+    input wire [`CNR_PSPACE_W-1:0] launch_pilot_space,
+
+    // labels of the visit
+    output reg                    has_strobe,
+    output reg                    sym_here,
+    output reg                    sym_sel,
+    output reg  [       MU_W-1:0] mu_sym,
+    output reg                    pre_sym,
+    output reg                    pre_first,
+    output reg                    block_end,
+    output reg                    pre_bit,
+    output reg  [            1:0] emit_count,
+    output reg                    emit_sym,
+    output reg  [`CNR_KIND_W-1:0] kind,
+    output reg                    known,
+    output reg                    pre_end,
+    output reg                    last_sym,
+    output reg                    end_now,
+    output reg  [ `CNR_OUT_W-1:0] outcome,
+    output reg  [ `CNR_RSN_W-1:0] reason,
+    output reg  [ `CNR_BST_W-1:0] state,
+    output reg                    gardner_en,
+    output wire [`CNR_QIDX_W-1:0] burst_qidx,
+    output wire [ `CNR_MOD_W-1:0] burst_mod,
+    output wire [ `CNR_PAY_W-1:0] burst_payload,
+    output wire [ `CNR_SEG_W-1:0] burst_segments,
+
+    // carrier state after the visit, one stage later
+    output reg [SEQ_W-1:0] out_seq
+);
+
+  wire s3_active;
+  wire [1:0] s3_lead;
+  wire [KPRE_W-1:0] s3_kpre;
+  wire s3_in_pilot;
+  wire [`CNR_PLEN_W-1:0] s3_pilot_index;
+  wire [`CNR_PAY_W-1:0] s3_data_left;
+  wire [`CNR_PSPACE_W-1:0] s3_block_left;
+  wire [SYMS_W-1:0] s3_sym_count;
+  wire [`CNR_SEG_W-1:0] s3_segments;
+  wire [`CNR_PAY_W-1:0] s3_payload;
+  wire [`CNR_PLEN_W-1:0] s3_pilot_len;
+  wire [`CNR_PSPACE_W-1:0] s3_pilot_space;
+  wire [`CNR_MOD_W-1:0] s3_mod;
+  wire [`CNR_QIDX_W-1:0] s3_qidx;
+
+  assign {s3_active, s3_lead, s3_kpre, s3_in_pilot, s3_pilot_index, s3_data_left, s3_block_left, s3_sym_count,
+          s3_segments, s3_payload, s3_pilot_len, s3_pilot_space, s3_mod, s3_qidx} = in_seq;
+
+  wire [KPRE_W-1:0] pre_length;
+
+  assign pre_length = {s3_segments, 3'b000};
+
+  reg lead_in;
+  reg burst_sym;
+  reg in_pre;
+  reg pilot_sym;
+  reg data_sym;
+  reg pilot_bit;
+  reg timed_out;
+  reg end_overlap;
+  reg reached_payload;
+
+  reg next_active;
+  reg [1:0] next_lead;
+  reg [KPRE_W-1:0] next_kpre;
+  reg next_in_pilot;
+  reg [`CNR_PLEN_W-1:0] next_pilot_index;
+  reg [`CNR_PAY_W-1:0] next_data_left;
+  reg [`CNR_PSPACE_W-1:0] next_block_left;
+  reg [SYMS_W-1:0] next_sym_count;
+
+  always @(*) begin
+    has_strobe = s3_active && (nco_count != 2'd0);
+    sym_here = s3_active && ((nco_count != 2'd0 && nco_first_sym) || (nco_count == 2'd2 && !nco_first_sym));
+    sym_sel = !nco_first_sym;
+    mu_sym = sym_sel ? nco_mu1 : nco_mu0;
+    lead_in = s3_lead != 2'd0;
+    burst_sym = sym_here && !lead_in;
+    in_pre = s3_kpre != pre_length;
+    pre_sym = burst_sym && in_pre;
+    pilot_sym = burst_sym && !in_pre && s3_in_pilot;
+    data_sym = burst_sym && !in_pre && !s3_in_pilot;
+    pre_bit = pre_word[s3_kpre[4:0]];
+    pilot_bit = pilot_pattern[s3_pilot_index[1:0]];
+    timed_out = burst_sym && !in_lock && (s3_sym_count >= timeout);
+    last_sym = data_sym && (s3_data_left == {{(`CNR_PAY_W - 1) {1'b0}}, 1'b1}) && !timed_out;
+    reached_payload = !in_pre;
+    end_overlap = launch && s3_active && !abort && !timed_out && !last_sym;
+    end_now = !abort && (timed_out || last_sym || end_overlap);
+    gardner_en = burst_sym && (s3_sym_count != {SYMS_W{1'b0}}) && !timed_out && !abort;
+    pre_first = pre_sym && (s3_kpre == {KPRE_W{1'b0}});
+    block_end = pre_sym && (s3_kpre[3:0] == 4'hF);
+
+    // interpolants leave only for a running burst, never past its last symbol
+    if (!s3_active || abort || timed_out) begin
+      emit_count = 2'd0;
+    end else if (last_sym) begin
+      emit_count = sym_sel ? 2'd2 : 2'd1;
+    end else begin
+      emit_count = nco_count;
+    end
+    emit_sym = burst_sym && emit_count != 2'd0;
+
+    kind = `CNR_KIND_DATA;
+    known = 1'b0;
+    if (pre_sym) begin
+      kind  = `CNR_KIND_PREAMBLE;
+      known = pre_bit;
+    end else if (pilot_sym) begin
+      kind  = `CNR_KIND_PILOT;
+      known = pilot_bit;
+    end
+    pre_end = pre_sym && (s3_kpre == pre_length - 1'b1);
+
+    outcome = `CNR_OUT_FOUND;
+    reason  = `CNR_RSN_NONE;
+    if (timed_out) begin
+      outcome = `CNR_OUT_MISSED;
+      reason  = `CNR_RSN_TIMING;
+    end else if (end_overlap && !reached_payload) begin
+      outcome = `CNR_OUT_MISSED;
+      reason  = `CNR_RSN_OVERLAP;
+    end
+
+    if (launch) begin
+      state = `CNR_BST_TIMING;
+    end else if (s3_active) begin
+      state = in_lock ? `CNR_BST_TRAINING : `CNR_BST_TIMING;
+    end else begin
+      state = `CNR_BST_IDLE;
+    end
+  end
+
+  // symbol counts
+  always @(*) begin
+    next_active = s3_active && !abort && !end_now;
+    next_lead = s3_lead;
+    next_kpre = s3_kpre;
+    next_in_pilot = s3_in_pilot;
+    next_pilot_index = s3_pilot_index;
+    next_data_left = s3_data_left;
+    next_block_left = s3_block_left;
+    next_sym_count = s3_sym_count;
+
+    if (sym_here && lead_in) begin
+      next_lead = s3_lead - 1'b1;
+    end
+    if (burst_sym && s3_sym_count != {SYMS_W{1'b1}}) begin
+      next_sym_count = s3_sym_count + 1'b1;
+    end
+    if (pre_sym) begin
+      next_kpre = s3_kpre + 1'b1;
+    end
+    if (pilot_sym) begin
+      if (s3_pilot_index == s3_pilot_len - 1'b1) begin
+        next_in_pilot = 1'b0;
+      end else begin
+        next_pilot_index = s3_pilot_index + 1'b1;
+      end
+    end
+    if (data_sym) begin
+      next_data_left = s3_data_left - 1'b1;
+      if (s3_pilot_len != {`CNR_PLEN_W{1'b0}}) begin
+        if (s3_block_left == {{(`CNR_PSPACE_W - 1) {1'b0}}, 1'b1}) begin
+          next_block_left = s3_pilot_space;
+          if (!last_sym) begin
+            next_in_pilot = 1'b1;
+            next_pilot_index = {`CNR_PLEN_W{1'b0}};
+          end
+        end else begin
+          next_block_left = s3_block_left - 1'b1;
+        end
+      end
+    end
+
+    // a launch replaces whatever the carrier held
+    if (launch) begin
+      next_active = 1'b1;
+      next_lead = 2'd3;
+      next_kpre = {KPRE_W{1'b0}};
+      next_in_pilot = 1'b0;
+      next_pilot_index = {`CNR_PLEN_W{1'b0}};
+      next_data_left = launch_payload;
+      next_block_left = launch_pilot_space;
+      next_sym_count = {SYMS_W{1'b0}};
+    end
+  end
+
+
+  always @(posedge clk) begin
+    if (launch) begin
+      out_seq <= {
+        next_active,
+        next_lead,
+        next_kpre,
+        next_in_pilot,
+        next_pilot_index,
+        next_data_left,
+        next_block_left,
+        next_sym_count,
+        launch_segments,
+        launch_payload,
+        launch_pilot_len,
+        launch_pilot_space,
+        launch_mod,
+        launch_qidx
+      };
+    end else begin
+      out_seq <= {
+        next_active,
+        next_lead,
+        next_kpre,
+        next_in_pilot,
+        next_pilot_index,
+        next_data_left,
+        next_block_left,
+        next_sym_count,
+        s3_segments,
+        s3_payload,
+        s3_pilot_len,
+        s3_pilot_space,
+        s3_mod,
+        s3_qidx
+      };
+    end
+  end
+
+
+  assign burst_qidx = s3_qidx;
+  assign burst_mod = s3_mod;
+  assign burst_payload = s3_payload;
+  assign burst_segments = s3_segments;
+
+endmodule
