@@ -52,10 +52,10 @@ Address             Name                 Access Reset        Fields
                                                              history shift
 0x0024              MIN_LEAD             RW     16           [15:0] minimum command lead in frames
 0x0028              CAPTURE              RW     737          [15:0] capture limit, cycles per sample x 2^16
-0x0030              TM_KP_ACQ            RW     2621         [15:0] timing loop gains, gain x 2^16
-0x0034              TM_KI_ACQ            RW     26
-0x0038              TM_KP_TRK            RW     655
-0x003C              TM_KI_TRK            RW     2
+0x0030              TM_KP_ACQ            RW     1311         [15:0] proportional gain per interpolant x 2^16
+0x0034              TM_KI_ACQ            RW     1594         [15:0] integral gain per interpolant x 2^24
+0x0038              TM_KP_TRK            RW     328          as TM_KP_ACQ, after timing lock
+0x003C              TM_KI_TRK            RW     210          as TM_KI_ACQ, after timing lock
 0x0040              TM_LOCK              RW     32768        [15:0] timing lock threshold x 2^16
 0x0044              TM_TIMEOUT           RW     48           [11:0] timing lock timeout in symbols
 0x0048              LMS_MU               RW     0x00000807   [3:0] training step, [11:8] decision-directed
@@ -64,11 +64,11 @@ Address             Name                 Access Reset        Fields
 0x0050              FREEZE_HI            RW     19661
 0x0054              FREEZE_LO            RW     16384
 0x0058              TRAIN_TIMEOUT        RW     128          [11:0] training timeout in symbols
-0x0060              CR_KP_ACQ            RW     2621         [15:0] carrier loop gains, gain x 2^16
-0x0064              CR_KI_ACQ            RW     33
-0x0068              CR_KP_TRK            RW     1966
-0x006C              CR_KI_TRK            RW     20
-0x0070              CR_LOCK              RW     26214        [15:0] carrier lock threshold x 2^16
+0x0060              CR_KP_ACQ            RW     417          [15:0] proportional gain, cycles per radian x 2^16
+0x0064              CR_KI_ACQ            RW     1335         [15:0] integral gain, cycles per radian x 2^24
+0x0068              CR_KP_TRK            RW     313          as CR_KP_ACQ, after carrier lock
+0x006C              CR_KI_TRK            RW     801          as CR_KI_ACQ, after carrier lock
+0x0070              CR_LOCK              RW     26214        [15:0] smoothed squared phase error, rad^2 x 2^16
 0x0080              STAT_DROPS           RC     0            beats dropped for a wrong slot index
 0x0084              STAT_COMMANDS        RC     0            commands accepted
 0x0088              STAT_FOUND           RC     0            found descriptors sent

@@ -99,10 +99,10 @@ module cnr_regs #(
   localparam [`CNR_SHIFT_W-1:0] RESET_HIST_SHIFT = 4'd5;
   localparam [15:0] RESET_MIN_LEAD = 16'd16;
   localparam [`CNR_PHASE_W-1:0] RESET_CAPTURE = 16'd737;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KP_ACQ = 16'd2621;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KI_ACQ = 16'd26;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KP_TRK = 16'd655;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KI_TRK = 16'd2;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KP_ACQ = 16'd1311;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KI_ACQ = 16'd1594;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KP_TRK = 16'd328;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KI_TRK = 16'd210;
   localparam [15:0] RESET_TM_LOCK = 16'd32768;
   localparam [`CNR_TIMEOUT_W-1:0] RESET_TM_TIMEOUT = 12'd48;
   localparam [`CNR_SHIFT_W-1:0] RESET_LMS_MU_TRAIN = 4'd7;
@@ -111,10 +111,10 @@ module cnr_regs #(
   localparam [15:0] RESET_FREEZE_HI = 16'd19661;
   localparam [15:0] RESET_FREEZE_LO = 16'd16384;
   localparam [`CNR_TIMEOUT_W-1:0] RESET_TRAIN_TIMEOUT = 12'd128;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KP_ACQ = 16'd2621;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KI_ACQ = 16'd33;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KP_TRK = 16'd1966;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KI_TRK = 16'd20;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KP_ACQ = 16'd417;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KI_ACQ = 16'd1335;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KP_TRK = 16'd313;
+  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KI_TRK = 16'd801;
   localparam [15:0] RESET_CR_LOCK = 16'd26214;
 
   localparam [`CNR_ETA_W*ETA_MAX_ENTRIES-1:0] ETA_TABLE = `CNR_ETA_RESET;

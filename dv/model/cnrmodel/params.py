@@ -43,7 +43,7 @@ ETA_PFA = 3e-7                   # per-position false-alarm probability
 # timing loop: Gardner error at unit radius, kp in samples per unit error,
 # ki in samples per symbol per unit error
 TIMING_KP_ACQ = 0.040
-TIMING_KI_ACQ = 4.0e-4
+TIMING_KI_ACQ = 1.9e-4
 TIMING_KP_TRK = 0.010
 TIMING_KI_TRK = 2.5e-5
 TIMING_ACQ_SYMBOLS = 24          # payload symbols on acquisition gains

@@ -51,11 +51,8 @@ def main():
                                 "ambiguity"), reasons[:7]) if count)
         print(f"{preamble:4d}  {passed / total:7.4f}  {located / total:7.4f}  {rate:7.4f}   "
               f"{detail or '-'}")
-        if preamble >= 64:
-            ok &= rate >= TARGET
-        elif rate < TARGET:
-            print(f"       L = {preamble} below {TARGET:.0%}, a known limit of 8-symbol segments")
-    return verdict(ok, f"found >= {TARGET:.0%} at L >= 64")
+        ok &= rate >= TARGET
+    return verdict(ok, f"found >= {TARGET:.0%} at every length")
 
 
 if __name__ == "__main__":

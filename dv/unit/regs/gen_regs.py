@@ -109,6 +109,14 @@ def reset_values(num_carriers, max_preamble, queue_depth, ff_taps):
     def q16(x):
         return int(round(x * Q16))
 
+    # timing gains apply per interpolant, two per symbol
+    def per_interpolant(x, bits):
+        return int(round(x / 2 * 2**bits))
+
+    # carrier gains are held in cycles rather than radians
+    def per_cycle(x, bits):
+        return int(round(x / (2 * math.pi) * 2**bits))
+
     return {
         "ID": 0x434E5231,
         "PARAMS": num_carriers | (max_preamble << 8) | (queue_depth << 18) | (ff_taps << 24),
@@ -121,10 +129,10 @@ def reset_values(num_carriers, max_preamble, queue_depth, ff_taps):
         "SHIFTS": params.DC_SHIFT | (params.ACQ_SHIFT << 8),
         "MIN_LEAD": MIN_LEAD_RESET,
         "CAPTURE": int(round(params.CAPTURE_LIMIT / params.SPS * Q16)),
-        "TM_KP_ACQ": q16(params.TIMING_KP_ACQ),
-        "TM_KI_ACQ": q16(params.TIMING_KI_ACQ),
-        "TM_KP_TRK": q16(params.TIMING_KP_TRK),
-        "TM_KI_TRK": q16(params.TIMING_KI_TRK),
+        "TM_KP_ACQ": per_interpolant(params.TIMING_KP_ACQ, 16),
+        "TM_KI_ACQ": per_interpolant(params.TIMING_KI_ACQ, 24),
+        "TM_KP_TRK": per_interpolant(params.TIMING_KP_TRK, 16),
+        "TM_KI_TRK": per_interpolant(params.TIMING_KI_TRK, 24),
         "TM_LOCK": q16(params.TIMING_LOCK_THRESH),
         "TM_TIMEOUT": params.TIMING_LOCK_TIMEOUT,
         "LMS_MU": round(-math.log2(params.EQ_MU_TRAIN)) | (round(-math.log2(params.EQ_MU_DD)) << 8),
@@ -132,10 +140,10 @@ def reset_values(num_carriers, max_preamble, queue_depth, ff_taps):
         "FREEZE_HI": int(round(params.EQ_FREEZE_ON * POWER_SCALE)),
         "FREEZE_LO": int(round(params.EQ_FREEZE_OFF * POWER_SCALE)),
         "TRAIN_TIMEOUT": TRAIN_TIMEOUT_RESET,
-        "CR_KP_ACQ": q16(params.CARRIER_KP_ACQ),
-        "CR_KI_ACQ": q16(params.CARRIER_KI_ACQ),
-        "CR_KP_TRK": q16(params.CARRIER_KP_TRK),
-        "CR_KI_TRK": q16(params.CARRIER_KI_TRK),
+        "CR_KP_ACQ": per_cycle(params.CARRIER_KP_ACQ, 16),
+        "CR_KI_ACQ": per_cycle(params.CARRIER_KI_ACQ, 24),
+        "CR_KP_TRK": per_cycle(params.CARRIER_KP_TRK, 16),
+        "CR_KI_TRK": per_cycle(params.CARRIER_KI_TRK, 24),
         "CR_LOCK": q16(params.CARRIER_LOCK_THRESH),
         "STAT_DROPS": 0,
         "STAT_COMMANDS": 0,

@@ -1,0 +1,32 @@
+MODEL_MEASURE := dv/model/measure
+
+.PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
+  test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
+  test-model-slips test-model-bias test-model-bound model-full
+
+test-model-arrival:
+	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
+test-model-detect-32:
+	$(PYTHON) $(MODEL_MEASURE)/detection.py --preambles 32
+test-model-detect-64:
+	$(PYTHON) $(MODEL_MEASURE)/detection.py --preambles 64
+test-model-detect-128:
+	$(PYTHON) $(MODEL_MEASURE)/detection.py --preambles 128
+test-model-false-alarm:
+	$(PYTHON) $(MODEL_MEASURE)/false_alarm.py
+test-model-capture:
+	$(PYTHON) $(MODEL_MEASURE)/capture.py
+test-model-loss-qpsk:
+	$(PYTHON) $(MODEL_MEASURE)/impl_loss.py --modulation qpsk
+test-model-loss-8psk:
+	$(PYTHON) $(MODEL_MEASURE)/impl_loss.py --modulation 8psk
+test-model-slips:
+	$(PYTHON) $(MODEL_MEASURE)/slips.py
+test-model-bias:
+	$(PYTHON) $(MODEL_MEASURE)/derivative_bias.py
+test-model-bound:
+	$(PYTHON) $(MODEL_MEASURE)/soft_bound.py
+
+# complete figures, outside CI
+model-full:
+	$(PYTHON) $(MODEL_MEASURE)/run_all.py --full
