@@ -1,0 +1,626 @@
+`include "cnr_defs.vh"
+
+module cnr_tb #(
+    parameter int NUM_CARRIERS = 32,
+    parameter int MAX_PREAMBLE = 128,
+    parameter int FF_TAPS = 8
+);
+
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrParams = 16'h0004;
+  localparam logic [15:0] AddrCountLo = 16'h0010;
+  localparam logic [15:0] AddrCountHi = 16'h0014;
+  localparam logic [15:0] AddrLoadLo = 16'h0018;
+  localparam logic [15:0] AddrLoadHi = 16'h001C;
+  localparam logic [31:0] IdValue = 32'h434E_5231;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [15:0] AddrStatDrops = 16'h0080;
+
+  logic clk;
+  logic rst_n;
+
+  // 600 MHz nominal
+  initial clk = 1'b0;
+  always #0.833 clk = !clk;
+
+  // dut ports
+  logic                        s_axis_sample_tvalid;
+  logic [     2*`CNR_IN_W-1:0] s_axis_sample_tdata;
+  logic [      `CNR_CAR_W-1:0] s_axis_sample_tuser;
+  logic                        s_axis_cmd_tvalid;
+  logic                        s_axis_cmd_tready;
+  logic [      `CNR_CMD_W-1:0] s_axis_cmd_tdata;
+  logic                        m_axis_soft_tvalid;
+  logic                        m_axis_soft_tready;
+  logic [`CNR_SOFT_DATA_W-1:0] m_axis_soft_tdata;
+  logic [`CNR_SOFT_USER_W-1:0] m_axis_soft_tuser;
+  logic                        m_axis_soft_tlast;
+  logic                        m_axis_desc_tvalid;
+  logic                        m_axis_desc_tready;
+  logic [     `CNR_DESC_W-1:0] m_axis_desc_tdata;
+  logic                        s_axil_awvalid = 1'b0;
+  logic                        s_axil_awready;
+  logic [`CNR_AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic                        s_axil_wvalid = 1'b0;
+  logic                        s_axil_wready;
+  logic [`CNR_AXIL_DATA_W-1:0] s_axil_wdata = '0;
+  logic [                 3:0] s_axil_wstrb = '0;
+  logic                        s_axil_bvalid;
+  logic                        s_axil_bready = 1'b1;
+  logic [                 1:0] s_axil_bresp;
+  logic                        s_axil_arvalid = 1'b0;
+  logic                        s_axil_arready;
+  logic [`CNR_AXIL_ADDR_W-1:0] s_axil_araddr = '0;
+  logic                        s_axil_rvalid;
+  logic                        s_axil_rready = 1'b1;
+  logic [`CNR_AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [                 1:0] s_axil_rresp;
+
+  cnr_rx #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .MAX_PREAMBLE(MAX_PREAMBLE),
+      .FF_TAPS     (FF_TAPS)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axis_sample_tvalid(s_axis_sample_tvalid),
+      .s_axis_sample_tdata (s_axis_sample_tdata),
+      .s_axis_sample_tuser (s_axis_sample_tuser),
+      .s_axis_cmd_tvalid   (s_axis_cmd_tvalid),
+      .s_axis_cmd_tready   (s_axis_cmd_tready),
+      .s_axis_cmd_tdata    (s_axis_cmd_tdata),
+      .m_axis_soft_tvalid  (m_axis_soft_tvalid),
+      .m_axis_soft_tready  (m_axis_soft_tready),
+      .m_axis_soft_tdata   (m_axis_soft_tdata),
+      .m_axis_soft_tuser   (m_axis_soft_tuser),
+      .m_axis_soft_tlast   (m_axis_soft_tlast),
+      .m_axis_desc_tvalid  (m_axis_desc_tvalid),
+      .m_axis_desc_tready  (m_axis_desc_tready),
+      .m_axis_desc_tdata   (m_axis_desc_tdata),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp)
+  );
+
+  // stimulus and sinks
+  logic   run = 1'b0;
+  longint stream_clock;
+  logic   source_done;
+  int     commands_accepted;
+  int     commands_total;
+  logic   commands_done;
+  int     soft_ready_percent;
+  int     desc_ready_percent;
+
+  cnr_tb_source source (
+      .clk         (clk),
+      .run         (run),
+      .tvalid      (s_axis_sample_tvalid),
+      .tdata       (s_axis_sample_tdata),
+      .tuser       (s_axis_sample_tuser),
+      .stream_clock(stream_clock),
+      .done        (source_done)
+  );
+
+  cnr_tb_cmd_driver commands (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stream_clock(stream_clock),
+      .tready      (s_axis_cmd_tready),
+      .tvalid      (s_axis_cmd_tvalid),
+      .tdata       (s_axis_cmd_tdata),
+      .accepted    (commands_accepted),
+      .total       (commands_total),
+      .done        (commands_done)
+  );
+
+  cnr_tb_sink #(
+      .SALT(1)
+  ) soft_sink (
+      .clk          (clk),
+      .ready_percent(soft_ready_percent),
+      .tready       (m_axis_soft_tready)
+  );
+
+  cnr_tb_sink #(
+      .SALT(2)
+  ) desc_sink (
+      .clk          (clk),
+      .ready_percent(desc_ready_percent),
+      .tready       (m_axis_desc_tready)
+  );
+
+  // bench time base, frame 0 holds the first valid beat after reset
+  longint cycle;
+  longint align_base;
+  longint frame_now;
+  longint count_offset;
+  longint load_frame;
+  longint load_value;
+  longint sample_count;
+
+  initial begin
+    cycle = 0;
+    align_base = -1;
+    count_offset = 0;
+    load_frame = -1;
+    load_value = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      align_base   <= -1;
+      count_offset <= 0;
+      load_frame   <= -1;
+    end else begin
+      if (align_base < 0 && s_axis_sample_tvalid)
+        align_base <= stream_clock - longint'(s_axis_sample_tuser);
+      if (load_frame >= 0 && frame_now >= load_frame) begin
+        count_offset <= load_value - load_frame;
+        load_frame   <= -1;
+      end
+    end
+  end
+
+  assign frame_now = align_base < 0 ? 0 : (stream_clock - align_base) / longint'(NUM_CARRIERS);
+  assign sample_count = frame_now + count_offset;
+
+  // events behind the statistics counters, counted at the ports since the last reset
+  int accepted_at_reset;
+  int stat_expected[6];
+
+  initial begin
+    accepted_at_reset = 0;
+    foreach (stat_expected[k]) stat_expected[k] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_at_reset <= commands_accepted;
+      foreach (stat_expected[k]) stat_expected[k] <= 0;
+    end else begin
+      if (align_base >= 0 && s_axis_sample_tvalid
+          && longint'(s_axis_sample_tuser) != (stream_clock - align_base) % longint'(NUM_CARRIERS))
+        stat_expected[0] <= stat_expected[0] + 1;
+      stat_expected[1] <= commands_accepted - accepted_at_reset + int'(s_axis_cmd_tvalid
+                                                                       && s_axis_cmd_tready);
+      if (m_axis_desc_tvalid && m_axis_desc_tready) begin
+        case (m_axis_desc_tdata[`CNR_DESC_OUTCOME])
+          `CNR_OUT_FOUND: stat_expected[2] <= stat_expected[2] + 1;
+          `CNR_OUT_MISSED: stat_expected[3] <= stat_expected[3] + 1;
+          `CNR_OUT_ABORTED: stat_expected[4] <= stat_expected[4] + 1;
+          default: ;
+        endcase
+        if (m_axis_desc_tdata[`CNR_DESC_OVERFLOW]) stat_expected[5] <= stat_expected[5] + 1;
+      end
+    end
+  end
+
+  // checks
+  logic closing = 1'b0;
+  int   scoreboard_failures;
+  logic scoreboard_idle;
+  logic scoreboard_closed;
+  int   bench_failures = 0;
+  int   writes_open;
+  int   reads_open;
+
+  cnr_tb_scoreboard #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) scoreboard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .accepted    (commands_accepted),
+      .sample_count(sample_count),
+      .soft_tvalid (m_axis_soft_tvalid),
+      .soft_tready (m_axis_soft_tready),
+      .soft_tdata  (m_axis_soft_tdata),
+      .soft_tuser  (m_axis_soft_tuser),
+      .soft_tlast  (m_axis_soft_tlast),
+      .desc_tvalid (m_axis_desc_tvalid),
+      .desc_tready (m_axis_desc_tready),
+      .desc_tdata  (m_axis_desc_tdata),
+      .closing     (closing),
+      .failures    (scoreboard_failures),
+      .idle        (scoreboard_idle),
+      .closed      (scoreboard_closed)
+  );
+
+  cnr_tb_probe probe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample_count(sample_count),
+      .desc_tvalid (m_axis_desc_tvalid),
+      .desc_tready (m_axis_desc_tready),
+      .desc_tdata  (m_axis_desc_tdata)
+  );
+
+  cnr_tb_axis_check #(
+      .WIDTH(`CNR_SOFT_DATA_W + `CNR_SOFT_USER_W + 1),
+      .NAME ("m_axis_soft")
+  ) soft_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tvalid (m_axis_soft_tvalid),
+      .tready (m_axis_soft_tready),
+      .payload({m_axis_soft_tdata, m_axis_soft_tuser, m_axis_soft_tlast})
+  );
+
+  cnr_tb_axis_check #(
+      .WIDTH(`CNR_DESC_W),
+      .NAME ("m_axis_desc")
+  ) desc_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tvalid (m_axis_desc_tvalid),
+      .tready (m_axis_desc_tready),
+      .payload(m_axis_desc_tdata)
+  );
+
+  cnr_tb_axis_check #(
+      .WIDTH       (2),
+      .NAME        ("s_axil b"),
+      .STRICT_RESET(1'b0)
+  ) write_response_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tvalid (s_axil_bvalid),
+      .tready (s_axil_bready),
+      .payload(s_axil_bresp)
+  );
+
+  cnr_tb_axis_check #(
+      .WIDTH       (`CNR_AXIL_DATA_W + 2),
+      .NAME        ("s_axil r"),
+      .STRICT_RESET(1'b0)
+  ) read_response_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tvalid (s_axil_rvalid),
+      .tready (s_axil_rready),
+      .payload({s_axil_rdata, s_axil_rresp})
+  );
+
+  // bready and rready stay high and requests are counted from the handshakes, because a task
+  // that cleared a flag and the next task that set it in the same time step were seen to leave
+  // the flag cleared in Verilator
+  initial begin
+    writes_open = 0;
+    reads_open  = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + int'(s_axil_awvalid && s_axil_awready)
+          - int'(s_axil_bvalid && s_axil_bready);
+      reads_open <= reads_open + int'(s_axil_arvalid && s_axil_arready)
+          - int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  // no port takes a transfer while reset is asserted
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_cmd_tready && !s_axil_awready
+                   && !s_axil_wready && !s_axil_arready)
+  else begin
+    bench_failures++;
+    $error("a ready is high while reset is asserted");
+  end
+
+  response_requested :
+  assert property (@(posedge clk) rst_n |-> (!s_axil_bvalid || writes_open > 0)
+                   && (!s_axil_rvalid || reads_open > 0))
+  else begin
+    bench_failures++;
+    $error("s_axil response without a request (bvalid %0d rvalid %0d)", s_axil_bvalid,
+           s_axil_rvalid);
+  end
+
+  function automatic void bench_fail(string what, string stimulus, string expected, string seen);
+    bench_failures++;
+    $display("MISMATCH %s | stimulus %s | expected %s | seen %s", what, stimulus, expected, seen);
+  endfunction
+
+  // register access
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            output logic [1:0] resp);
+    bit address_pending;
+    bit data_pending;
+    address_pending = 1'b1;
+    data_pending = 1'b1;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= addr;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    while (address_pending || data_pending) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_pending = 1'b0;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_pending = 1'b0;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+    while (!(s_axil_bvalid && s_axil_bready)) @(posedge clk);
+    resp = s_axil_bresp;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= addr;
+    do @(posedge clk); while (!(s_axil_arvalid && s_axil_arready));
+    s_axil_arvalid <= 1'b0;
+    while (!(s_axil_rvalid && s_axil_rready)) @(posedge clk);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+  endtask
+
+  task automatic write_checked(input logic [15:0] addr, input logic [31:0] data,
+                               input logic [1:0] want);
+    logic [1:0] resp;
+    axil_write(addr, data, resp);
+    if (resp != want)
+      bench_fail("write response", $sformatf("write %h to %h", data, addr), $sformatf("%0d", want),
+                 $sformatf("%0d", resp));
+  endtask
+
+  task automatic read_checked(input logic [15:0] addr, input logic [31:0] want,
+                              input logic [31:0] mask, input logic [1:0] want_resp);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp != want_resp || ((data ^ want) & mask) != 0)
+      bench_fail("read", $sformatf("read %h", addr), $sformatf(
+                 "%h mask %h resp %0d", want, mask, want_resp), $sformatf("%h resp %0d", data, resp
+                 ));
+  endtask
+
+  task automatic check_identity();
+    logic [31:0] params;
+    params = 32'(NUM_CARRIERS) | (32'(MAX_PREAMBLE) << 8) | (32'(FF_TAPS) << 24);
+    read_checked(AddrId, IdValue, 32'hFFFF_FFFF, RespOkay);
+    read_checked(AddrParams, params, 32'h0F03_FFFF, RespOkay);
+  endtask
+
+  // one frame of slack, because the interface leaves open the clock at which the counter steps
+  task automatic check_count();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [1:0] low_resp;
+    logic [1:0] high_resp;
+    longint earliest;
+    longint latest;
+    longint count;
+    earliest = sample_count;
+    axil_read(AddrCountLo, low, low_resp);
+    axil_read(AddrCountHi, high, high_resp);
+    latest = sample_count;
+    count  = longint'({high[15:0], low});
+    if (low_resp != RespOkay || high_resp != RespOkay || high[31:16] != 0)
+      bench_fail("sample counter read", "read COUNT_LO then COUNT_HI",
+                 "responses 0, COUNT_HI[31:16] 0", $sformatf(
+                 "responses %0d %0d, COUNT_HI %h", low_resp, high_resp, high));
+    $display("count read %0d, bench count %0d..%0d", count, earliest, latest);
+    if (count < earliest - 1 || count > latest + 1)
+      bench_fail("sample counter", "read COUNT_LO then COUNT_HI", $sformatf(
+                 "%0d..%0d", earliest - 1, latest + 1), $sformatf("%0d", count));
+  endtask
+
+  task automatic load_count(input longint value);
+    write_checked(AddrLoadHi, 32'(value >> 32), RespOkay);
+    write_checked(AddrLoadLo, value[31:0], RespOkay);
+    load_value = value;
+    load_frame = frame_now + 1;
+  endtask
+
+  // valids rise together with rst_n, so every port is offered a transfer in the first cycle
+  task automatic apply_reset(input int length, input bit touch);
+    logic [31:0] data;
+    logic [ 1:0] read_resp;
+    logic [ 1:0] write_resp;
+    logic [ 3:0] readies;
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+    if (touch) begin
+      soft_ready_percent = 100;
+      desc_ready_percent = 100;
+      fork
+        axil_read(AddrId, data, read_resp);
+        axil_write(AddrLoadHi, 32'h0, write_resp);
+        begin
+          @(posedge clk);
+          readies = {s_axis_cmd_tready, s_axil_awready, s_axil_wready, s_axil_arready};
+          if (readies != 4'hF)
+            bench_fail("ready in the first cycle after reset", $sformatf(
+                       "reset of %0d cycles", length), "cmd, aw, w, ar ready 1111", $sformatf(
+                       "%b", readies));
+        end
+      join
+      if (data != IdValue || read_resp != RespOkay || write_resp != RespOkay)
+        bench_fail("access in the first cycle after reset", "read ID, write LOAD_HI", $sformatf(
+                   "%h, responses 0 and 0", IdValue), $sformatf(
+                   "%h, responses %0d and %0d", data, read_resp, write_resp));
+    end
+  endtask
+
+  task automatic load_registers(input string path);
+    int fd;
+    string line;
+    logic [31:0] addr;
+    logic [31:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "bench: cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%h %h", addr, data) != 2 || addr[31:16] != 0)
+        $fatal(1, "bench: unreadable register line %s", line);
+      write_checked(addr[15:0], data, RespOkay);
+    end
+    $fclose(fd);
+  endtask
+
+  // timed events on the stream clock
+  task automatic run_events(input string path);
+    int fd;
+    string line;
+    string word;
+    string option;
+    longint at;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+    longint value;
+    int fields;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "bench: cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%d %s", at, word) != 2) $fatal(1, "bench: unreadable event %s", line);
+      while (stream_clock < at) @(posedge clk);
+      case (word)
+        "write": begin
+          fields = $sscanf(line, "%d %s %h %h %h", at, word, a, b, c);
+          if (fields < 4) $fatal(1, "bench: write needs an address and data: %s", line);
+          write_checked(a[15:0], b, fields == 5 ? c[1:0] : RespOkay);
+        end
+        "read": begin
+          fields = $sscanf(line, "%d %s %h %h %h", at, word, a, b, c);
+          if (fields < 3) $fatal(1, "bench: read needs an address: %s", line);
+          read_checked(a[15:0], b, fields >= 4 ? (fields == 5 ? c : 32'hFFFF_FFFF) : 32'h0,
+                       RespOkay);
+        end
+        "soft_ready": begin
+          if ($sscanf(line, "%d %s %d", at, word, soft_ready_percent) != 3)
+            $fatal(1, "bench: soft_ready needs a percentage: %s", line);
+        end
+        "desc_ready": begin
+          if ($sscanf(line, "%d %s %d", at, word, desc_ready_percent) != 3)
+            $fatal(1, "bench: desc_ready needs a percentage: %s", line);
+        end
+        "reset": begin
+          fields = $sscanf(line, "%d %s %d %s", at, word, a, option);
+          if (fields < 3) $fatal(1, "bench: reset needs a length: %s", line);
+          apply_reset(int'(a), fields == 4 && option == "touch");
+        end
+        "count": check_count();
+        "load": begin
+          if ($sscanf(line, "%d %s %d", at, word, value) != 3)
+            $fatal(1, "bench: load needs a value: %s", line);
+          load_count(value);
+        end
+        default: $fatal(1, "bench: unknown event %s", word);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  string  test_name;
+  longint max_cycles;
+
+  // run once the streams are quiet, so no counter moves during the reads
+  task automatic check_statistics();
+    string names[6];
+    logic [31:0] value;
+    logic [1:0] resp;
+    names = '{
+        "STAT_DROPS",
+        "STAT_COMMANDS",
+        "STAT_FOUND",
+        "STAT_MISSED",
+        "STAT_ABORTED",
+        "STAT_OVERFLOWS"
+    };
+    for (int k = 0; k < 6; k++) begin
+      axil_read(AddrStatDrops + 16'(4 * k), value, resp);
+      if (resp != RespOkay || value != 32'(stat_expected[k]))
+        bench_fail("statistics counter", $sformatf("read %s", names[k]), $sformatf(
+                   "%0d, response 0", stat_expected[k]), $sformatf("%0d, response %0d", value, resp
+                   ));
+    end
+  endtask
+
+  task automatic finish_test(input string reason);
+    int total;
+    closing <= 1'b1;
+    while (!scoreboard_closed) @(posedge clk);
+    total = scoreboard_failures + bench_failures + soft_check.failures + desc_check.failures
+        + write_response_check.failures + read_response_check.failures;
+    if (reason != "") begin
+      $display("FAIL %s: %s, %0d mismatches", test_name, reason, total);
+      $fatal(1, "%s", reason);
+    end else if (total != 0) begin
+      $display("FAIL %s: %0d mismatches", test_name, total);
+      $fatal(1, "%0d mismatches", total);
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  initial begin : watchdog
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    wait (cycle >= max_cycles);
+    finish_test($sformatf(
+                "timeout after %0d cycles (%0d of %0d commands taken, stream clock %0d)",
+                max_cycles,
+                commands_accepted,
+                commands_total,
+                stream_clock
+                ));
+  end
+
+  initial begin : main
+    string regs_path;
+    string events_path;
+    int reset_cycles;
+    int drain_cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top";
+    if (!$value$plusargs("regs=%s", regs_path)) $fatal(1, "bench: +regs=FILE missing");
+    if (!$value$plusargs("events=%s", events_path)) $fatal(1, "bench: +events=FILE missing");
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 16;
+    if (!$value$plusargs("drain_cycles=%d", drain_cycles)) drain_cycles = 4000;
+
+    rst_n = 1'b0;
+    soft_ready_percent = 100;
+    desc_ready_percent = 100;
+    apply_reset(reset_cycles, 1'b1);
+    if (!$value$plusargs("soft_ready=%d", soft_ready_percent)) soft_ready_percent = 100;
+    if (!$value$plusargs("desc_ready=%d", desc_ready_percent)) desc_ready_percent = 100;
+    check_identity();
+    load_registers(regs_path);
+    run <= 1'b1;
+    run_events(events_path);
+
+    wait (source_done && commands_done && scoreboard_idle);
+    repeat (drain_cycles) @(posedge clk);
+    check_statistics();
+    finish_test("");
+  end
+
+endmodule

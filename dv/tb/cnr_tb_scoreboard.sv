@@ -1,0 +1,481 @@
+`include "cnr_defs.vh"
+
+module cnr_tb_scoreboard #(
+    parameter int NUM_CARRIERS = 32
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  int                            accepted,
+    input  longint                        sample_count,
+    input  logic                          soft_tvalid,
+    input  logic                          soft_tready,
+    input  logic   [`CNR_SOFT_DATA_W-1:0] soft_tdata,
+    input  logic   [`CNR_SOFT_USER_W-1:0] soft_tuser,
+    input  logic                          soft_tlast,
+    input  logic                          desc_tvalid,
+    input  logic                          desc_tready,
+    input  logic   [     `CNR_DESC_W-1:0] desc_tdata,
+    input  logic                          closing,
+    output int                            failures,
+    output logic                          idle,
+    output logic                          closed
+);
+
+  int failure_count = 0;
+  bit idle_now;
+  bit closed_now;
+
+  assign failures = failure_count;
+  assign idle = idle_now;
+  assign closed = closed_now;
+
+  localparam int CarrierSlots = 256;
+
+  function automatic logic [`CNR_DESC_W-1:0] field_mask();
+    logic [`CNR_DESC_W-1:0] mask;
+    mask = '0;
+    mask[`CNR_DESC_OUTCOME] = '1;
+    mask[`CNR_DESC_REASON] = '1;
+    mask[`CNR_DESC_CARRIER] = '1;
+    mask[`CNR_DESC_TAG] = '1;
+    mask[`CNR_DESC_ARRIVAL] = '1;
+    mask[`CNR_DESC_FREQ] = '1;
+    mask[`CNR_DESC_GAIN] = '1;
+    mask[`CNR_DESC_PEAK] = '1;
+    mask[`CNR_DESC_RUNNER] = '1;
+    mask[`CNR_DESC_THRESH] = '1;
+    mask[`CNR_DESC_TLOCK] = 1'b1;
+    mask[`CNR_DESC_CLOCK] = 1'b1;
+    mask[`CNR_DESC_FROZEN] = 1'b1;
+    mask[`CNR_DESC_GAP] = 1'b1;
+    mask[`CNR_DESC_OVERFLOW] = 1'b1;
+    mask[`CNR_DESC_TRUNC] = 1'b1;
+    mask[`CNR_DESC_SLIPS] = '1;
+    mask[`CNR_DESC_COUNT] = '1;
+    mask[`CNR_DESC_ERASURES] = '1;
+    return mask;
+  endfunction
+
+  localparam logic [`CNR_DESC_W-1:0] FieldMask = field_mask();
+  localparam int PrintLimit = 20;
+
+  typedef struct {
+    int     index;
+    int     carrier;
+    int     tag;
+    int     outcome;
+    int     reason;
+    int     count;
+    longint arrival;
+    longint arrival_truth;
+    int     frequency;
+    bit     truth_valid;
+  } desc_expect_t;
+
+  typedef struct {
+    int index;
+    int length;
+    int first;
+  } burst_expect_t;
+
+  typedef struct {
+    int index;
+    int beats;
+    int erasures;
+    bit aborted;
+  } burst_seen_t;
+
+  desc_expect_t  desc_expect         [CarrierSlots] [$];
+  burst_expect_t burst_expect        [CarrierSlots] [$];
+  // kept public because Verilator otherwise turns this array into a temporary of the one always
+  // block that uses it, and the array loses its contents between clocks
+  burst_seen_t   burst_seen          [CarrierSlots] [$]  /* verilator public_flat */;
+  int            soft_i              [           $];
+  int            soft_q              [           $];
+
+  // open burst per carrier
+  bit            open                [CarrierSlots];
+  bit            stray               [CarrierSlots];
+  burst_expect_t current             [CarrierSlots];
+  int            position            [CarrierSlots];
+  int            erasures            [CarrierSlots];
+  int            worst               [CarrierSlots];
+
+  int            soft_bound;
+  int            arrival_tolerance;
+  int            truth_tolerance;
+  int            frequency_tolerance;
+  int            soft_fd;
+  int            desc_fd;
+  int            report_fd;
+  bit            was_in_reset;
+  int            descriptors = 0;
+  int            beats = 0;
+
+  int            tally               [string];
+
+  function automatic void fail(string what, string stimulus, string expected, string seen);
+    failure_count++;
+    if (tally.exists(what)) tally[what]++;
+    else tally[what] = 1;
+    if (tally[what] <= PrintLimit) begin
+      $display("MISMATCH %s | stimulus %s | expected %s | seen %s", what, stimulus, expected, seen);
+      $fdisplay(report_fd, "MISMATCH %s | stimulus %s | expected %s | seen %s", what, stimulus,
+                expected, seen);
+    end
+  endfunction
+
+  function automatic longint distance(longint a, longint b);
+    return a > b ? a - b : b - a;
+  endfunction
+
+  function automatic string burst_name(int index, int carrier);
+    return $sformatf("command %0d carrier %0d", index, carrier);
+  endfunction
+
+  // expected data, written by the runner from the model export
+  initial begin
+    string outdir;
+    string path;
+    string line;
+    int fd;
+    desc_expect_t d;
+    burst_expect_t b;
+    int fields;
+    int i_milli;
+    int q_milli;
+    for (int c = 0; c < CarrierSlots; c++) begin
+      open[c] = 1'b0;
+      stray[c] = 1'b0;
+      position[c] = 0;
+      erasures[c] = 0;
+      worst[c] = 0;
+    end
+    idle_now = 1'b0;
+    closed_now = 1'b0;
+    was_in_reset = 1'b1;
+    if (!$value$plusargs("soft_bound=%d", soft_bound)) $fatal(1, "scoreboard: +soft_bound missing");
+    if (!$value$plusargs("arrival_tolerance=%d", arrival_tolerance))
+      $fatal(1, "scoreboard: +arrival_tolerance missing");
+    if (!$value$plusargs("truth_tolerance=%d", truth_tolerance))
+      $fatal(1, "scoreboard: +truth_tolerance missing");
+    if (!$value$plusargs("frequency_tolerance=%d", frequency_tolerance))
+      $fatal(1, "scoreboard: +frequency_tolerance missing");
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    soft_fd   = $fopen({outdir, "/soft.log"}, "w");
+    desc_fd   = $fopen({outdir, "/desc.log"}, "w");
+    report_fd = $fopen({outdir, "/scoreboard.log"}, "w");
+
+    if (!$value$plusargs("exp_desc=%s", path)) $fatal(1, "scoreboard: +exp_desc missing");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "scoreboard: cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
+      fields = $sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d",
+          d.index,
+          d.carrier,
+          d.tag,
+          d.outcome,
+          d.reason,
+          d.count,
+          d.arrival,
+          d.arrival_truth,
+          d.frequency,
+          d.truth_valid
+      );
+      if (fields != 10 || d.carrier < 0 || d.carrier >= CarrierSlots)
+        $fatal(1, "scoreboard: unreadable descriptor line %s", line);
+      desc_expect[d.carrier].push_back(d);
+    end
+    $fclose(fd);
+
+    if (!$value$plusargs("exp_soft=%s", path)) $fatal(1, "scoreboard: +exp_soft missing");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "scoreboard: cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      int carrier;
+      if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(
+              line, "burst %d %d %d", b.index, carrier, b.length
+          ) != 3 || carrier < 0 || carrier >= NUM_CARRIERS)
+        $fatal(1, "scoreboard: expected a burst header, read %s", line);
+      b.first = soft_i.size();
+      for (int k = 0; k < b.length; k++) begin
+        if ($fgets(line, fd) <= 0 || $sscanf(line, "%d %d", i_milli, q_milli) != 2)
+          $fatal(1, "scoreboard: burst %0d is short of symbols", b.index);
+        soft_i.push_back(i_milli);
+        soft_q.push_back(q_milli);
+      end
+      burst_expect[carrier].push_back(b);
+    end
+    $fclose(fd);
+  end
+
+  // floor(x + 1/2) saturated to the 8-bit range, as the interface defines the soft value
+  function automatic int soft_value(int milli);
+    int shifted;
+    int value;
+    shifted = milli + 500;
+    value   = shifted / 1000;
+    if (shifted < 0 && value * 1000 != shifted) value -= 1;
+    if (value > 127) return 127;
+    if (value < -128) return -128;
+    return value;
+  endfunction
+
+  task automatic take_soft();
+    int carrier;
+    bit abort;
+    bit erasure;
+    int got_i;
+    int got_q;
+    int want_i;
+    int want_q;
+    int model_i;
+    int model_q;
+    int error;
+    bit last_due;
+    burst_seen_t seen;
+    carrier = int'(soft_tuser[`CNR_CAR_W-1:0]);
+    abort   = soft_tuser[`CNR_SOFT_ABORT];
+    erasure = soft_tuser[`CNR_SOFT_ERASURE];
+    beats++;
+    $fdisplay(soft_fd, "%0d %h %h %0d", carrier, soft_tdata, soft_tuser, soft_tlast);
+
+    if (!open[carrier] && !stray[carrier]) begin
+      if (burst_expect[carrier].size() == 0) begin
+        fail("soft beat without a burst", $sformatf("carrier %0d", carrier), "no soft symbols",
+             $sformatf("beat %h tuser %h at count %0d", soft_tdata, soft_tuser, sample_count));
+        stray[carrier] = !soft_tlast;
+        return;
+      end
+      current[carrier] = burst_expect[carrier].pop_front();
+      open[carrier] = 1'b1;
+      position[carrier] = 0;
+      erasures[carrier] = 0;
+      worst[carrier] = 0;
+    end
+
+    if (stray[carrier]) begin
+      stray[carrier] = !soft_tlast;
+      return;
+    end
+
+    if (abort) begin
+      if (soft_tdata != '0)
+        fail("abort beat with a value", burst_name(current[carrier].index, carrier),
+             "zero soft value", $sformatf("%h", soft_tdata));
+      if (!soft_tlast)
+        fail("abort beat without tlast", burst_name(current[carrier].index, carrier),
+             "tlast with abort", "tlast low");
+      seen.index = current[carrier].index;
+      seen.beats = position[carrier];
+      seen.erasures = erasures[carrier];
+      seen.aborted = 1'b1;
+      burst_seen[carrier].push_back(seen);
+      open[carrier] = 1'b0;
+      return;
+    end
+
+    if (position[carrier] >= current[carrier].length) begin
+      fail("soft beat past the burst length", burst_name(current[carrier].index, carrier),
+           $sformatf("%0d symbols", current[carrier].length), $sformatf(
+           "beat %0d", position[carrier]));
+    end else if (erasure) begin
+      erasures[carrier]++;
+      if (soft_tdata != '0)
+        fail("erasure with a value", burst_name(current[carrier].index, carrier), "zero soft value",
+             $sformatf("%h at symbol %0d", soft_tdata, position[carrier]));
+    end else begin
+      got_i   = int'($signed(soft_tdata[`CNR_SOFT_W-1:0]));
+      got_q   = int'($signed(soft_tdata[2*`CNR_SOFT_W-1:`CNR_SOFT_W]));
+      model_i = soft_i[current[carrier].first+position[carrier]];
+      model_q = soft_q[current[carrier].first+position[carrier]];
+      want_i  = soft_value(model_i);
+      want_q  = soft_value(model_q);
+      error   = int'(distance(longint'(got_i), longint'(want_i)));
+      if (distance(longint'(got_q), longint'(want_q)) > longint'(error))
+        error = int'(distance(longint'(got_q), longint'(want_q)));
+      if (error > worst[carrier]) worst[carrier] = error;
+      if (error > soft_bound)
+        fail("soft symbol outside the bound", $sformatf(
+             "%s symbol %0d", burst_name(current[carrier].index, carrier), position[carrier]),
+             $sformatf(
+             "(%0d, %0d) +- %0d from model (%0.3f, %0.3f)",
+             want_i,
+             want_q,
+             soft_bound,
+             model_i / 1000.0,
+             model_q / 1000.0
+             ), $sformatf("(%0d, %0d)", got_i, got_q));
+    end
+
+    last_due = position[carrier] == current[carrier].length - 1;
+    if (soft_tlast != last_due)
+      fail("tlast position", burst_name(current[carrier].index, carrier), $sformatf(
+           "tlast on symbol %0d", current[carrier].length - 1), $sformatf(
+           "tlast %0d on symbol %0d", soft_tlast, position[carrier]));
+    position[carrier]++;
+
+    if (soft_tlast) begin
+      seen.index = current[carrier].index;
+      seen.beats = position[carrier];
+      seen.erasures = erasures[carrier];
+      seen.aborted = 1'b0;
+      burst_seen[carrier].push_back(seen);
+      open[carrier] = 1'b0;
+      $fdisplay(report_fd, "burst %s: %0d symbols, %0d erasures, worst error %0d soft LSB",
+                burst_name(seen.index, carrier), seen.beats, seen.erasures, worst[carrier]);
+    end
+  endtask
+
+  task automatic take_desc();
+    int carrier;
+    desc_expect_t want;
+    burst_seen_t seen;
+    int outcome;
+    int reason;
+    int tag;
+    int count;
+    int frequency;
+    int erasure_count;
+    longint arrival;
+    string name;
+    descriptors++;
+    carrier = int'(desc_tdata[`CNR_DESC_CARRIER]);
+    outcome = int'(desc_tdata[`CNR_DESC_OUTCOME]);
+    reason = int'(desc_tdata[`CNR_DESC_REASON]);
+    tag = int'(desc_tdata[`CNR_DESC_TAG]);
+    count = int'(desc_tdata[`CNR_DESC_COUNT]);
+    erasure_count = int'(desc_tdata[`CNR_DESC_ERASURES]);
+    frequency = int'($signed(desc_tdata[`CNR_DESC_FREQ]));
+    arrival = longint'(desc_tdata[`CNR_DESC_ARRIVAL]);
+    $fdisplay(desc_fd, "%h", desc_tdata);
+
+    if (desc_expect[carrier].size() == 0) begin
+      fail("descriptor without a window", $sformatf("carrier %0d tag %0d", carrier, tag),
+           "no descriptor", $sformatf(
+           "outcome %0d reason %0d at count %0d", outcome, reason, sample_count));
+      return;
+    end
+    want = desc_expect[carrier].pop_front();
+    name = burst_name(want.index, carrier);
+
+    if ((desc_tdata & ~FieldMask) != '0)
+      fail("descriptor reserved bits", name, "zero", $sformatf("%h", desc_tdata & ~FieldMask));
+    if (outcome == int'(`CNR_OUT_MISSED) && reason == int'(`CNR_RSN_NO_PEAK)
+        && (arrival != 0 || frequency != 0 || desc_tdata[`CNR_DESC_GAIN] != '0))
+      fail("unmeasured fields of a window without a peak", name, "arrival, frequency, gain zero",
+           $sformatf("%0d, %0d, %0d", arrival, frequency, desc_tdata[`CNR_DESC_GAIN]));
+
+    if (tag != want.tag)
+      fail("descriptor tag", name, $sformatf("tag %0d", want.tag), $sformatf("tag %0d", tag));
+    if (outcome != want.outcome || reason != want.reason)
+      fail("descriptor outcome", name, $sformatf("outcome %0d reason %0d", want.outcome, want.reason
+           ), $sformatf("outcome %0d reason %0d", outcome, reason));
+    if (count != want.count)
+      fail("descriptor symbol count", name, $sformatf("%0d", want.count), $sformatf("%0d", count));
+
+    if (want.outcome == int'(`CNR_OUT_FOUND) && outcome == int'(`CNR_OUT_FOUND)) begin
+      if (distance(arrival, want.arrival) > longint'(arrival_tolerance))
+        fail("arrival against the model", name, $sformatf(
+             "%0d +- %0d (1/256 symbol)", want.arrival, arrival_tolerance), $sformatf("%0d", arrival
+             ));
+      if (want.truth_valid && distance(arrival, want.arrival_truth) > longint'(truth_tolerance))
+        fail("arrival against the truth", name, $sformatf(
+             "%0d +- %0d (1/256 symbol)", want.arrival_truth, truth_tolerance), $sformatf(
+             "%0d", arrival));
+      if (distance(longint'(frequency), longint'(want.frequency)) > longint'(frequency_tolerance))
+        fail("frequency against the model", name, $sformatf(
+             "%0d +- %0d (2^-16 cycle per sample)", want.frequency, frequency_tolerance), $sformatf(
+             "%0d", frequency));
+
+      // a found burst reports after its tlast beat
+      if (burst_seen[carrier].size() == 0 || burst_seen[carrier][0].index != want.index) begin
+        fail("descriptor ahead of its tlast beat", name, "all soft symbols first",
+             open[carrier] ? $sformatf("%0d symbols so far", position[carrier]) : "no soft burst");
+      end else begin
+        seen = burst_seen[carrier].pop_front();
+        if (seen.beats != count)
+          fail("descriptor count against soft beats", name, $sformatf("%0d beats", seen.beats),
+               $sformatf("count %0d", count));
+        if (seen.erasures != erasure_count || desc_tdata[`CNR_DESC_OVERFLOW] != (seen.erasures != 0))
+          fail("erasure accounting", name, $sformatf("%0d erasures", seen.erasures), $sformatf(
+               "erasure count %0d overflow %0d", erasure_count, desc_tdata[`CNR_DESC_OVERFLOW]));
+      end
+    end else if (burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index) begin
+      seen = burst_seen[carrier].pop_front();
+      if (!seen.aborted)
+        fail("soft burst for a window not found", name, "no soft symbols", $sformatf(
+             "%0d soft beats", seen.beats));
+    end
+  endtask
+
+  // reset ends every accepted window without a descriptor
+  task automatic drop_accepted();
+    int dropped;
+    dropped = 0;
+    for (int c = 0; c < CarrierSlots; c++) begin
+      while (desc_expect[c].size() != 0 && desc_expect[c][0].index < accepted) begin
+        void'(desc_expect[c].pop_front());
+        dropped++;
+      end
+      while (burst_expect[c].size() != 0 && burst_expect[c][0].index < accepted)
+      void'(burst_expect[c].pop_front());
+      burst_seen[c].delete();
+      open[c]  = 1'b0;
+      stray[c] = 1'b0;
+    end
+    $fdisplay(report_fd, "reset at count %0d: %0d windows dropped", sample_count, dropped);
+  endtask
+
+  task automatic report_leftovers();
+    for (int c = 0; c < CarrierSlots; c++) begin
+      for (int k = 0; k < desc_expect[c].size(); k++)
+      fail("descriptor missing", burst_name(desc_expect[c][k].index, c), $sformatf(
+           "outcome %0d reason %0d tag %0d",
+           desc_expect[c][k].outcome,
+           desc_expect[c][k].reason,
+           desc_expect[c][k].tag
+           ), "none");
+      if (open[c])
+        fail("soft burst incomplete", burst_name(current[c].index, c), $sformatf(
+             "%0d symbols", current[c].length), $sformatf("%0d symbols", position[c]));
+      for (int k = 0; k < burst_expect[c].size(); k++)
+      fail("soft burst missing", burst_name(burst_expect[c][k].index, c), $sformatf(
+           "%0d symbols", burst_expect[c][k].length), "none");
+    end
+    foreach (tally[what]) $fdisplay(report_fd, "%0d x %s", tally[what], what);
+    $fdisplay(report_fd, "%0d descriptors, %0d soft beats, %0d failures", descriptors, beats,
+              failure_count);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!was_in_reset) drop_accepted();
+      was_in_reset <= 1'b1;
+    end else begin
+      was_in_reset <= 1'b0;
+      if (soft_tvalid && soft_tready) take_soft();
+      if (desc_tvalid && desc_tready) take_desc();
+    end
+    if (closing && !closed_now) begin
+      report_leftovers();
+      closed_now <= 1'b1;
+    end
+    idle_now <= nothing_owed();
+  end
+
+  function automatic bit nothing_owed();
+    for (int c = 0; c < CarrierSlots; c++)
+    if (desc_expect[c].size() != 0 || burst_expect[c].size() != 0 || open[c]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+endmodule

@@ -1,0 +1,22 @@
+TB_DIR := dv/tb
+TB_TESTS ?= one_qpsk_burst
+TB_SEED ?=
+TB_DUT ?=
+TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py $(if $(TB_SEED),--seed $(TB_SEED)) $(if $(TB_DUT),--dut $(TB_DUT))
+TB_SOURCES := $(addprefix $(TB_DIR)/,cnr_tb_source.sv cnr_tb_cmd_driver.sv cnr_tb_sink.sv \
+	cnr_tb_axis_check.sv cnr_tb_scoreboard.sv cnr_tb_probe.sv cnr_tb.sv)
+
+.PHONY: test-top sim-top lint-tb
+
+# the CI set, in Verilator from random initial state with assertions on
+test-top:
+	$(TB_RUN) --tool verilator --build $(BUILD)/tb-verilator $(TB_TESTS)
+
+# the same tests in the simulator, whose command line SIM_TOP_CMD comes from tools/
+sim-top:
+	$(TB_RUN) --tool sim --sim-cmd '$(SIM_TOP_CMD)' --error-pattern '$(SIM_ERROR_PATTERN)' \
+		--build $(BUILD)/tb-sim $(TB_TESTS)
+
+lint-tb:
+	$(VERILATOR) --lint-only -Wall --timing --assert --timescale 1ns/1ps -I$(RTL_DIR) -I$(TB_DIR) \
+		--top-module cnr_tb -F $(RTL_DIR)/cnr_rx_32.f $(TB_SOURCES)

@@ -1,0 +1,175 @@
+"""Turn the model's vector export into the files the testbench reads.
+
+The bench reads integers only: soft values in thousandths of a soft LSB,
+arrival times in 1/256 symbol, frequencies in 2^-16 cycle per sample.
+"""
+
+import importlib
+import json
+import pathlib
+
+MODEL_PACKAGE = "cnrmodel"
+
+PREAMBLE_BASE = 0x2000
+PREAMBLE_STRIDE = 32
+CARRIER_CFG_BASE = 0x1000
+CARRIER_CFG_STRIDE = 16
+SHIFTS_ADDRESS = 0x0020
+
+# soft LSB against sat8(round(32 z)) of the model, derived in doc/model.rst
+SOFT_BOUND = 1
+
+OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
+
+
+class VectorError(ValueError):
+    pass
+
+
+def data_lines(path):
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            yield number, line.split()
+
+
+def soft_bound(test):
+    if "soft_bound" in test:
+        return test["soft_bound"], "test file"
+    return SOFT_BOUND, "model derivation"
+
+
+def convert_commands(source, target):
+    lines = []
+    for number, words in data_lines(source):
+        if len(words) != 2 or len(words[1]) > 32:
+            raise VectorError(f"{source.name}:{number}: expected CYCLE HEX128")
+        lines.append(f"{int(words[0], 16)} {int(words[1], 16):032x}")
+    target.write_text("\n".join(lines) + "\n")
+    return len(lines)
+
+
+def convert_registers(vectors, target, num_carriers, extra_regs):
+    """Preamble tables, carrier configuration and shifts as register writes."""
+    lines = []
+    pre = vectors / "pre.hex"
+    for number, words in data_lines(pre):
+        if len(words) != 3:
+            raise VectorError(f"{pre.name}:{number}: expected CARRIER WORD VALUE")
+        carrier, word, value = (int(word, 16) for word in words)
+        if carrier < num_carriers:
+            lines.append((PREAMBLE_BASE + PREAMBLE_STRIDE * carrier + 4 * word, value))
+
+    carriers = vectors / "carriers.txt"
+    acq_shift = None
+    if carriers.exists():
+        for raw in carriers.read_text().splitlines():
+            if raw.startswith("# acq_shift"):
+                acq_shift = int(raw.split()[2])
+        for number, words in data_lines(carriers):
+            if len(words) != 6:
+                raise VectorError(f"{carriers.name}:{number}: expected 6 fields")
+            carrier, rolloff, pattern = int(words[0]), int(words[1]), int(words[2], 16)
+            if carrier < num_carriers:
+                lines.append((CARRIER_CFG_BASE + CARRIER_CFG_STRIDE * carrier,
+                              1 | rolloff << 1 | pattern << 4))
+    if acq_shift is not None:
+        params = importlib.import_module(f"{MODEL_PACKAGE}.params")
+        lines.append((SHIFTS_ADDRESS, params.DC_SHIFT | acq_shift << 8))
+
+    lines += extra_regs
+    target.write_text("".join(f"{address:04x} {value:08x}\n" for address, value in lines))
+
+
+def convert_desc(source, target):
+    """One line per window, in command order:
+    outcome reason tag carrier arrival frequency count truth_arrival
+    (arrival and truth in 1/256 symbol, '-' where there is none)."""
+    lines = []
+    for index, (number, words) in enumerate(data_lines(source)):
+        if len(words) != 8:
+            raise VectorError(f"{source.name}:{number}: expected 8 fields")
+        outcome = OUTCOMES.get(words[0].lower())
+        outcome = int(words[0]) if outcome is None else outcome
+        reason, tag, carrier = int(words[1]), int(words[2]), int(words[3])
+        arrival = 0 if words[4] == "-" else int(words[4])
+        frequency = 0 if words[5] == "-" else int(words[5])
+        count = int(words[6])
+        truth_valid = words[7] != "-"
+        truth = int(round(float(words[7]))) if truth_valid else 0
+        lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
+                     f"{frequency} {int(truth_valid)}")
+    target.write_text("\n".join(lines) + "\n")
+    return len(lines)
+
+
+def convert_soft(source, target, desc_lines):
+    """Bursts in command order: a line 'burst CARRIER TAG N', then N lines 'I Q'
+    with the model's soft values (32 z)."""
+    found = [line.split() for line in desc_lines if line.split()[3] == "0"]
+    lines = []
+    rows = list(data_lines(source))
+    position = 0
+    burst = 0
+    while position < len(rows):
+        number, words = rows[position]
+        if words[0] != "burst" or len(words) != 4:
+            raise VectorError(f"{source.name}:{number}: expected 'burst CARRIER TAG N'")
+        carrier, tag, length = int(words[1]), int(words[2]), int(words[3])
+        if burst >= len(found) or int(found[burst][1]) != carrier or int(found[burst][2]) != tag:
+            raise VectorError(f"{source.name}:{number}: burst {burst} has no found window")
+        symbols = rows[position + 1:position + 1 + length]
+        if len(symbols) != length or any(len(words) != 2 for _, words in symbols):
+            raise VectorError(f"{source.name}:{number}: burst {burst} is short of symbols")
+        lines.append(f"burst {found[burst][0]} {carrier} {length}")
+        lines += [f"{round(float(i) * 1000)} {round(float(q) * 1000)}" for _, (i, q) in symbols]
+        position += 1 + length
+        burst += 1
+    target.write_text("\n".join(lines) + "\n")
+
+
+def convert_estimates(source, target):
+    """Model and truth estimates per window, as text for the estimator log.
+    Frequencies become fractions of the symbol rate, arrivals stay in frames."""
+    lines = []
+    windows = json.loads(source.read_text()) if source.exists() else []
+
+    def value(item, key, scale=1.0, digits=4):
+        return "-" if item.get(key) is None else f"{item[key] * scale:.{digits}f}"
+
+    for item in windows:
+        lines.append(f"{item['carrier']} {item['tag']} model arrival {value(item, 'arrival_model')} "
+                     f"frequency {value(item, 'freq_model', 2.0, 5)} "
+                     f"coarse {value(item, 'coarse_freq', 2.0, 5)} "
+                     f"peak {value(item, 'peak_s', digits=0)} runner {value(item, 'runner_s', digits=0)} "
+                     f"threshold {value(item, 'threshold', digits=0)} "
+                     f"truth arrival {value(item, 'arrival_truth')} "
+                     f"frequency {value(item, 'truth_freq', 2.0, 5)}")
+    target.write_text("".join(line + "\n" for line in lines))
+
+
+def prepare(test, vectors, outdir):
+    vectors = pathlib.Path(vectors)
+    outdir = pathlib.Path(outdir)
+    need = ["samples.hex", "commands.hex", "pre.hex", "expected_soft.txt", "expected_desc.txt"]
+    missing = [name for name in need if not (vectors / name).exists()]
+    if missing:
+        raise VectorError(f"model export lacks {', '.join(missing)}")
+    files = {
+        "samples": vectors / "samples.hex",
+        "commands": outdir / "cmd.txt",
+        "regs": outdir / "regs.txt",
+        "events": outdir / "events.txt",
+        "exp_desc": outdir / "exp_desc.txt",
+        "exp_soft": outdir / "exp_soft.txt",
+        "estimates": outdir / "model_estimates.txt",
+    }
+    convert_commands(vectors / "commands.hex", files["commands"])
+    convert_registers(vectors, files["regs"], test["params"]["NUM_CARRIERS"], test["regs"])
+    convert_desc(vectors / "expected_desc.txt", files["exp_desc"])
+    convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
+                 files["exp_desc"].read_text().splitlines())
+    convert_estimates(vectors / "truth.json", files["estimates"])
+    files["events"].write_text("".join(f"{at} {event}\n" for at, event in test["events"]))
+    files["soft_bound"], files["bound_source"] = soft_bound(test)
+    return files
