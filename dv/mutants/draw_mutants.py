@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to the mutant table.
+
+Lines are drawn once with shuf from a fixed random source, half from control
+logic and half from datapath logic, and each line gets the first operator of
+the fixed list that applies to it. Existing rows are never changed; a later
+draw only adds rows.
+"""
+import argparse
+import pathlib
+import re
+import subprocess
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("ge-to-gt", r">=", ">"),
+    ("le-to-lt", r"<=(?=[^=]*;)(?!.*<=)", "<"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("add-to-sub", r"(?<=\w|\)) \+ (?=\w|\()", " - "),
+    ("sub-to-add", r"(?<=\w|\)) - (?=\w|\()", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("invert", r"(?<![~!])!(?!=)", ""),
+]
+
+# unit: (kind, file prefixes, catching test)
+UNITS = {
+    "ingest": ("control", ["cnr_ingest"], "test-ingest"),
+    "burst_ctrl": ("control", ["cnr_burst_ctrl", "cnr_bc_"], "test-bc"),
+    "output": ("control", ["cnr_output"], "test-output"),
+    "regs": ("control", ["cnr_regs"], "test-regs"),
+    "mf": ("datapath", ["cnr_mf"], "test-mf"),
+    "replay": ("datapath", ["cnr_replay", "cnr_derotator", "cnr_sincos"], "test-ingest"),
+    "acq": ("datapath", ["cnr_acq"], "test-acq"),
+    "timing": ("datapath", ["cnr_timing", "cnr_farrow"], "test-timing"),
+    "eq": ("datapath", ["cnr_eq"], "test-eq"),
+    "carrier": ("datapath", ["cnr_carrier"], "test-carrier"),
+}
+
+
+def unit_of(path):
+    for unit, (_, prefixes, _) in UNITS.items():
+        if any(path.name.startswith(p) for p in prefixes):
+            return unit
+    return None
+
+
+def logic_line(text):
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//"):
+        return False
+    if re.match(r"(input|output|wire|reg|localparam|parameter|`|module|endmodule|integer|genvar)\b", stripped):
+        return False
+    return True
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for name, pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, code, count=1)
+        if count and new != code:
+            return name, new + ("//" + comment if comment else "")
+    return None, None
+
+
+def candidates(rtl, kind):
+    # only lines whose text is unique in the RTL, so that a row can follow its line if it moves
+    seen = {}
+    for path in rtl.glob("cnr_*.v"):
+        for text in path.read_text().splitlines():
+            seen[text.strip()] = seen.get(text.strip(), 0) + 1
+    rows = []
+    for path in sorted(rtl.glob("cnr_*.v")):
+        unit = unit_of(path)
+        if unit is None or UNITS[unit][0] != kind:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if logic_line(text) and seen[text.strip()] == 1 and mutate(text)[0]:
+                rows.append("%s:%d" % (path.name, number))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = "/tmp/cnr_mutant_seed_%d" % seed
+    pathlib.Path(source).write_bytes((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return out.stdout.split()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=20261220)
+    args = parser.parse_args()
+
+    rtl = pathlib.Path(args.rtl)
+    table = pathlib.Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
+    header = "id\tunit\tkind\tfile\tline\toperator\told\tnew\tcatching_test"
+    if not existing:
+        existing = [header]
+    taken = {tuple(r.split("\t")[3:5]) for r in existing[1:]}
+    next_id = len(existing)
+
+    rows = []
+    for kind in ("control", "datapath"):
+        pool = [c for c in candidates(rtl, kind) if tuple(c.split(":")) not in taken]
+        for pick in shuf(pool, args.count // 2, args.seed):
+            name, number = pick.split(":")
+            path = rtl / name
+            old = path.read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(old)
+            unit = unit_of(path)
+            rows.append("M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s" % (
+                next_id, unit, kind, name, number, operator, old.strip(), new.strip(), UNITS[unit][2]))
+            next_id += 1
+
+    table.write_text("\n".join(existing + rows) + "\n")
+    print("added %d rows to %s" % (len(rows), table))
+
+
+if __name__ == "__main__":
+    main()
