@@ -8,3 +8,7 @@ elab:
 	  echo "elab: $(RTL_DIR)/cnr_rx_$$n.f"; \
 	  $(GATESYN) lint --top cnr_rx --rules chip --no-latches --check-all -F $(RTL_DIR)/cnr_rx_$$n.f; \
 	done
+
+# top-level tests in the simulator, from a random two-state start of the design
+SIM_TOP_CMD = $(POPPY) sim -f {flist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
+SIM_ERROR_PATTERN = [ProcAssertFail]
