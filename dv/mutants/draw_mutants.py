@@ -18,7 +18,7 @@ OPERATORS = [
     ("and-to-or", r"&&", "||"),
     ("or-to-and", r"\|\|", "&&"),
     ("ge-to-gt", r">=", ">"),
-    ("le-to-lt", r"<=(?=[^=]*;)(?!.*<=)", "<"),
+    ("le-to-lt", r"(?<=[\w)\]] )<=(?= [\w(])", "<"),
     ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
     ("gt-to-ge", r"(?<![>=-])>(?![>=])", ">="),
     ("add-to-sub", r"(?<=\w|\)) \+ (?=\w|\()", " - "),
@@ -59,11 +59,18 @@ def logic_line(text):
     return True
 
 
+def in_parentheses(code, position):
+    return code[:position].count("(") > code[:position].count(")")
+
+
 def mutate(text):
     code, _, comment = text.partition("//")
     for name, pattern, replacement in OPERATORS:
-        new, count = re.subn(pattern, replacement, code, count=1)
-        if count and new != code:
+        for match in re.finditer(pattern, code):
+            # a non-blocking assignment is not a comparison
+            if name == "le-to-lt" and not in_parentheses(code, match.start()):
+                continue
+            new = code[:match.start()] + replacement + code[match.end():]
             return name, new + ("//" + comment if comment else "")
     return None, None
 
@@ -97,7 +104,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=15)
+    parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--seed", type=int, default=20261220)
     args = parser.parse_args()
 
@@ -108,12 +116,12 @@ def main():
     if not existing:
         existing = [header]
     taken = {tuple(r.split("\t")[3:5]) for r in existing[1:]}
-    next_id = len(existing)
+    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing[1:]] or [0])
 
     rows = []
-    for kind in ("control", "datapath"):
+    for kind, count in (("control", args.control), ("datapath", args.datapath)):
         pool = [c for c in candidates(rtl, kind) if tuple(c.split(":")) not in taken]
-        for pick in shuf(pool, args.count // 2, args.seed):
+        for pick in shuf(pool, count, args.seed):
             name, number = pick.split(":")
             path = rtl / name
             old = path.read_text().splitlines()[int(number) - 1]

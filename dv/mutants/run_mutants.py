@@ -7,12 +7,16 @@ cycle watchdog). Any other failure, such as a copy that does not build, is no
 kill and is reported as such.
 """
 import argparse
+import concurrent.futures
+import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
-KILL_MARKERS = ("FAIL", "Assertion failed", "watchdog")
+# a verdict of a test; a bench's report of a failed build is none
+KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b)|Assertion failed|watchdog", re.MULTILINE)
 
 
 def main():
@@ -21,7 +25,8 @@ def main():
     parser.add_argument("--joined", default="dv/mutants/joined_units.txt")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
     rows = [r.split("\t") for r in pathlib.Path(args.table).read_text().splitlines()[1:] if r.strip()]
@@ -41,8 +46,8 @@ def main():
         print("no mutant rows of joined units")
         return 1
 
-    survivors, broken, killed = [], [], []
-    for ident, unit, kind, name, number, operator, old, new, test in selected:
+    def run(row):
+        ident, unit, kind, name, number, operator, old, new, test = row
         work = pathlib.Path(args.build) / ident
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree("rtl", work / "rtl")
@@ -54,15 +59,12 @@ def main():
             matches = [(p, i) for p in sorted((work / "rtl").glob("cnr_*.v"))
                        for i, text in enumerate(p.read_text().splitlines()) if text.strip() == old]
             if len(matches) != 1:
-                print("%s %-10s line gone (%s:%s)" % (ident, unit, name, number))
-                broken.append(ident)
-                continue
+                return row, "gone", "line gone"
             path, index = matches[0]
             lines = path.read_text().splitlines(keepends=True)
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + new + "\n"
         path.write_text("".join(lines))
-        log = work / "test.log"
         try:
             result = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + str(work / "rtl"),
                                      "BUILD=" + str(work / "build")],
@@ -71,22 +73,28 @@ def main():
             code = result.returncode
         except subprocess.TimeoutExpired:
             output, code = "wall-clock time-out", None
-        log.write_text(output)
+        (work / "test.log").write_text(output)
         if code is None:
-            verdict = "no kill (wall-clock time-out)"
-            broken.append(ident)
-        elif code != 0 and any(marker in output for marker in KILL_MARKERS):
-            verdict = "killed"
-            killed.append(ident)
-        elif code != 0:
-            verdict = "no kill (failed without a test verdict, see log)"
-            broken.append(ident)
-        elif ident in waived:
-            verdict = "survived, waived: " + waived[ident]
-        else:
-            verdict = "SURVIVED"
-            survivors.append(ident)
-        print("%s %-10s %-8s %s:%s %s -> %s" % (ident, unit, kind, name, number, test, verdict))
+            return row, "broken", "no kill (wall-clock time-out)"
+        if code != 0 and KILL_PATTERN.search(output):
+            return row, "killed", "killed"
+        if code != 0:
+            return row, "broken", "no kill (failed without a test verdict, see log)"
+        if ident in waived:
+            return row, "waived", "survived, waived: " + waived[ident]
+        return row, "survived", "SURVIVED"
+
+    survivors, broken, killed = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, verdict in pool.map(run, selected):
+            ident, unit, kind, name, number, test = row[0], row[1], row[2], row[3], row[4], row[8]
+            print("%s %-10s %-8s %s:%s %s -> %s" % (ident, unit, kind, name, number, test, verdict), flush=True)
+            if status == "killed":
+                killed.append(ident)
+            elif status == "survived":
+                survivors.append(ident)
+            elif status in ("broken", "gone"):
+                broken.append(ident)
 
     print("mutants: %d killed, %d survived, %d without a verdict" % (len(killed), len(survivors), len(broken)))
     return 1 if survivors or broken else 0
