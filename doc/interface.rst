@@ -124,8 +124,7 @@ ORDER             10              the window starts before the end of the carrie
 
 Commands for one carrier must therefore come in time order. A command whose start is at least MIN_LEAD + 1
 frames ahead of the sample counter at the handshake is never TOO_CLOSE or LATE. ``s_axis_cmd_tready`` is low
-during reset and in the first cycle after it, and for one cycle after a command for the same carrier is
-accepted. The carrier's enable bit is sampled at the handshake.
+during reset and for one cycle after a command for the same carrier is accepted. The carrier's enable bit is sampled at the handshake.
 
 A window ends aborted with reason LATE (12) in three cases: its start has already passed when the carrier's
 search reaches it, its first candidate has passed before the carrier's previous window finishes, or its search

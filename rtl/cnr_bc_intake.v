@@ -70,7 +70,6 @@ module cnr_bc_intake #(
 
   integer c;
 
-  reg run_reg;
   reg stat_cmd_reg;
   reg [PTR_W-1:0] intake_ptr_reg[0:NUM_CARRIERS-1];
   reg [`CNR_FRAME_W-1:0] last_end_reg[0:NUM_CARRIERS-1];
@@ -84,8 +83,9 @@ module cnr_bc_intake #(
   reg [CIDX_W-1:0] i1_carrier_reg;
   wire same_carrier = i1_valid_reg && (i1_carrier_reg == cmd_cidx);
   wire queue_room = cmd_in_range && !queue_full[cmd_cidx] && !same_carrier;
-  // rst_n gates tready directly, run_reg alone would still be high in the first reset cycle
-  wire cmd_ready = rst_n && run_reg && (cmd_in_range ? queue_room : rng_room);
+  // rst_n gates tready directly, so tready drops in the first reset cycle and is back in the
+  // first cycle after it, when the pointers and the range FIFO already hold their reset values
+  wire cmd_ready = rst_n && (cmd_in_range ? queue_room : rng_room);
   wire accept = s_axis_cmd_tvalid && cmd_ready;
   wire accept_queue = accept && cmd_in_range;
   wire accept_range = accept && !cmd_in_range;
@@ -105,13 +105,11 @@ module cnr_bc_intake #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg <= 1'b0;
       stat_cmd_reg <= 1'b0;
       for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
         intake_ptr_reg[c] <= {PTR_W{1'b0}};
       end
     end else begin
-      run_reg <= 1'b1;
       stat_cmd_reg <= accept;
       if (accept_queue) begin
         intake_ptr_reg[cmd_cidx] <= intake_ptr_reg[cmd_cidx] + 1'b1;

@@ -896,7 +896,7 @@ module cnr_eq #(
 
   always @(posedge clk) begin
     eqo_carrier      <= out_record[R_CAR+:`CNR_CAR_W];
-    eqo_sym          <= out_record[R_SYM];
+    eqo_sym          <= out_record[R_VALID] && out_record[R_SYM];
     eqo_z_i          <= z_re_out_reg;
     eqo_z_q          <= z_im_out_reg;
     eqo_x_i          <= centre_re_out_reg;
@@ -907,13 +907,13 @@ module cnr_eq #(
     eqo_pre_end      <= out_record[R_PRE];
     eqo_last         <= out_record[R_LAST];
     eqo_state        <= out_record[R_STATE+:`CNR_BST_W];
-    eqo_launch       <= out_record[R_LAUNCH];
-    eqo_abort        <= out_record[R_ABORT];
+    eqo_launch       <= out_record[R_VALID] && out_record[R_LAUNCH];
+    eqo_abort        <= out_record[R_VALID] && out_record[R_ABORT];
     eqo_qidx         <= out_record[R_QIDX+:`CNR_QIDX_W];
     eqo_mod          <= out_record[R_MOD+:`CNR_MOD_W];
     eqo_payload      <= out_record[R_PAY+:`CNR_PAY_W];
     eqo_gap          <= out_record[R_GAP];
-    eqo_end          <= out_record[R_END];
+    eqo_end          <= out_record[R_VALID] && out_record[R_END];
     eqo_end_qidx     <= out_record[R_EQIDX+:`CNR_QIDX_W];
     eqo_outcome      <= out_record[R_OUTC+:`CNR_OUT_W];
     eqo_reason       <= out_record[R_RSN+:`CNR_RSN_W];

@@ -404,7 +404,7 @@ module tb_eq;
       last_seen = 1'b0;
       running = 1'b1;
       while (row_next < 6) @(posedge clk);
-      dut.u_late_ctx.u_ram.mem[CARRIER][dut.L_DFE+:24] = DFE_TAP;
+      dut.u_late_ctx.u_ram.g_model.mem[CARRIER][dut.L_DFE+:24] = DFE_TAP;
       while (row_next < row_count) @(posedge clk);
       repeat (64) @(posedge clk);
       if (sym_count != 4) fail($sformatf("%0d symbols, expected 4", sym_count));
