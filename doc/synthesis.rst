@@ -1,0 +1,150 @@
+Synthesis
+=========
+
+The default build (32 carriers, rtl/cnr_rx_32.f) is synthesized for ASAP7 at the slow corner (SS, RVT
+cells) against one 600 MHz clock. The flow and the tool settings are kept in ``tools/``, which also lists
+the tool versions. Results are written to ``build/synth/``.
+
+Memories
+--------
+
+Every RAM goes through ``cnr_ram_sp`` (one port) or ``cnr_ram_1r1w`` (one read and one write port). By
+default each wrapper holds a behavioural model, which is what every test runs. Synthesis defines
+``CNR_RAM_MACROS``, and then an array of more than 4,096 bits is built from PDK macros. Arrays of 4,096 bits
+or less stay flops in both cases. The ports of the wrappers are the same in both forms.
+
+A one-port array is built from ``fakeram7`` macros and a one-read one-write array from ``fakeregfile``
+macros. For each array the wrapper picks the macro shape whose bank (rows in depth, columns in width) has the
+smallest footprint, counting each macro with its 2 um placement halo. This favours a few large macros over
+many small ones. Unused columns are written with zeros. With more than one row, the low address bits go to
+every macro, the high bits select the row that is enabled, and the row of the last read is registered to
+select the output.
+
+The macros behave as the models assume:
+
+* ``fakeram7``: a write cycle and a cycle without ``ce_in`` leave ``rd_out`` unchanged.
+* ``fakeregfile``: both clocks are tied to ``clk``, ``wmask_in`` is all ones, a read of the address written
+  in the same cycle returns the old word, and ``rdata_out`` holds while ``ren_in`` is low.
+
+These are the rules of the behavioural models, so the mapped wrappers return the same data cycle for cycle.
+The simulation models of the macros are in ``rtl/macros/``. They are used only when a simulation is
+compiled with ``CNR_RAM_MACROS``.
+
+Constraints
+-----------
+
+``syn/cnr_rx.sdc`` holds the constraints for the block.
+
+============================ ========================================================
+item                         value
+============================ ========================================================
+clock ``clk``                1666.6 ps (600 MHz), times in ps
+input delay, every data port 333.3 ps maximum, 0 minimum
+output delay, every port     333.3 ps maximum, 0 minimum
+============================ ========================================================
+
+The port budget (a fifth of the period) assumes a register next to the block on the far side of every port.
+Before placement ``syn/cnr_rx_preplace.sdc`` is read instead. It adds a false path from ``rst_n``, because
+the reset reaches every register without buffers until placement and would otherwise set the worst path.
+``rst_n`` is timed after placement under ``syn/cnr_rx.sdc``. This is the only timing exception.
+
+Runs
+----
+
+============================ ======================================================================
+target                       what it builds
+============================ ======================================================================
+``make synth``               the whole block, with each unit kept as a module in place
+``make synth-units``         each unit alone at the parameters that the 32-carrier top gives it
+============================ ======================================================================
+
+``make synth`` writes ``build/synth/cnr_rx_32/``: the netlist, cell usage, memory list, the estimate of
+the layout behind the reported slack and the worst paths. ``make synth-units`` writes one folder for each
+unit. Unit runs time the unit ports against the same port budget as the block, so a path that crosses
+units is only seen in the whole-block run.
+
+The slack below is the estimate that synthesis makes of the layout (wire loads, clock tree and the buffers
+that the router adds). Synthesis also prints a slack with ideal clocks and wires by fan-out alone, before
+any buffering. That figure is dominated by unbuffered high-fan-out nets (down to -2,050 ps at the write data
+of the output ring) and is not used here. Hold is not timed before layout.
+
+Results
+-------
+
+The whole block, ``make synth`` (units kept in place), 32 carriers:
+
+==================== ===========================
+item                 value
+==================== ===========================
+cells                438,649
+registers            104,994
+area                 149,939 um2 (macros included)
+worst slack          +2 ps (met)
+worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to ``div_rem_reg[5]``
+==================== ===========================
+
+A second run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
+The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) gave 437,186 cells,
+104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
+``u_burst_ctrl.u_intake.i2_lead_low_reg``. Between the two runs only the build order differs. Both paths
+are within 5% of the period and are listed as failing below.
+
+Macros of the 32-carrier build:
+
+==================== ======= ========================================================================
+macro                count   arrays
+==================== ======= ========================================================================
+fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
+fakeregfile_128x64   72      burst control window lists (9 arrays of 512 words, 48 macros), output ring
+                             (2048 x 35, 16 macros) and end records (1024 x 25, 8 macros)
+fakeregfile_32x46    126     matched-filter delay lines (12), acquisition history (67) and statistics
+                             (5), timing contexts (17), equalizer contexts (19), carrier loop context (6)
+fakeregfile_64x64    5       acquisition correlation context (64 x 288)
+==================== ======= ========================================================================
+
+Each unit alone, ``make synth-units``:
+
+================ ======== ========== ========= ==============================================================
+unit             cells    registers  slack     worst path
+================ ======== ========== ========= ==============================================================
+regs             20,429   5,493      +66       ``wr_addr_reg`` to the preamble table flops ``u_pre_ram``
+ingest           11,111   3,313      +25       ``beat_valid_reg`` to ``r1_count_reg[47]``
+mf               12,000   3,052      +17       ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
+acq              94,912   24,237     +9        ``u_est.u_freq.y_reg[242]`` to ``y_reg[269]``
+burst_ctrl       56,161   8,617      +7        ``report_ptr_reg`` to ``u_release.out_status_outcome_reg``
+replay           14,457   3,437      +13       ``u_derotator.y_i_reg`` to ``e7_ii_reg``
+timing           97,465   28,279     -91       ``u_arrival.div_rem_reg[10]`` to ``div_rem_reg[11]``
+eq               83,160   15,389     +14       ``window_pipe[12]`` to ``gf_ii_reg[3]``
+carrier          25,769   7,424      +24       ``loop_pipe[11]`` to ``kp_err_reg``
+output           23,484   5,751      +1        ``u_arb.beat_carrier_reg`` to the read address of ``u_arb.u_ends``
+================ ======== ========== ========= ==============================================================
+
+Failing paths
+-------------
+
+Both paths below miss the clock in at least one run. Neither lies on a per-carrier read-modify-write loop.
+The output unit also has a path with under 1 ps to spare, from the
+arbiter's registered carrier to the read address of the end-record macros, which layout is likely to lose.
+
+Command lead in burst control intake
+  From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
+  in the flat run. Stage 1 of ``cnr_bc_intake`` computes the low half of the lead as start minus offset
+  minus frame index, a three-operand 26-bit subtraction whose offset input comes from the ingest unit.
+  Suggested change: split ``i1_lead_low`` over two stages. Stage 1 keeps ``i1_start_low`` (start minus
+  offset) and registers the low half of ``frame_index``. A new stage 2 subtracts the registered frame index
+  from ``i2_start_low_reg``, and the high halves move one stage later. This adds one cycle to the command
+  intake.
+
+Arrival divider in timing
+  From ``u_timing.u_arrival.div_rem_reg[g]`` to ``div_rem_reg[g+1]``, -91 ps in the unit run and +2 ps in
+  the whole-block run. Each step of the restoring divider in ``cnr_timing_arrival`` (generate block
+  ``g_div``) is a 33-bit trial subtraction whose sign then selects 32 remainder bits, a fan-out of over 50.
+  Suggested change: make the divider non-restoring. Each step then adds or subtracts the divisor according
+  to the sign bit of the registered remainder, which removes the select after the carry chain, and the
+  quotient is corrected once after the last step. The latency stays ``STEPS`` cycles.
+
+What was not run
+----------------
+
+Layout, equivalence of the netlist with the RTL, and gate-level simulation were not run, so no routed slack,
+hold slack or fast-corner figure is reported here.
