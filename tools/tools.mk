@@ -12,3 +12,5 @@ elab:
 # top-level tests in the simulator, from a random two-state start of the design
 SIM_TOP_CMD = $(POPPY) sim -f {flist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
 SIM_ERROR_PATTERN = [ProcAssertFail]
+
+include tools/synth.mk
