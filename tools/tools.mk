@@ -14,3 +14,10 @@ SIM_TOP_CMD = $(POPPY) sim -f {flist} --top {top} --seed {seed} --two-state=rand
 SIM_ERROR_PATTERN = [ProcAssertFail]
 
 include tools/synth.mk
+
+# the team tools that the checks call; a missing one fails the run
+.PHONY: tools-check
+tools-check:
+	@for tool in $(GATESYN) $(POPPY); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
