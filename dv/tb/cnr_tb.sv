@@ -105,6 +105,10 @@ module cnr_tb #(
   logic   commands_done;
   int     soft_ready_percent;
   int     desc_ready_percent;
+  longint count_shift;
+  logic   shift_valid;
+  int     shift_index;
+  longint shift_frames;
 
   cnr_tb_source source (
       .clk         (clk),
@@ -120,12 +124,17 @@ module cnr_tb #(
       .clk         (clk),
       .rst_n       (rst_n),
       .stream_clock(stream_clock),
+      .count_shift (count_shift),
+      .aligned     (align_base >= 0),
       .tready      (s_axis_cmd_tready),
       .tvalid      (s_axis_cmd_tvalid),
       .tdata       (s_axis_cmd_tdata),
       .accepted    (commands_accepted),
       .total       (commands_total),
-      .done        (commands_done)
+      .done        (commands_done),
+      .shift_valid (shift_valid),
+      .shift_index (shift_index),
+      .shift_frames(shift_frames)
   );
 
   cnr_tb_sink #(
@@ -179,6 +188,7 @@ module cnr_tb #(
 
   assign frame_now = align_base < 0 ? 0 : (stream_clock - align_base) / longint'(NUM_CARRIERS);
   assign sample_count = frame_now + count_offset;
+  assign count_shift = count_offset - (align_base < 0 ? 0 : align_base / longint'(NUM_CARRIERS));
 
   // events behind the statistics counters, counted at the ports since the last reset
   int accepted_at_reset;
@@ -226,6 +236,9 @@ module cnr_tb #(
       .clk         (clk),
       .rst_n       (rst_n),
       .accepted    (commands_accepted),
+      .shift_valid (shift_valid),
+      .shift_index (shift_index),
+      .shift_frames(shift_frames),
       .sample_count(sample_count),
       .soft_tvalid (m_axis_soft_tvalid),
       .soft_tready (m_axis_soft_tready),
@@ -484,6 +497,44 @@ module cnr_tb #(
     $fclose(fd);
   endtask
 
+  string regs_path;
+
+  // $sscanf in Verilator returns -1 instead of the number of matched items when the line holds
+  // fewer items than the format, so optional fields are counted from the words of the line
+  function automatic int word_count(string line);
+    int count;
+    bit in_word;
+    count = 0;
+    in_word = 1'b0;
+    for (int k = 0; k < line.len(); k++) begin
+      if (line[k] == " " || line[k] == "\t" || line[k] == "\n" || line[k] == "\r") in_word = 1'b0;
+      else if (!in_word) begin
+        in_word = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // a stalled command stream holds tvalid high with tready low for this many clocks
+  localparam int BlockedClocks = 64;
+
+  task automatic wait_cmd_blocked(input longint timeout);
+    longint waited;
+    int run_length;
+    waited = 0;
+    run_length = 0;
+    while (run_length < BlockedClocks && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+      run_length = (s_axis_cmd_tvalid && !s_axis_cmd_tready) ? run_length + 1 : 0;
+    end
+    if (run_length < BlockedClocks)
+      bench_fail("command stream stall", $sformatf("wait of %0d clocks", timeout), $sformatf(
+                 "tvalid high and tready low for %0d clocks", BlockedClocks), "no stall");
+    else $display("command stream stalled at stream clock %0d", stream_clock);
+  endtask
+
   // timed events on the stream clock
   task automatic run_events(input string path);
     int fd;
@@ -506,12 +557,14 @@ module cnr_tb #(
       while (stream_clock < at) @(posedge clk);
       case (word)
         "write": begin
-          fields = $sscanf(line, "%d %s %h %h %h", at, word, a, b, c);
+          void'($sscanf(line, "%d %s %h %h %h", at, word, a, b, c));
+          fields = word_count(line);
           if (fields < 4) $fatal(1, "bench: write needs an address and data: %s", line);
           write_checked(a[15:0], b, fields == 5 ? c[1:0] : RespOkay);
         end
         "read": begin
-          fields = $sscanf(line, "%d %s %h %h %h", at, word, a, b, c);
+          void'($sscanf(line, "%d %s %h %h %h", at, word, a, b, c));
+          fields = word_count(line);
           if (fields < 3) $fatal(1, "bench: read needs an address: %s", line);
           read_checked(a[15:0], b, fields >= 4 ? (fields == 5 ? c : 32'hFFFF_FFFF) : 32'h0,
                        RespOkay);
@@ -525,9 +578,17 @@ module cnr_tb #(
             $fatal(1, "bench: desc_ready needs a percentage: %s", line);
         end
         "reset": begin
-          fields = $sscanf(line, "%d %s %d %s", at, word, a, option);
+          void'($sscanf(line, "%d %s %d %s", at, word, a, option));
+          fields = word_count(line);
           if (fields < 3) $fatal(1, "bench: reset needs a length: %s", line);
           apply_reset(int'(a), fields == 4 && option == "touch");
+          // reset clears the preamble tables and carrier settings, so software writes them again
+          load_registers(regs_path);
+        end
+        "wait_cmd_blocked": begin
+          if ($sscanf(line, "%d %s %d", at, word, value) != 3)
+            $fatal(1, "bench: wait_cmd_blocked needs a limit in clocks: %s", line);
+          wait_cmd_blocked(value);
         end
         "count": check_count();
         "load": begin
@@ -596,7 +657,6 @@ module cnr_tb #(
   end
 
   initial begin : main
-    string regs_path;
     string events_path;
     int reset_cycles;
     int drain_cycles;

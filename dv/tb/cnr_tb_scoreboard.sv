@@ -6,6 +6,9 @@ module cnr_tb_scoreboard #(
     input  logic                          clk,
     input  logic                          rst_n,
     input  int                            accepted,
+    input  logic                          shift_valid,
+    input  int                            shift_index,
+    input  longint                        shift_frames,
     input  longint                        sample_count,
     input  logic                          soft_tvalid,
     input  logic                          soft_tready,
@@ -70,6 +73,11 @@ module cnr_tb_scoreboard #(
     longint arrival_truth;
     int     frequency;
     bit     truth_valid;
+    int     truncated;
+    int     overflow;
+    int     erasures_min;
+    int     erasures_max;
+    int     abort;
   } desc_expect_t;
 
   typedef struct {
@@ -113,6 +121,8 @@ module cnr_tb_scoreboard #(
   int            beats = 0;
 
   int            tally               [string];
+  // counter offset less aligned frame under which each command was accepted
+  longint        command_shift       [int];
 
   function automatic void fail(string what, string stimulus, string expected, string seen);
     failure_count++;
@@ -175,7 +185,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -185,9 +195,14 @@ module cnr_tb_scoreboard #(
           d.arrival,
           d.arrival_truth,
           d.frequency,
-          d.truth_valid
+          d.truth_valid,
+          d.truncated,
+          d.overflow,
+          d.erasures_min,
+          d.erasures_max,
+          d.abort
       );
-      if (fields != 10 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 15 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -366,6 +381,10 @@ module cnr_tb_scoreboard #(
     end
     want = desc_expect[carrier].pop_front();
     name = burst_name(want.index, carrier);
+    if (command_shift.exists(want.index)) begin
+      want.arrival += 128 * command_shift[want.index];
+      want.arrival_truth += 128 * command_shift[want.index];
+    end
 
     if ((desc_tdata & ~FieldMask) != '0)
       fail("descriptor reserved bits", name, "zero", $sformatf("%h", desc_tdata & ~FieldMask));
@@ -381,6 +400,15 @@ module cnr_tb_scoreboard #(
            ), $sformatf("outcome %0d reason %0d", outcome, reason));
     if (count != want.count)
       fail("descriptor symbol count", name, $sformatf("%0d", want.count), $sformatf("%0d", count));
+    if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
+      fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
+           "%0d", desc_tdata[`CNR_DESC_TRUNC]));
+    if (outcome == int'(`CNR_OUT_ABORTED) && (desc_tdata[`CNR_DESC_SLIPS] != '0
+        || desc_tdata[`CNR_DESC_COUNT] != '0 || desc_tdata[`CNR_DESC_ERASURES] != '0
+        || desc_tdata[`CNR_DESC_TRUNC:`CNR_DESC_TLOCK] != '0))
+      fail("status fields of an aborted window", name, "zero", $sformatf(
+           "flags %b slips %0d count %0d erasures %0d", desc_tdata[`CNR_DESC_TRUNC:`CNR_DESC_TLOCK],
+           desc_tdata[`CNR_DESC_SLIPS], count, erasure_count));
 
     if (want.outcome == int'(`CNR_OUT_FOUND) && outcome == int'(`CNR_OUT_FOUND)) begin
       if (distance(arrival, want.arrival) > longint'(arrival_tolerance))
@@ -405,17 +433,36 @@ module cnr_tb_scoreboard #(
         if (seen.beats != count)
           fail("descriptor count against soft beats", name, $sformatf("%0d beats", seen.beats),
                $sformatf("count %0d", count));
-        if (seen.erasures != erasure_count || desc_tdata[`CNR_DESC_OVERFLOW] != (seen.erasures != 0))
+        // erasures of a truncated burst are not overflows, so only an untruncated burst ties the
+        // flag to the erasure beats
+        if (seen.erasures != erasure_count || (!desc_tdata[`CNR_DESC_TRUNC]
+            && desc_tdata[`CNR_DESC_OVERFLOW] != (seen.erasures != 0)))
           fail("erasure accounting", name, $sformatf("%0d erasures", seen.erasures), $sformatf(
                "erasure count %0d overflow %0d", erasure_count, desc_tdata[`CNR_DESC_OVERFLOW]));
+        if (want.overflow >= 0 && int'(desc_tdata[`CNR_DESC_OVERFLOW]) != want.overflow)
+          fail("overflow flag", name, $sformatf("%0d", want.overflow), $sformatf(
+               "%0d with %0d erasures", desc_tdata[`CNR_DESC_OVERFLOW], erasure_count));
+        if (want.erasures_min >= 0
+            && (seen.erasures < want.erasures_min || seen.erasures > want.erasures_max))
+          fail("erasure count", name, $sformatf(
+               "%0d..%0d erasure beats", want.erasures_min, want.erasures_max), $sformatf(
+               "%0d", seen.erasures));
       end
     end else if (burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index) begin
       seen = burst_seen[carrier].pop_front();
       if (!seen.aborted)
         fail("soft burst for a window not found", name, "no soft symbols", $sformatf(
              "%0d soft beats", seen.beats));
+    end else if (want.abort == 1) begin
+      fail("abort beat", name, "soft symbols closed by an abort beat before the descriptor",
+           open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])
+           : "no abort beat");
     end
   endtask
+
+  function automatic void note_shift(int index, longint frames);
+    command_shift[index] = frames;
+  endfunction
 
   // reset ends every accepted window without a descriptor
   task automatic drop_accepted();
@@ -462,6 +509,7 @@ module cnr_tb_scoreboard #(
       was_in_reset <= 1'b1;
     end else begin
       was_in_reset <= 1'b0;
+      if (shift_valid) note_shift(shift_index, shift_frames);
       if (soft_tvalid && soft_tready) take_soft();
       if (desc_tvalid && desc_tready) take_desc();
     end

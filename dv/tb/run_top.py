@@ -62,7 +62,7 @@ def parse_test(name):
     if not path.exists():
         raise TestError(f"no test file {path.relative_to(ROOT)}")
     test = {"name": name, "params": dict(PARAM_DEFAULTS), "events": [], "regs": [],
-            "identical_to": None}
+            "identical_to": None, "expects": []}
     test.update(SETTING_DEFAULTS)
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.split("#", 1)[0].strip()
@@ -84,6 +84,10 @@ def parse_test(name):
             test["events"].append((int(words[1]), " ".join(words[2:])))
         elif key == "identical_to":
             test["identical_to"] = (words[1], int(words[2]))
+        elif key == "expect":
+            if len(words) < 4:
+                raise TestError(f"{path.name}:{number}: expect needs a tag, a field and a value")
+            test["expects"].append((int(words[1]), words[2], [int(word) for word in words[3:]]))
         else:
             raise TestError(f"{path.name}:{number}: unknown key {key}")
     if "case" not in test:
@@ -282,10 +286,13 @@ def main():
             if args.seed is not None:
                 test["seed"] = args.seed
             line = run_test(test, args, build_root, built)
-            if test["identical_to"] and line.startswith("PASS"):
+            # compared whatever the run's own verdict, so a failure elsewhere hides no difference
+            if test["identical_to"]:
                 problems = compare_identical(test, build_root)
-                if problems:
+                if problems and line.startswith("PASS"):
                     line = f"FAIL {name}: " + "; ".join(problems)
+                elif problems:
+                    line += "; " + "; ".join(problems)
         except (TestError, OSError, ValueError) as error:
             line = f"FAIL {name}: {error}"
         results[name] = line

@@ -21,6 +21,10 @@ SOFT_BOUND = 1
 
 OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
 
+# descriptor expectations a test file may set per tag, with the bench's value for "no check"
+EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort")
+UNCHECKED = -1
+
 
 class VectorError(ValueError):
     pass
@@ -81,11 +85,20 @@ def convert_registers(vectors, target, num_carriers, extra_regs):
     target.write_text("".join(f"{address:04x} {value:08x}\n" for address, value in lines))
 
 
-def convert_desc(source, target):
+def convert_desc(source, target, expects=()):
     """One line per window, in command order:
-    outcome reason tag carrier arrival frequency count truth_arrival
-    (arrival and truth in 1/256 symbol, '-' where there is none)."""
+    index carrier tag outcome reason count arrival truth frequency truth_valid
+    truncated overflow erasures_min erasures_max abort
+    (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
+    outcome, reason and count, and set the status checks of the window with that tag."""
+    by_tag = {}
+    for tag, field, values in expects:
+        if field not in EXPECT_FIELDS:
+            raise VectorError(f"expect: unknown field {field}")
+        by_tag.setdefault(tag, {})[field] = values
+    used = set()
     lines = []
+    kept = []
     for index, (number, words) in enumerate(data_lines(source)):
         if len(words) != 8:
             raise VectorError(f"{source.name}:{number}: expected 8 fields")
@@ -97,16 +110,39 @@ def convert_desc(source, target):
         count = int(words[6])
         truth_valid = words[7] != "-"
         truth = int(round(float(words[7]))) if truth_valid else 0
+        model_found = outcome == 0
+
+        want = by_tag.get(tag, {})
+        if want:
+            used.add(tag)
+        outcome = int(want.get("outcome", [outcome])[0])
+        reason = int(want.get("reason", [reason])[0])
+        count = int(want.get("count", [count])[0])
+        truncated = int(want.get("truncated", [0])[0])
+        overflow = int(want.get("overflow", [UNCHECKED])[0])
+        erasures = want.get("erasures", [UNCHECKED, UNCHECKED])
+        if len(erasures) == 1:
+            erasures = erasures * 2
+        abort = int(want.get("abort", [UNCHECKED])[0])
+
         lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
-                     f"{frequency} {int(truth_valid)}")
+                     f"{frequency} {int(truth_valid)} {truncated} {overflow} "
+                     f"{int(erasures[0])} {int(erasures[1])} {abort}")
+        # the model's soft symbols stay expected where the window is still found, or where
+        # the burst starts and ends in an abort beat
+        kept.append((model_found, outcome == 0 or abort == 1))
+    missing = set(by_tag) - used
+    if missing:
+        raise VectorError(f"expect: no window with tag {', '.join(map(str, sorted(missing)))}")
     target.write_text("\n".join(lines) + "\n")
-    return len(lines)
+    return kept
 
 
-def convert_soft(source, target, desc_lines):
-    """Bursts in command order: a line 'burst CARRIER TAG N', then N lines 'I Q'
-    with the model's soft values (32 z)."""
-    found = [line.split() for line in desc_lines if line.split()[3] == "0"]
+def convert_soft(source, target, desc_lines, kept):
+    """Bursts in command order: a line 'burst INDEX CARRIER N', then N lines 'I Q'
+    with the model's soft values (32 z) in thousandths of a soft LSB."""
+    found = [(line.split(), keep) for line, (model_found, keep) in zip(desc_lines, kept)
+             if model_found]
     lines = []
     rows = list(data_lines(source))
     position = 0
@@ -116,13 +152,16 @@ def convert_soft(source, target, desc_lines):
         if words[0] != "burst" or len(words) != 4:
             raise VectorError(f"{source.name}:{number}: expected 'burst CARRIER TAG N'")
         carrier, tag, length = int(words[1]), int(words[2]), int(words[3])
-        if burst >= len(found) or int(found[burst][1]) != carrier or int(found[burst][2]) != tag:
+        if burst >= len(found) or int(found[burst][0][1]) != carrier \
+                or int(found[burst][0][2]) != tag:
             raise VectorError(f"{source.name}:{number}: burst {burst} has no found window")
         symbols = rows[position + 1:position + 1 + length]
         if len(symbols) != length or any(len(words) != 2 for _, words in symbols):
             raise VectorError(f"{source.name}:{number}: burst {burst} is short of symbols")
-        lines.append(f"burst {found[burst][0]} {carrier} {length}")
-        lines += [f"{round(float(i) * 1000)} {round(float(q) * 1000)}" for _, (i, q) in symbols]
+        if found[burst][1]:
+            lines.append(f"burst {found[burst][0][0]} {carrier} {length}")
+            lines += [f"{round(float(i) * 1000)} {round(float(q) * 1000)}"
+                      for _, (i, q) in symbols]
         position += 1 + length
         burst += 1
     target.write_text("\n".join(lines) + "\n")
@@ -166,9 +205,9 @@ def prepare(test, vectors, outdir):
     }
     convert_commands(vectors / "commands.hex", files["commands"])
     convert_registers(vectors, files["regs"], test["params"]["NUM_CARRIERS"], test["regs"])
-    convert_desc(vectors / "expected_desc.txt", files["exp_desc"])
+    kept = convert_desc(vectors / "expected_desc.txt", files["exp_desc"], test.get("expects", ()))
     convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
-                 files["exp_desc"].read_text().splitlines())
+                 files["exp_desc"].read_text().splitlines(), kept)
     convert_estimates(vectors / "truth.json", files["estimates"])
     files["events"].write_text("".join(f"{at} {event}\n" for at, event in test["events"]))
     files["soft_bound"], files["bound_source"] = soft_bound(test)
