@@ -220,8 +220,10 @@ other        \-        zero
 The arrival time is the command's own start count plus the measured distance from the window's start on the
 internal index, so a counter load between command and descriptor never shifts it. For a carrier with idle
 slots the fraction is a fraction of the carrier's sample interval after the frame of the sample at or before
-the pulse centre. Fields that were never measured (arrival, frequency and gain of a window with no peak, every
-status field of an aborted window) are zero.
+the pulse centre. Fields that were never measured are zero: the arrival, frequency and gain of a window with no peak, and
+the status fields (tlock, clock, frozen, gap, overflow, truncated, slips, count and erasures) of an aborted
+window that was never launched. A burst flushed in its payload reports in count and erasures the data beats
+sent before its abort beat.
 
 Registers
 ---------

@@ -360,6 +360,7 @@ module cnr_tb_scoreboard #(
     int count;
     int frequency;
     int erasure_count;
+    bit flushed;
     longint arrival;
     string name;
     descriptors++;
@@ -398,12 +399,15 @@ module cnr_tb_scoreboard #(
     if (outcome != want.outcome || reason != want.reason)
       fail("descriptor outcome", name, $sformatf("outcome %0d reason %0d", want.outcome, want.reason
            ), $sformatf("outcome %0d reason %0d", outcome, reason));
-    if (count != want.count)
+    // a burst flushed in its payload reports the beats sent before its abort beat
+    flushed = burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index
+        && burst_seen[carrier][0].aborted;
+    if (want.count >= 0 && count != want.count)
       fail("descriptor symbol count", name, $sformatf("%0d", want.count), $sformatf("%0d", count));
     if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
       fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_TRUNC]));
-    if (outcome == int'(`CNR_OUT_ABORTED) && (desc_tdata[`CNR_DESC_SLIPS] != '0
+    if (outcome == int'(`CNR_OUT_ABORTED) && !flushed && (desc_tdata[`CNR_DESC_SLIPS] != '0
         || desc_tdata[`CNR_DESC_COUNT] != '0 || desc_tdata[`CNR_DESC_ERASURES] != '0
         || desc_tdata[`CNR_DESC_TRUNC:`CNR_DESC_TLOCK] != '0))
       fail("status fields of an aborted window", name, "zero", $sformatf(
@@ -453,6 +457,10 @@ module cnr_tb_scoreboard #(
       if (!seen.aborted)
         fail("soft burst for a window not found", name, "no soft symbols", $sformatf(
              "%0d soft beats", seen.beats));
+      else if (seen.beats != count || seen.erasures != erasure_count)
+        fail("descriptor count against the beats before the abort beat", name, $sformatf(
+             "%0d beats, %0d erasures", seen.beats, seen.erasures), $sformatf(
+             "count %0d, erasures %0d", count, erasure_count));
     end else if (want.abort == 1) begin
       fail("abort beat", name, "soft symbols closed by an abort beat before the descriptor",
            open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])

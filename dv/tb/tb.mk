@@ -20,3 +20,7 @@ sim-top:
 lint-tb:
 	$(VERILATOR) --lint-only -Wall --timing --assert --timescale 1ns/1ps -I$(RTL_DIR) -I$(TB_DIR) \
 		--top-module cnr_tb -F $(RTL_DIR)/cnr_rx_32.f $(TB_SOURCES)
+
+# one top-level test by name, as the test list runs them
+test-top-%:
+	$(TB_RUN) --tool verilator --build $(BUILD)/tb-verilator $*
