@@ -139,9 +139,9 @@ Arrival divider in timing
   From ``u_timing.u_arrival.div_rem_reg[g]`` to ``div_rem_reg[g+1]``, -91 ps in the unit run and +2 ps in
   the whole-block run. Each step of the restoring divider in ``cnr_timing_arrival`` (generate block
   ``g_div``) is a 33-bit trial subtraction whose sign then selects 32 remainder bits, a fan-out of over 50.
-  Suggested change: make the divider non-restoring. Each step then adds or subtracts the divisor according
-  to the sign bit of the registered remainder, which removes the select after the carry chain, and the
-  quotient is corrected once after the last step. The latency stays ``STEPS`` cycles.
+  The divider has since been made non-restoring. Each step adds or subtracts the divisor by the sign of the
+  registered remainder, and the quotient is corrected once after the last step. It has not been
+  resynthesized.
 
 What was not run
 ----------------

@@ -41,10 +41,16 @@ module cnr_acq_est #(
     output wire [`CNR_METRIC_W-1:0] res_thresh
 );
 
+  `include "cnr_farrow_tables.vh"
+
   localparam integer LATENCY = 4 + LEVELS + ITERATIONS;
   localparam integer BRANCH_LATENCY = 12;
+  localparam integer FRAC_LATENCY = 20;
   localparam integer DIV_W = S_W + 3;
-  localparam integer DIV_STEPS = 8;
+  localparam integer DIV_STEPS = 10;
+  localparam integer V_W = DIV_STEPS - 1;
+  localparam integer HALF_SAMPLE = 1 << (`CNR_FRAC_W - 2);
+  localparam [`CNR_FRAC_W:0] HALF_WIDE = HALF_SAMPLE[`CNR_FRAC_W:0];
   localparam integer TOP = S_W + (S_W % 2);
   localparam integer HALF_W = 4;
   localparam integer RSQRT_ENTRIES = 96;
@@ -52,7 +58,7 @@ module cnr_acq_est #(
   localparam integer SIDE_W = `CNR_CAR_W + `CNR_QIDX_W + 1 + `CNR_CAND_W + 2 * S_W + T_W;
 
   generate
-    if (LATENCY <= BRANCH_LATENCY || S_W > `CNR_METRIC_W || T_W > `CNR_METRIC_W || TOP < 16) begin : g_bad_widths
+    if (LATENCY <= BRANCH_LATENCY || LATENCY <= FRAC_LATENCY || S_W > `CNR_METRIC_W || T_W > `CNR_METRIC_W || TOP < 16) begin : g_bad_widths
       cnr_elab_error_acq_est_widths u_error ();
     end
   endgenerate
@@ -107,74 +113,88 @@ module cnr_acq_est #(
   localparam [33*TABLE_W-1:0] SCALE = scale_table(33);
 
   // valid and side fields
-  reg        [                LATENCY-1:0] valid_pipe_reg;
-  wire       [                 SIDE_W-1:0] side_out;
-  wire       [             `CNR_CAR_W-1:0] out_carrier;
-  wire       [            `CNR_QIDX_W-1:0] out_qidx;
-  wire                                     out_found;
-  wire       [            `CNR_CAND_W-1:0] out_index;
-  wire       [                    S_W-1:0] out_peak;
-  wire       [                    S_W-1:0] out_runner;
-  wire       [                    T_W-1:0] out_thresh;
-  wire       [           `CNR_PHASE_W-1:0] out_freq;
-  wire       [            `CNR_FRAC_W-1:0] out_frac;
-  wire       [            `CNR_GAIN_W-1:0] out_gain;
+  reg         [                LATENCY-1:0] valid_pipe_reg;
+  wire        [                 SIDE_W-1:0] side_out;
+  wire        [             `CNR_CAR_W-1:0] out_carrier;
+  wire        [            `CNR_QIDX_W-1:0] out_qidx;
+  wire                                      out_found;
+  wire        [            `CNR_CAND_W-1:0] out_index;
+  wire        [                    S_W-1:0] out_peak;
+  wire        [                    S_W-1:0] out_runner;
+  wire        [                    T_W-1:0] out_thresh;
+  wire        [           `CNR_PHASE_W-1:0] out_freq;
+  wire        [            `CNR_FRAC_W-1:0] out_frac;
+  wire        [            `CNR_GAIN_W-1:0] out_gain;
 
   // fraction
-  reg signed [                      S_W:0] diff1_reg;
-  reg signed [                    S_W+1:0] twice1_reg;
-  reg        [                    S_W-1:0] after1_reg;
-  wire       [                    S_W-1:0] diff_negated;
-  reg signed [                    S_W+2:0] den2_reg;
-  reg        [                    S_W-1:0] mag2_reg;
-  reg                                      neg2_reg;
-  reg                                      zero2_reg;
-  reg        [    DIV_W*(DIV_STEPS+1)-1:0] rem_reg;
-  reg        [    DIV_W*(DIV_STEPS+1)-1:0] divisor_reg;
-  reg        [DIV_STEPS*(DIV_STEPS+1)-1:0] quotient_reg;
-  reg        [                DIV_STEPS:0] neg_pipe_reg;
-  reg        [                DIV_STEPS:0] zero_pipe_reg;
-  reg        [                DIV_STEPS:0] sat_pipe_reg;
-  wire       [              DIV_STEPS-1:0] quotient;
-  wire       [              DIV_STEPS-1:0] rounded;
-  wire       [              DIV_STEPS-1:0] frac_mag;
-  reg        [            `CNR_FRAC_W-1:0] frac_reg;
-
-  // gain
-  reg signed [                      S_W:0] excess1_reg;
-  reg        [                    S_W-1:0] clamp2_reg;
-  reg        [                    S_W-1:0] clamp3_reg;
-  reg        [                 HALF_W-1:0] half3_reg;
-  // fixed-point products keep only the bits between their range and their rounding point
+  reg signed  [                      S_W:0] diff1_reg;
+  reg signed  [                    S_W+1:0] twice1_reg;
+  reg         [                    S_W-1:0] after1_reg;
+  wire        [                    S_W-1:0] diff_negated;
+  reg signed  [                    S_W+2:0] den2_reg;
+  reg         [                    S_W-1:0] mag2_reg;
+  reg                                       neg2_reg;
+  reg                                       zero2_reg;
+  reg         [    DIV_W*(DIV_STEPS+1)-1:0] rem_reg;
+  reg         [    DIV_W*(DIV_STEPS+1)-1:0] divisor_reg;
+  reg         [DIV_STEPS*(DIV_STEPS+1)-1:0] quotient_reg;
+  reg         [                DIV_STEPS:0] neg_pipe_reg;
+  reg         [                DIV_STEPS:0] zero_pipe_reg;
+  reg         [                DIV_STEPS:0] sat_pipe_reg;
+  wire        [              DIV_STEPS-1:0] quotient;
+  reg         [                      V_W:0] v_pipe_reg     [14:18];
+  reg         [                        2:0] flag_pipe_reg  [14:19];
+  reg         [                       13:0] square_pipe_reg[14:16];
+  reg         [                       13:0] fifth15_reg;
+  reg signed  [                       15:0] inner16_reg;
+  reg signed  [                       13:0] middle17_reg;
+  reg         [                       13:0] outer18_reg;
+  reg         [                       23:0] offset19_reg;
+  reg         [            `CNR_FRAC_W-1:0] frac_reg;
+  wire        [            `CNR_FRAC_W-1:0] frac_mag;
+  // polynomial products keep only the bits between their range and their rounding point
   // verilator lint_off UNUSEDSIGNAL
-  reg        [                    TOP-1:0] mant4_reg;
-  reg        [                TABLE_W-1:0] root5_reg;
-  reg        [                       15:0] mant5_reg;
-  reg        [                TABLE_W-1:0] root6_reg;
-  reg        [                       15:0] mant6_reg;
-  reg        [                       16:0] square6_reg;
-  reg        [                TABLE_W-1:0] root7_reg;
-  reg        [                       17:0] prod7_reg;
-  reg        [                TABLE_W-1:0] root8_reg;
-  reg        [                       15:0] newton8_reg;
-  reg        [                       16:0] refined9_reg;
-  reg        [                       31:0] scaled10_reg;
-  reg        [                       31:0] shifted11_reg;
-  reg        [            `CNR_GAIN_W-1:0] gain_reg;
-  reg        [           `CNR_SHIFT_W-1:0] shift_pipe_reg [ 0:9];
-  reg        [                TABLE_W-1:0] scale_pipe_reg [ 0:8];
-  reg        [                 HALF_W-1:0] half_pipe_reg  [4:10];
-  reg        [                 HALF_W-1:0] half_next;
-  wire       [                       32:0] square_full;
-  wire       [                       31:0] prod_full;
-  wire       [                       32:0] newton_full;
-  wire       [                        5:0] shift_total;
-  wire       [                       17:0] newton_diff;
-  wire       [                        6:0] rsqrt_index;
-  wire       [                       32:0] gain_full;
+  wire        [                       24:0] offset_rounded;
+  wire        [                  2*V_W+1:0] vertex_square;
+  wire        [                       28:0] fifth_full;
+  wire signed [                       30:0] middle_full;
   // verilator lint_on UNUSEDSIGNAL
 
-  integer                                  step;
+  // gain
+  reg signed  [                      S_W:0] excess1_reg;
+  reg         [                    S_W-1:0] clamp2_reg;
+  reg         [                    S_W-1:0] clamp3_reg;
+  reg         [                 HALF_W-1:0] half3_reg;
+  // fixed-point products keep only the bits between their range and their rounding point
+  // verilator lint_off UNUSEDSIGNAL
+  reg         [                    TOP-1:0] mant4_reg;
+  reg         [                TABLE_W-1:0] root5_reg;
+  reg         [                       15:0] mant5_reg;
+  reg         [                TABLE_W-1:0] root6_reg;
+  reg         [                       15:0] mant6_reg;
+  reg         [                       16:0] square6_reg;
+  reg         [                TABLE_W-1:0] root7_reg;
+  reg         [                       17:0] prod7_reg;
+  reg         [                TABLE_W-1:0] root8_reg;
+  reg         [                       15:0] newton8_reg;
+  reg         [                       16:0] refined9_reg;
+  reg         [                       31:0] scaled10_reg;
+  reg         [                       31:0] shifted11_reg;
+  reg         [            `CNR_GAIN_W-1:0] gain_reg;
+  reg         [           `CNR_SHIFT_W-1:0] shift_pipe_reg [  0:9];
+  reg         [                TABLE_W-1:0] scale_pipe_reg [  0:8];
+  reg         [                 HALF_W-1:0] half_pipe_reg  [ 4:10];
+  reg         [                 HALF_W-1:0] half_next;
+  wire        [                       32:0] square_full;
+  wire        [                       31:0] prod_full;
+  wire        [                       32:0] newton_full;
+  wire        [                        5:0] shift_total;
+  wire        [                       17:0] newton_diff;
+  wire        [                        6:0] rsqrt_index;
+  wire        [                       32:0] gain_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  integer                                   step;
 
   // frequency
   cnr_acq_freq #(
@@ -233,11 +253,45 @@ module cnr_acq_est #(
   end
 
   assign quotient = quotient_reg[DIV_STEPS*DIV_STEPS+:DIV_STEPS];
-  assign rounded = (quotient + 1'b1) >> 1;
-  assign frac_mag = zero_pipe_reg[DIV_STEPS] ? {DIV_STEPS{1'b0}} : (sat_pipe_reg[DIV_STEPS] ? 8'd64 : rounded);
+
+  // vertex v in 1/1024 sample mapped to the pulse offset by c1 v + c3 v^3 + c5 v^5, because the parabola
+  // through a squared raised cosine is biased by up to 0.07 sample
+  assign vertex_square = quotient[V_W:0] * quotient[V_W:0];
+  assign fifth_full = square_pipe_reg[14] * FRAC_C5[14:0];
+  assign middle_full = $signed({1'b0, square_pipe_reg[16]}) * inner16_reg;
+  assign offset_rounded = {1'b0, offset19_reg} + 25'd32768;
+  assign frac_mag = (offset_rounded[`CNR_FRAC_W+16:16] > HALF_WIDE) ? HALF_SAMPLE[`CNR_FRAC_W-1:0] : offset_rounded[`CNR_FRAC_W+15:16];
+
+  always @(posedge clk) begin : p_correction
+    integer d;
+    v_pipe_reg[14] <= quotient[V_W:0];
+    flag_pipe_reg[14] <= {
+      neg_pipe_reg[DIV_STEPS], zero_pipe_reg[DIV_STEPS], sat_pipe_reg[DIV_STEPS]
+    };
+    for (d = 15; d <= 18; d = d + 1) begin
+      v_pipe_reg[d] <= v_pipe_reg[d-1];
+    end
+    for (d = 15; d <= 19; d = d + 1) begin
+      flag_pipe_reg[d] <= flag_pipe_reg[d-1];
+    end
+    square_pipe_reg[14] <= vertex_square[17:4];
+    square_pipe_reg[15] <= square_pipe_reg[14];
+    square_pipe_reg[16] <= square_pipe_reg[15];
+    fifth15_reg <= fifth_full[28:15];
+    inner16_reg <= FRAC_C3[15:0] + $signed({2'b00, fifth15_reg});
+    middle17_reg <= middle_full[29:16];
+    outer18_reg <= FRAC_C1[13:0] + middle17_reg;
+    offset19_reg <= v_pipe_reg[18] * outer18_reg;
+  end
 
   always @(posedge clk) begin
-    frac_reg <= neg_pipe_reg[DIV_STEPS] ? -frac_mag : frac_mag;
+    if (flag_pipe_reg[19][1]) begin
+      frac_reg <= {`CNR_FRAC_W{1'b0}};
+    end else if (flag_pipe_reg[19][0]) begin
+      frac_reg <= flag_pipe_reg[19][2] ? -HALF_SAMPLE[`CNR_FRAC_W-1:0] : HALF_SAMPLE[`CNR_FRAC_W-1:0];
+    end else begin
+      frac_reg <= flag_pipe_reg[19][2] ? -frac_mag : frac_mag;
+    end
   end
 
   // gain 2^24 / (2^shift sqrt((S - E) / (56 K))), from 1 / sqrt(S - E) by table and one Newton step
@@ -307,12 +361,21 @@ module cnr_acq_est #(
   );
 
   cnr_acq_delay #(
-      .WIDTH(`CNR_FRAC_W + `CNR_GAIN_W),
+      .WIDTH(`CNR_GAIN_W),
       .DEPTH(LATENCY - BRANCH_LATENCY)
   ) u_branch (
       .clk     (clk),
-      .in_data ({frac_reg, gain_reg}),
-      .out_data({out_frac, out_gain})
+      .in_data (gain_reg),
+      .out_data(out_gain)
+  );
+
+  cnr_acq_delay #(
+      .WIDTH(`CNR_FRAC_W),
+      .DEPTH(LATENCY - FRAC_LATENCY)
+  ) u_frac_delay (
+      .clk     (clk),
+      .in_data (frac_reg),
+      .out_data(out_frac)
   );
 
   always @(posedge clk) begin : p_valid

@@ -15,9 +15,15 @@ localparam [16*DIFF_TAPS*(DIFF_ORDER+1)-1:0] DIFF_COEF = {
     16'h0149, 16'hF9C4, 16'h17B4, 16'h04D3, 16'hDFBA, 16'h0C2E, 16'hFBA4, 16'h0107
 };
 
-// 1/|pulse curvature| per sample squared at roll-off 0.25, unsigned Q2.14
-localparam integer INV_KAPPA = 19260;
-localparam integer INV_KAPPA_FRAC = 14;
+// estimator slope g(n) for a pulse n symbols away, mean over the roll-offs, signed Q.12 at [16*n +: 16]
+localparam integer KAPPA_LAGS = 8;
+localparam integer KAPPA_FRAC = 12;
+localparam [16*(KAPPA_LAGS+1)-1:0] KAPPA_LAG = {16'hFFFD, 16'h000A, 16'hFFE6, 16'h0040, 16'hFF75, 16'h0116, 16'hFDA5, 16'h087D, 16'hF24D};
+
+// acquisition vertex correction c1 v + c3 v^3 + c5 v^5, c1 and c3 in Q.13, c5 in Q.12
+localparam integer FRAC_C1 = 12073;
+localparam integer FRAC_C3 = -25699;
+localparam integer FRAC_C5 = 20908;
 
 // 1/L for L = 8*segments, unsigned Q0.20
 localparam integer RECIP_FRAC = 20;

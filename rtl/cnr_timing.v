@@ -97,7 +97,10 @@ module cnr_timing #(
       `CNR_PAY_W + `CNR_PLEN_W + `CNR_PSPACE_W + `CNR_MOD_W + `CNR_QIDX_W;
   localparam integer LOOP_W = STEP_W + OMEGA_W + 4 * SW + 1 + 2 * CB_W + EB_W;
   localparam integer EVENT_W = 3 + MU_W;
-  localparam integer ARR_W = 2 * C_W + 2 * D_W + ACC_W + RPOS_W + MU_W + 4 * LO_W + EVENT_W;
+  localparam integer KACC_W = 26;
+  localparam integer KSUM_W = 13;
+  localparam integer KF_BASE = 2 * C_W + 2 * D_W + ACC_W + RPOS_W + MU_W + 4 * LO_W + EVENT_W;
+  localparam integer ARR_W = KF_BASE + 2 * KAPPA_LAGS + KACC_W;
 
   // pipeline stages of the per-carrier loops
   localparam integer READ_STAGE = 0;
@@ -729,6 +732,58 @@ module cnr_timing #(
     end
   end
 
+  // stage 4 to 9: estimator gain over the preamble, sum of g(n) s_k s_k-n / L in Q.24
+  reg [KAPPA_LAGS-1:0] s4_kflip_reg;
+  reg [KAPPA_LAGS-1:0] s4_kvalid_reg;
+  reg signed [KSUM_W-1:0] s5_kpair_reg[0:KAPPA_LAGS/2-1];
+  reg signed [KSUM_W-1:0] s6_kquad_reg[0:1];
+  reg signed [KSUM_W-1:0] s7_kterm_reg;
+  reg signed [KSUM_W+16:0] s8_kprod_reg;
+  reg [15:0] recip_pipe[5:7];
+  reg signed [KACC_W-1:0] kacc_new_pipe[9:13];
+  wire [KAPPA_LAGS-1:0] khist3;
+  wire [KAPPA_LAGS-1:0] kvalid3;
+  wire signed [KACC_W-1:0] kacc8;
+  // the product keeps Q.24 and drops the bits below it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [KSUM_W+16:0] kprod_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign khist3 = arr_pipe[3][KF_BASE+KAPPA_LAGS+:KAPPA_LAGS];
+  assign kvalid3 = arr_pipe[3][KF_BASE+:KAPPA_LAGS];
+  assign kacc8 = arr_pipe[8][KF_BASE+2*KAPPA_LAGS+:KACC_W];
+  assign kprod_shifted = s8_kprod_reg >>> (RECIP_FRAC + KAPPA_FRAC - 24);
+
+  function automatic signed [KSUM_W-1:0] lag_term(input integer lag, input flip, input valid);
+    reg signed [KSUM_W-1:0] slope;
+    begin
+      slope = $signed(KAPPA_LAG[16*lag+:KSUM_W]);
+      if (!valid) lag_term = {KSUM_W{1'b0}};
+      else if (flip) lag_term = -slope;
+      else lag_term = slope;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    s4_kflip_reg  <= khist3 ^ {KAPPA_LAGS{pre_bit}};
+    s4_kvalid_reg <= kvalid3;
+    for (k = 0; k < KAPPA_LAGS / 2; k = k + 1) begin
+      s5_kpair_reg[k] <= lag_term(2 * k + 1, s4_kflip_reg[2*k], s4_kvalid_reg[2*k]) +
+          lag_term(2 * k + 2, s4_kflip_reg[2*k+1], s4_kvalid_reg[2*k+1]);
+    end
+    s6_kquad_reg[0] <= s5_kpair_reg[0] + s5_kpair_reg[1];
+    s6_kquad_reg[1] <= s5_kpair_reg[2] + s5_kpair_reg[3];
+    s7_kterm_reg <= s6_kquad_reg[0] + s6_kquad_reg[1];
+    recip_pipe[5] <= s4_recip_reg;
+    recip_pipe[6] <= recip_pipe[5];
+    recip_pipe[7] <= recip_pipe[6];
+    s8_kprod_reg <= s7_kterm_reg * $signed({1'b0, recip_pipe[7]});
+    kacc_new_pipe[9] <= kacc8 + kprod_shifted[KACC_W-1:0];
+    for (k = 10; k <= 13; k = k + 1) begin
+      kacc_new_pipe[k] <= kacc_new_pipe[k-1];
+    end
+  end
+
   // stage 8: symbol interpolant, Gardner difference, preamble sums
   wire [FLAG_W-1:0] f8;
   wire signed [SW-1:0] ysym_i;
@@ -945,6 +1000,13 @@ module cnr_timing #(
   reg signed [D_W-1:0] ended_d_i;
   reg signed [D_W-1:0] ended_d_q;
   reg signed [ACC_W-1:0] ended_acc;
+  reg [KAPPA_LAGS-1:0] khist_next;
+  reg [KAPPA_LAGS-1:0] kvalid_next;
+  reg signed [KACC_W-1:0] kacc_next;
+  reg signed [KACC_W-1:0] ended_kacc;
+  wire [KAPPA_LAGS-1:0] khist13;
+  wire [KAPPA_LAGS-1:0] kvalid13;
+  wire signed [KACC_W-1:0] kacc13;
 
   wire signed [STEP_W-1:0] step13;
   wire signed [OMEGA_W-1:0] omega13;
@@ -962,6 +1024,9 @@ module cnr_timing #(
   assign lock13 = loop_pipe[13][2*CB_W+EB_W];
   assign acc13 = arr_pipe[13][RPOS_W+MU_W+4*LO_W+EVENT_W+:ACC_W];
   assign event13 = arr_pipe[13][EVENT_W-1:0];
+  assign khist13 = arr_pipe[13][KF_BASE+KAPPA_LAGS+:KAPPA_LAGS];
+  assign kvalid13 = arr_pipe[13][KF_BASE+:KAPPA_LAGS];
+  assign kacc13 = arr_pipe[13][KF_BASE+2*KAPPA_LAGS+:KACC_W];
 
   always @(*) begin
     step_next  = step13;
@@ -1012,7 +1077,18 @@ module cnr_timing #(
     ended_c_q = c_q_next;
     ended_d_i = d_i_next;
     ended_d_q = d_q_next;
-    ended_acc = acc_next;
+    if (f13[F_PRE_SYM]) begin
+      khist_next  = {khist13[KAPPA_LAGS-2:0], f13[F_PRE_BIT]};
+      kvalid_next = {kvalid13[KAPPA_LAGS-2:0], 1'b1};
+      kacc_next   = kacc_new_pipe[13];
+    end else begin
+      khist_next  = khist13;
+      kvalid_next = kvalid13;
+      kacc_next   = kacc13;
+    end
+
+    ended_acc  = acc_next;
+    ended_kacc = kacc_next;
 
     // a launch starts every sum and the loop from zero
     if (f13[F_LAUNCH]) begin
@@ -1030,12 +1106,18 @@ module cnr_timing #(
       d_q_next = {D_W{1'b0}};
       acc_next = {ACC_W{1'b0}};
       event_next = {EVENT_W{1'b0}};
+      khist_next = {KAPPA_LAGS{1'b0}};
+      kvalid_next = {KAPPA_LAGS{1'b0}};
+      kacc_next = {KACC_W{1'b0}};
     end
 
     loop_wr = {
       step_next, omega_next, prev_next, mid_next, lock_next, cb_i_next, cb_q_next, eb_next
     };
     arr_wr = {
+      kacc_next,
+      khist_next,
+      kvalid_next,
       c_i_next,
       c_q_next,
       d_i_next,
@@ -1053,18 +1135,20 @@ module cnr_timing #(
       .C_W   (C_W),
       .D_W   (D_W),
       .BASE_W(ACC_W),
-      .MU_W  (MU_W)
+      .MU_W  (MU_W),
+      .KACC_W(KACC_W)
   ) u_arrival (
-      .clk      (clk),
-      .in_c_i   (ended_c_i),
-      .in_c_q   (ended_c_q),
-      .in_d_i   (ended_d_i),
-      .in_d_q   (ended_d_q),
-      .in_base  (ended_acc),
-      .in_mu0   (mu0_pipe[13]),
-      .in_anchor(anchor_pipe[13]),
-      .out_lo   (tm_arrival_lo),
-      .out_frac (tm_arrival_frac)
+      .clk         (clk),
+      .in_c_i      (ended_c_i),
+      .in_c_q      (ended_c_q),
+      .in_d_i      (ended_d_i),
+      .in_d_q      (ended_d_q),
+      .in_base     (ended_acc),
+      .in_mu0      (mu0_pipe[13]),
+      .in_anchor   (anchor_pipe[13]),
+      .in_kappa_sum(ended_kacc),
+      .out_lo      (tm_arrival_lo),
+      .out_frac    (tm_arrival_frac)
   );
 
   // output record

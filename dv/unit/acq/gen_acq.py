@@ -4,15 +4,22 @@
 The expected values come from a direct NumPy computation of the search
 (segment correlations, S, E, the threshold test, peak, neighbours and
 runner-up) on the quantized history, and from floating-point estimates.
+The fraction is the parabola vertex mapped through one odd polynomial for all
+roll-offs, fitted here to the reference model's composite pulses.
 """
 
 import argparse
+import functools
 import math
 import pathlib
+import sys
 from dataclasses import dataclass, field
 
 import numpy as np
 from scipy.stats import beta
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from cnrmodel.pulses import composite_pulse  # noqa: E402
 
 NUM_CARRIERS = 32
 MAX_PREAMBLE = 128
@@ -34,6 +41,29 @@ def eta_codes():
 
 
 ETA = eta_codes()
+
+
+@functools.lru_cache(maxsize=None)
+def frac_correction(rolloffs=(0.20, 0.25, 0.35)):
+    """(c1, c3, c5) fitted to the vertex bias of every roll-off at once, offsets -0.5 .. 0.5 sample."""
+    basis, target = [], []
+    offset = np.linspace(-0.5, 0.5, 201)
+    for alpha in rolloffs:
+        times, response = composite_pulse(alpha)
+        shape = lambda t: np.interp(t, times, response) ** 2
+        before, centre, after = shape(-1 - offset), shape(-offset), shape(1 - offset)
+        vertex = 0.5 * (before - after) / (before - 2 * centre + after)
+        basis.append(np.stack([vertex, vertex ** 3, vertex ** 5], axis=-1))
+        target.append(offset)
+    coefficients, *_ = np.linalg.lstsq(np.concatenate(basis), np.concatenate(target), rcond=None)
+    return tuple(float(c) for c in coefficients)
+
+
+def corrected_frac(vertex):
+    """Vertex in samples (|v| <= 0.5) to the fraction in 1/128 sample, unrounded, within +-64."""
+    c1, c3, c5 = frac_correction()
+    offset = vertex * (c1 + vertex ** 2 * (c3 + c5 * vertex ** 2))
+    return float(np.clip(128.0 * offset, -64.0, 64.0))
 
 
 def rrc(t, alpha):
@@ -149,7 +179,7 @@ def search(carrier, window, shift):
     elif den <= 0 or abs(num) >= den:
         frac = math.copysign(64.0, num)
     else:
-        frac = 128.0 * num / (2.0 * den)
+        frac = corrected_frac(num / (2.0 * den))
 
     c = corr[best]
     rotation = np.sum(c[1:] * np.conj(c[:-1]))

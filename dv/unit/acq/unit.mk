@@ -1,12 +1,13 @@
 ACQ_DIR := $(BUILD)/unit/acq
 ACQ_RTL := $(addprefix $(RTL_DIR)/,cnr_ram_1r1w.v cnr_context_ram.v cnr_acq_sum.v cnr_acq_delay.v \
   cnr_acq_hist.v cnr_acq_corr.v cnr_acq_track.v cnr_acq_freq.v cnr_acq_est.v cnr_acq.v)
+ACQ_TABLES := $(RTL_DIR)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_eta_table.vh
 ACQ_SVA := $(RTL_DIR)/sva/cnr_context_ram_sva.sv $(RTL_DIR)/sva/cnr_acq_sva.sv
 ACQ_TESTS := random bursts abutting isolation throughput
 
 .PHONY: test-acq test-acq-false-alarm
 
-$(ACQ_DIR)/obj/Vtb_acq: $(ACQ_RTL) $(ACQ_SVA) dv/unit/acq/tb_acq.sv
+$(ACQ_DIR)/obj/Vtb_acq: $(ACQ_RTL) $(ACQ_SVA) $(ACQ_TABLES) dv/unit/acq/tb_acq.sv
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-DECLFILENAME -I$(RTL_DIR) --top-module tb_acq \
 	  -Mdir $(ACQ_DIR)/obj -o Vtb_acq $(ACQ_RTL) $(ACQ_SVA) dv/unit/acq/tb_acq.sv > $(ACQ_DIR)/build.log
 
