@@ -9,7 +9,7 @@ PYTHON ?= python3
 SHIPPED := 32 16 64
 LINT_VARIANTS := -GMAX_PREAMBLE=64 -GMAX_PREAMBLE=256 -GFF_TAPS=4
 
-.PHONY: all lint test elab formal coverage mutants synth clean
+.PHONY: all lint test elab formal mutants clean
 all: lint test elab
 
 lint:
@@ -39,3 +39,4 @@ include tools/tools.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include $(wildcard dv/tb/tb.mk)
 -include $(wildcard dv/model/model.mk)
+-include $(wildcard dv/coverage/coverage.mk)
