@@ -94,7 +94,6 @@ module cnr_carrier #(
   localparam integer AMB_W = 24;
   localparam integer PIL_W = 18;
   localparam integer ERR_W = 17;
-  localparam [FIT_N_W-1:0] MIN_FIT = 9'd8;
 
   // pipeline stages, cycles after the timing record
   localparam integer THETA_READ_STAGE = 0;
@@ -115,33 +114,12 @@ module cnr_carrier #(
     end
   endgenerate
 
-  // 1/(2 pi) * 2^16 and cos(pi/4) * 4096
-  localparam signed [15:0] INV_TWO_PI = 16'sd10430;
+  // cos(pi/4) * 4096
   localparam signed [15:0] DIAG = 16'sd2896;
   localparam signed [ERR_W-1:0] QUARTER_TURN = 17'sd6434;
 
   // loop context beside the phase
-  localparam integer M_FREQ = 0;
-  localparam integer M_UNWRAP = M_FREQ + FREQ_W;
-  localparam integer M_LOCKM = M_UNWRAP + UNWRAP_W;
-  localparam integer M_GEAR = M_LOCKM + 16;
-  localparam integer M_LOCKED = M_GEAR + 1;
-  localparam integer M_NFIT = M_LOCKED + 1;
-  localparam integer M_R = M_NFIT + FIT_N_W;
-  localparam integer M_T = M_R + SUM_W;
-  localparam integer M_AR = M_T + TRI_W;
-  localparam integer M_AI = M_AR + AMB_W;
-  localparam integer M_BR = M_AI + AMB_W;
-  localparam integer M_BI = M_BR + PIL_W;
-  localparam integer M_NPIL = M_BI + PIL_W;
-  localparam integer M_CURP = M_NPIL + 3;
-  localparam integer M_PREVV = M_CURP + 3;
-  localparam integer M_PREVP = M_PREVV + 1;
-  localparam integer M_MOD = M_PREVP + 3;
-  localparam integer M_COARSE = M_MOD + `CNR_MOD_W;
-  localparam integer M_SLIPS = M_COARSE + `CNR_PHASE_W;
-  localparam integer M_SEEDED = M_SLIPS + `CNR_SLIP_W;
-  localparam integer M_W = M_SEEDED + 1;
+  `include "cnr_carrier_ctx.vh"
 
   // status context, written after the end-of-preamble checks
   localparam integer S_DEAD = 0;
@@ -150,13 +128,6 @@ module cnr_carrier #(
   localparam integer S_W = S_FINE + `CNR_PHASE_W;
 
   integer k;
-
-  function signed [WIDE-1:0] widen;
-    input [SW:0] value;
-    begin
-      widen = {{(WIDE - SW - 1) {value[SW]}}, value};
-    end
-  endfunction
 
   function [ERR_W-1:0] sat_error;
     input signed [WIDE-1:0] value;
@@ -167,45 +138,6 @@ module cnr_carrier #(
         sat_error = 17'h10000;
       end else begin
         sat_error = value[ERR_W-1:0];
-      end
-    end
-  endfunction
-
-  function [UNWRAP_W-1:0] sat_step;
-    input signed [WIDE-1:0] value;
-    begin
-      if (value > 40'sd134217727) begin
-        sat_step = 28'h7ffffff;
-      end else if (value < -40'sd134217728) begin
-        sat_step = 28'h8000000;
-      end else begin
-        sat_step = value[UNWRAP_W-1:0];
-      end
-    end
-  endfunction
-
-  function [15:0] sat_metric;
-    input signed [WIDE-1:0] value;
-    begin
-      if (value > 40'sd65535) begin
-        sat_metric = 16'hffff;
-      end else if (value < 0) begin
-        sat_metric = 16'h0000;
-      end else begin
-        sat_metric = value[15:0];
-      end
-    end
-  endfunction
-
-  function [`CNR_PHASE_W-1:0] sat_phase;
-    input signed [WIDE-1:0] value;
-    begin
-      if (value > 40'sd32767) begin
-        sat_phase = 16'h7fff;
-      end else if (value < -40'sd32768) begin
-        sat_phase = 16'h8000;
-      end else begin
-        sat_phase = value[15:0];
       end
     end
   endfunction
@@ -282,7 +214,7 @@ module cnr_carrier #(
   reg signed  [PIL_W-1:0] block_im;
   reg signed  [AMB_W-1:0] amb_re;
   reg signed  [AMB_W-1:0] amb_im;
-  reg         [  M_W-1:0] loop_pipe                        [10:13];
+  reg         [  M_W-1:0] loop10_reg;
 
   // axis references give the error without a multiply
   always @(*) begin
@@ -332,12 +264,9 @@ module cnr_carrier #(
     end
     block_re_reg <= block_re;
     block_im_reg <= block_im;
-    amb_re_reg <= amb_re;
-    amb_im_reg <= amb_im;
-    loop_pipe[10] <= loop_rd;
-    for (k = 11; k <= 13; k = k + 1) begin
-      loop_pipe[k] <= loop_pipe[k-1];
-    end
+    amb_re_reg   <= amb_re;
+    amb_im_reg   <= amb_im;
+    loop10_reg   <= loop_rd;
   end
 
   // record beside the loop
@@ -420,13 +349,13 @@ module cnr_carrier #(
   reg signed [ WIDE-1:0] diag_prod;
   reg signed [ERR_W-1:0] err_reg;
   reg        [      1:0] sector_mode;
-  wire       [      1:0] amb_mode = loop_pipe[10][M_SEEDED] ? sector_mode : 2'd2;
+  wire       [      1:0] amb_mode = loop10_reg[M_SEEDED] ? sector_mode : 2'd2;
   wire       [      2:0] block_position;
   wire       [      2:0] amb_position;
 
   always @(*) begin
     diag_prod = ($signed(diag_err_reg) * DIAG + 40'sd2048) >>> 12;
-    case (loop_pipe[10][M_MOD+:`CNR_MOD_W])
+    case (loop10_reg[M_MOD+:`CNR_MOD_W])
       `CNR_MOD_BPSK: sector_mode = 2'd0;
       `CNR_MOD_QPSK: sector_mode = 2'd3;
       default:       sector_mode = 2'd2;
@@ -458,139 +387,57 @@ module cnr_carrier #(
       .position(amb_position)
   );
 
-  reg [PIL_W-1:0] block_re_pipe_reg[11:13];
-  reg [PIL_W-1:0] block_im_pipe_reg[11:13];
-  reg [AMB_W-1:0] amb_re_pipe_reg  [11:13];
-  reg [AMB_W-1:0] amb_im_pipe_reg  [11:13];
-
-  always @(posedge clk) begin
-    block_re_pipe_reg[11] <= block_re_reg;
-    block_im_pipe_reg[11] <= block_im_reg;
-    amb_re_pipe_reg[11]   <= amb_re_reg;
-    amb_im_pipe_reg[11]   <= amb_im_reg;
-    for (k = 12; k <= 13; k = k + 1) begin
-      block_re_pipe_reg[k] <= block_re_pipe_reg[k-1];
-      block_im_pipe_reg[k] <= block_im_pipe_reg[k-1];
-      amb_re_pipe_reg[k]   <= amb_re_pipe_reg[k-1];
-      amb_im_pipe_reg[k]   <= amb_im_pipe_reg[k-1];
-    end
-  end
-
-  // stage 11: loop gains, slip test
-  wire       [ M_W-1:0] loop11 = loop_pipe[11];
-  wire                  pilot11 = record_pipe[11][R_KIND+:`CNR_KIND_W] == `CNR_KIND_PILOT;
-  wire       [     2:0] count11 = loop11[M_NPIL+:3];
-  wire       [     2:0] count11_next = (count11 == 3'd7) ? 3'd7 : count11 + 3'd1;
-
-  reg signed [WIDE-1:0] kp_err_reg;
-  reg signed [WIDE-1:0] ki_err_reg;
-  reg signed [WIDE-1:0] err_sq_reg;
-  reg signed [WIDE-1:0] err_cycles_reg;
-  reg                   slip_reg;
-  reg                   seed_reg;
-  reg                   seed13_reg;
-  reg        [     2:0] block_position_reg;
-  reg        [     2:0] amb_position_reg;
-  reg        [     2:0] count12_reg;
-  reg                   slip;
-
-  // averaged over two pilots, or the same sector at two blocks in a row
-  always @(*) begin
-    slip = 1'b0;
-    if (pilot11 && block_position != 3'd0) begin
-      if (count11_next >= 3'd2) begin
-        slip = 1'b1;
-      end else if (loop11[M_PREVV] && loop11[M_PREVP+:3] == block_position) begin
-        slip = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    kp_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_kp_trk : cfg_cr_kp_acq}) * err_reg;
-    ki_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_ki_trk : cfg_cr_ki_acq}) * err_reg;
-    err_sq_reg <= err_reg * err_reg;
-    err_cycles_reg <= fit_err11_reg * INV_TWO_PI;
-    slip_reg <= slip;
-    seed_reg <= !loop11[M_SEEDED] && record_pipe[11][R_SYM] &&
-        record_pipe[11][R_KIND+:`CNR_KIND_W] == `CNR_KIND_PREAMBLE;
-    block_position_reg <= block_position;
-    amb_position_reg <= amb_position;
-    count12_reg <= count11_next;
-  end
-
-  // stage 12: loop filter
-  wire [R_W-1:0] rec12 = record_pipe[12];
-  wire [M_W-1:0] loop12 = loop_pipe[12];
-  wire sym12 = rec12[R_SYM];
-
-  reg [UNWRAP_W-1:0] step;
-  reg signed [WIDE-1:0] freq_value;
-  reg [15:0] lock_value;
-  reg signed [WIDE-1:0] err_sq_q16;
-  reg [15:0] phase_value;
-  reg [THETA_W-1:0] theta_reg;
-  reg [FREQ_W-1:0] freq_reg;
-  reg [UNWRAP_W-1:0] unwrap_reg;
-  reg [15:0] lock_metric_reg;
-  reg [15:0] phase_point_reg;
-  reg slip13_reg;
-  reg [2:0] block_position13_reg;
-  reg [2:0] amb_position13_reg;
-  reg [2:0] count13_reg;
-  reg freq_used_pipe[13:20];
-
-  // the preamble fit replaces the loop frequency at the first payload symbol
+  // stages 11 to 13: loop filter, slips, lock and fit sums
   wire [FREQ_W:0] freq_load_rd;
-  wire freq_load = freq_load_rd[FREQ_W];
-  wire [FREQ_W-1:0] loop_freq = freq_load ? freq_load_rd[FREQ_W-1:0] : loop12[M_FREQ+:FREQ_W];
+  wire [M_W-1:0] loop_next;
+  wire [THETA_W-1:0] theta_next;
+  wire [`CNR_SLIP_W-1:0] slips_next;
+  wire [2:0] amb_position13;
+  wire freq_used;
 
-  always @(*) begin
-    step = sat_step(
-      $signed(
-          {{(WIDE - FREQ_W) {loop_freq[FREQ_W-1]}}, loop_freq}) +
-        (kp_err_reg >>> 4) + (ki_err_reg >>> 12)
-    );
-    freq_value = $signed({{(WIDE - FREQ_W) {loop_freq[FREQ_W-1]}}, loop_freq}) +
-        (ki_err_reg >>> 12);
-    err_sq_q16 = err_sq_reg >>> 8;
-    if (err_sq_q16 > 40'sd65535) begin
-      err_sq_q16 = 40'sd65535;
-    end
-    lock_value = sat_metric(
-      $signed(
-          {24'd0, loop12[M_LOCKM+:16]}
-      ) + ((err_sq_q16 - $signed(
-          {24'd0, loop12[M_LOCKM+:16]})) >>> 3)
-    );
-    phase_value = sat_phase(
-      $signed(
-          {{(WIDE - UNWRAP_W + 12) {loop12[M_UNWRAP+UNWRAP_W-1]}},
-                           loop12[M_UNWRAP+12+:UNWRAP_W-12]}) + (err_cycles_reg >>> 16)
-    );
-  end
-
-  always @(posedge clk) begin
-    if (sym12) begin
-      theta_reg <= theta_pipe[12] + step[THETA_W-1:0];
-      freq_reg        <= (freq_value > 40'sd8388607) ? 24'h7fffff :
-          ((freq_value < -40'sd8388608) ? 24'h800000 : freq_value[FREQ_W-1:0]);
-      unwrap_reg <= loop12[M_UNWRAP+:UNWRAP_W] + step[UNWRAP_W-1:0];
-      lock_metric_reg <= lock_value;
-    end else begin
-      theta_reg       <= theta_pipe[12];
-      freq_reg        <= loop_freq;
-      unwrap_reg      <= loop12[M_UNWRAP+:UNWRAP_W];
-      lock_metric_reg <= loop12[M_LOCKM+:16];
-    end
-    phase_point_reg      <= phase_value;
-    slip13_reg           <= slip_reg && sym12;
-    seed13_reg           <= seed_reg;
-    block_position13_reg <= block_position_reg;
-    amb_position13_reg   <= amb_position_reg;
-    count13_reg          <= count12_reg;
-    freq_used_pipe[13]   <= freq_load && sym12;
-  end
+  cnr_carrier_loop #(
+      .THETA_W (THETA_W),
+      .FREQ_W  (FREQ_W),
+      .UNWRAP_W(UNWRAP_W),
+      .FIT_N_W (FIT_N_W),
+      .SUM_W   (SUM_W),
+      .TRI_W   (TRI_W),
+      .AMB_W   (AMB_W),
+      .PIL_W   (PIL_W),
+      .ERR_W   (ERR_W),
+      .LOOP_W  (M_W)
+  ) u_loop (
+      .clk            (clk),
+      .cfg_cr_kp_acq  (cfg_cr_kp_acq),
+      .cfg_cr_ki_acq  (cfg_cr_ki_acq),
+      .cfg_cr_kp_trk  (cfg_cr_kp_trk),
+      .cfg_cr_ki_trk  (cfg_cr_ki_trk),
+      .cfg_cr_lock_thr(cfg_cr_lock_thr),
+      .loop_state     (loop10_reg),
+      .block_re       (block_re_reg),
+      .block_im       (block_im_reg),
+      .amb_re         (amb_re_reg),
+      .amb_im         (amb_im_reg),
+      .err            (err_reg),
+      .fit_err        (fit_err11_reg),
+      .block_position (block_position),
+      .amb_position   (amb_position),
+      .sym11          (record_pipe[11][R_SYM]),
+      .kind11         (record_pipe[11][R_KIND+:`CNR_KIND_W]),
+      .sym12          (record_pipe[12][R_SYM]),
+      .theta          (theta_pipe[12]),
+      .freq_load_rd   (freq_load_rd),
+      .sym13          (record_pipe[13][R_SYM]),
+      .kind13         (record_pipe[13][R_KIND+:`CNR_KIND_W]),
+      .mod13          (record_pipe[13][R_MOD+:`CNR_MOD_W]),
+      .launch         (head_launch_pipe[13]),
+      .coarse         (head_freq_pipe[13]),
+      .loop_next      (loop_next),
+      .theta_next     (theta_next),
+      .slips_next     (slips_next),
+      .amb_position13 (amb_position13),
+      .freq_used      (freq_used)
+  );
 
   reg [FREQ_W:0] freq_load_reg;
   reg [FREQ_W:0] freq_load_pipe[13:19];
@@ -603,80 +450,12 @@ module cnr_carrier #(
     freq_load_reg <= freq_load_pipe[19];
   end
 
-  // stage 13: snap, lock, fit sums
-  wire [R_W-1:0] rec13 = record_pipe[13];
-  wire [M_W-1:0] loop13 = loop_pipe[13];
-  wire sym13 = rec13[R_SYM];
-  wire fit13 = sym13 && loop13[M_GEAR] && rec13[R_KIND+:`CNR_KIND_W] == `CNR_KIND_PREAMBLE;
-  wire lock_now = lock_metric_reg < cfg_cr_lock_thr;
-  wire [SUM_W-1:0] phase_point_wide = {{(SUM_W - 16) {phase_point_reg[15]}}, phase_point_reg};
-  wire [TRI_W-1:0] phase_point_tri = {{(TRI_W - 16) {phase_point_reg[15]}}, phase_point_reg};
-  wire [TRI_W-1:0] fit_r_tri = {{(TRI_W - SUM_W) {loop13[M_R+SUM_W-1]}}, loop13[M_R+:SUM_W]};
-
-  reg [M_W-1:0] loop_next;
-  reg [THETA_W-1:0] theta_next;
-  reg [THETA_W-1:0] snap;
-  reg [`CNR_SLIP_W-1:0] slips_next;
-
-  always @(*) begin
-    loop_next = loop13;
-    snap = {seed13_reg ? amb_position13_reg : block_position13_reg, {(THETA_W - 3) {1'b0}}};
-    theta_next = (slip13_reg || seed13_reg) ? theta_reg + snap : theta_reg;
-    slips_next = loop13[M_SLIPS+:`CNR_SLIP_W];
-    if (slip13_reg && slips_next != {`CNR_SLIP_W{1'b1}}) begin
-      slips_next = slips_next + 1'b1;
-    end
-
-    loop_next[M_FREQ+:FREQ_W]       = freq_reg;
-    loop_next[M_UNWRAP+:UNWRAP_W]   = unwrap_reg;
-    loop_next[M_LOCKM+:16]          = lock_metric_reg;
-    loop_next[M_SLIPS+:`CNR_SLIP_W] = slips_next;
-    if (seed13_reg) begin
-      loop_next[M_SEEDED] = 1'b1;
-    end
-    if (sym13) begin
-      loop_next[M_LOCKED] = lock_now;
-      loop_next[M_GEAR]   = loop13[M_GEAR] || lock_now;
-    end
-
-    if (fit13) begin
-      loop_next[M_NFIT+:FIT_N_W] = loop13[M_NFIT+:FIT_N_W] + 1'b1;
-      loop_next[M_R+:SUM_W]      = loop13[M_R+:SUM_W] + phase_point_wide;
-      loop_next[M_T+:TRI_W]      = loop13[M_T+:TRI_W] + fit_r_tri + phase_point_tri;
-      loop_next[M_AR+:AMB_W]     = amb_re_pipe_reg[13];
-      loop_next[M_AI+:AMB_W]     = amb_im_pipe_reg[13];
-    end
-
-    // pilot blocks: running sum, sector, block history
-    if (sym13 && rec13[R_KIND+:`CNR_KIND_W] == `CNR_KIND_PILOT) begin
-      loop_next[M_NPIL+:3]   = count13_reg;
-      loop_next[M_BR+:PIL_W] = block_re_pipe_reg[13];
-      loop_next[M_BI+:PIL_W] = block_im_pipe_reg[13];
-      loop_next[M_CURP+:3]   = block_position13_reg;
-    end else if (sym13 && loop13[M_NPIL+:3] != 3'd0) begin
-      loop_next[M_NPIL+:3]  = 3'd0;
-      loop_next[M_PREVV]    = 1'b1;
-      loop_next[M_PREVP+:3] = loop13[M_CURP+:3];
-    end
-    if (slip13_reg) begin
-      loop_next[M_NPIL+:3] = 3'd0;
-      loop_next[M_PREVV]   = 1'b0;
-    end
-
-    // launch
-    if (head_launch_pipe[13]) begin
-      loop_next                         = {M_W{1'b0}};
-      theta_next                        = {THETA_W{1'b0}};
-      loop_next[M_LOCKM+:16]            = 16'hffff;
-      loop_next[M_MOD+:`CNR_MOD_W]      = rec13[R_MOD+:`CNR_MOD_W];
-      loop_next[M_COARSE+:`CNR_PHASE_W] = head_freq_pipe[13];
-    end
-  end
   reg                   amb_pass_pipe   [14:20];
   reg                   lock13_pipe     [14:20];
   reg [`CNR_SLIP_W-1:0] slips_pipe      [14:20];
   reg [     CTX_AW-1:0] status_ctx_pipe [14:20];
   reg                   launch_pipe     [14:20];
+  reg                   freq_used_pipe  [14:20];
 
   reg                   loop_wr_en_reg;
   reg [     CTX_AW-1:0] loop_wr_ctx_reg;
@@ -687,7 +466,7 @@ module cnr_carrier #(
     if (!rst_n) begin
       loop_wr_en_reg <= 1'b0;
     end else begin
-      loop_wr_en_reg <= head_valid_pipe[13] && (sym13 || head_launch_pipe[13]);
+      loop_wr_en_reg <= head_valid_pipe[13] && (record_pipe[13][R_SYM] || head_launch_pipe[13]);
     end
   end
 
@@ -695,7 +474,7 @@ module cnr_carrier #(
     loop_wr_ctx_reg <= head_ctx_pipe[13];
     loop_wr_reg <= loop_next;
     theta_wr_reg <= theta_next;
-    amb_pass_pipe[14] <= amb_position13_reg == 3'd0;
+    amb_pass_pipe[14] <= amb_position13 == 3'd0;
     lock13_pipe[14] <= loop_next[M_LOCKED];
     slips_pipe[14] <= slips_next;
     status_ctx_pipe[14] <= head_ctx_pipe[13];
@@ -732,106 +511,27 @@ module cnr_carrier #(
       .wr_data   (loop_wr_reg)
   );
 
-  // stages 14 to 18: fine frequency
-  reg signed [        WIDE-1:0] fit_scaled_reg;
-  reg signed [       TRI_W-1:0] fit_t_reg;
-  reg        [     FIT_N_W-1:0] fit_n_reg;
-  reg                           lock_pass14_reg;
-  reg signed [        WIDE-1:0] fit_num_reg;
-  reg        [            25:0] fit_word;
-  reg        [            25:0] fit_word_reg;
-  reg        [            25:0] fit_word15_reg;
-  reg signed [            19:0] fit_short_reg;
-  reg        [             4:0] fit_post16_reg;
-  reg        [            15:0] fit_mant16_reg;
-  reg        [             4:0] fit_post17_reg;
-  reg signed [        WIDE-1:0] fit_prod_reg;
-  reg        [`CNR_PHASE_W-1:0] fine_reg;
-  reg signed [        WIDE-1:0] fit_shifted;
-  reg        [`CNR_PHASE_W-1:0] coarse_pipe                            [14:18];
-  reg                           lock_pass_pipe                         [15:19];
+  // stages 14 to 19: fine frequency and capture range
+  wire [`CNR_PHASE_W-1:0] fine;
+  wire freq_pass;
+  wire lock_pass;
 
-  wire       [     FIT_N_W-1:0] fit_n14 = loop_wr_reg[M_NFIT+:FIT_N_W];
-
-  always @(*) begin
-    case (fit_n14)
-      `include "cnr_carrier_fit_table.vh"
-      default: fit_word = 26'd0;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    fit_scaled_reg <= $signed(
-        {{(WIDE - SUM_W) {loop_wr_reg[M_R+SUM_W-1]}}, loop_wr_reg[M_R+:SUM_W]}
-    ) * $signed(
-        {1'b0, fit_n14 + 1'b1}
-    );
-    fit_t_reg <= loop_wr_reg[M_T+:TRI_W];
-    fit_n_reg <= fit_n14;
-    fit_word_reg <= fit_word;
-    coarse_pipe[14] <= loop_wr_reg[M_COARSE+:`CNR_PHASE_W];
-    lock_pass14_reg <= loop_wr_reg[M_LOCKED] && fit_n14 >= MIN_FIT;
-  end
-
-  always @(posedge clk) begin
-    fit_num_reg <= (fit_scaled_reg >>> 1) - $signed(
-        {{(WIDE - TRI_W) {fit_t_reg[TRI_W-1]}}, fit_t_reg}
-    );
-    fit_word15_reg <= fit_word_reg;
-    lock_pass_pipe[15] <= lock_pass14_reg && fit_n_reg >= MIN_FIT;
-  end
-
-  always @(*) begin
-    fit_shifted = fit_num_reg >>> fit_word15_reg[25:21];
-  end
-
-  always @(posedge clk) begin
-    fit_short_reg <= (fit_shifted > 40'sd524287) ? 20'h7ffff :
-        ((fit_shifted < -40'sd524288) ? 20'h80000 : fit_shifted[19:0]);
-    fit_post16_reg <= fit_word15_reg[20:16];
-    fit_mant16_reg <= fit_word15_reg[15:0];
-  end
-
-  always @(posedge clk) begin
-    fit_prod_reg   <= fit_short_reg * $signed({1'b0, fit_mant16_reg});
-    fit_post17_reg <= fit_post16_reg;
-  end
-
-  always @(posedge clk) begin
-    fine_reg <= sat_phase(fit_prod_reg >>> fit_post17_reg);
-    for (k = 15; k <= 18; k = k + 1) begin
-      coarse_pipe[k] <= coarse_pipe[k-1];
-    end
-    for (k = 16; k <= 19; k = k + 1) begin
-      lock_pass_pipe[k] <= lock_pass_pipe[k-1];
-    end
-    for (k = 15; k <= 20; k = k + 1) begin
-      amb_pass_pipe[k] <= amb_pass_pipe[k-1];
-    end
-  end
-
-  // stage 19: capture range
-  reg freq_pass_reg;
-  reg [`CNR_PHASE_W-1:0] fine19_reg;
-  wire signed [WIDE-1:0] total_hi = $signed(
-      {{(WIDE - 16) {coarse_pipe[18][15]}}, coarse_pipe[18]}
-  ) + $signed(
-      {{(WIDE - 16) {fine_reg[15]}}, fine_reg}
-  ) - $signed(
-      {24'd0, cfg_capture_limit}
+  cnr_carrier_fit #(
+      .FIT_N_W(FIT_N_W),
+      .SUM_W  (SUM_W),
+      .TRI_W  (TRI_W)
+  ) u_fit (
+      .clk              (clk),
+      .cfg_capture_limit(cfg_capture_limit),
+      .fit_n            (loop_wr_reg[M_NFIT+:FIT_N_W]),
+      .fit_r            (loop_wr_reg[M_R+:SUM_W]),
+      .fit_t            (loop_wr_reg[M_T+:TRI_W]),
+      .coarse           (loop_wr_reg[M_COARSE+:`CNR_PHASE_W]),
+      .locked           (loop_wr_reg[M_LOCKED]),
+      .fine             (fine),
+      .freq_pass        (freq_pass),
+      .lock_pass        (lock_pass)
   );
-  wire signed [WIDE-1:0] total_lo = $signed(
-      {{(WIDE - 16) {coarse_pipe[18][15]}}, coarse_pipe[18]}
-  ) + $signed(
-      {{(WIDE - 16) {fine_reg[15]}}, fine_reg}
-  ) + $signed(
-      {24'd0, cfg_capture_limit}
-  );
-
-  always @(posedge clk) begin
-    freq_pass_reg <= total_hi <= 0 && total_lo >= 0;
-    fine19_reg    <= fine_reg;
-  end
 
   // stage 20: end-of-preamble decision
   wire [       S_W-1:0] status_rd;
@@ -857,13 +557,14 @@ module cnr_carrier #(
   end
 
   always @(posedge clk) begin
-    freq_used_pipe[14] <= freq_used_pipe[13];
+    freq_used_pipe[14] <= freq_used;
     for (k = 15; k <= 20; k = k + 1) begin
       freq_used_pipe[k]  <= freq_used_pipe[k-1];
       lock13_pipe[k]     <= lock13_pipe[k-1];
       slips_pipe[k]      <= slips_pipe[k-1];
       status_ctx_pipe[k] <= status_ctx_pipe[k-1];
       launch_pipe[k]     <= launch_pipe[k-1];
+      amb_pass_pipe[k]   <= amb_pass_pipe[k-1];
     end
   end
 
@@ -883,13 +584,13 @@ module cnr_carrier #(
     end
 
     if (strobe && rec20[R_PRE]) begin
-      status_next[S_FINE+:`CNR_PHASE_W] = fine19_reg;
+      status_next[S_FINE+:`CNR_PHASE_W] = fine;
       if (state_pipe[20] != `CNR_BST_TRACKING) begin
         fail        = 1'b1;
         fail_reason = (state_pipe[20] == `CNR_BST_TRAINING) ? `CNR_RSN_TRAINING : `CNR_RSN_TIMING;
-      end else if (!lock_pass_pipe[19]) begin
+      end else if (!lock_pass) begin
         fail = 1'b1;
-      end else if (!freq_pass_reg) begin
+      end else if (!freq_pass) begin
         fail        = 1'b1;
         fail_reason = `CNR_RSN_FREQUENCY;
       end else if (!amb_pass_pipe[20]) begin
@@ -905,26 +606,21 @@ module cnr_carrier #(
     freq_load_next = {1'b0, freq_load_reg[FREQ_W-1:0]};
 
     if (!freq_used_pipe[20]) begin
-
       freq_load_next = freq_load_reg;
-
     end
 
     // cycles per sample * 2^16 to cycles per symbol * 2^24
     if (strobe && rec20[R_PRE]) begin
-      if (fine19_reg[15] == fine19_reg[14]) begin
-        freq_load_next = {1'b1, fine19_reg[14:0], 9'd0};
+      if (fine[15] == fine[14]) begin
+        freq_load_next = {1'b1, fine[14:0], 9'd0};
       end else begin
-        freq_load_next = {1'b1, fine19_reg[15], {(FREQ_W - 1) {!fine19_reg[15]}}};
+        freq_load_next = {1'b1, fine[15], {(FREQ_W - 1) {!fine[15]}}};
       end
     end
 
     if (fail) begin
-
       freq_load_next = {(FREQ_W + 1) {1'b0}};
-
     end
-
 
     if (launch_pipe[20]) begin
       status_next                      = {S_W{1'b0}};

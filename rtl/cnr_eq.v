@@ -85,9 +85,7 @@ module cnr_eq #(
   localparam integer CTAP_W = 2 * TAP_W;
   localparam integer CENTRE = 2;
   localparam integer LINE_N = FF_TAPS - 1;
-  localparam integer HALF = FF_TAPS / 2;
   localparam integer DFE_TAPS = 2;
-  localparam integer WIDE = 40;
 
   // pipeline stages, cycles after the timing record
   localparam integer READ_STAGE = 0;
@@ -181,32 +179,6 @@ module cnr_eq #(
   localparam integer C_TRAIN = C_PAYLOAD + 1;
   localparam integer C_MU = C_TRAIN + 1;
   localparam integer C_W = C_MU + `CNR_SHIFT_W;
-
-  function [SW-1:0] sat_sample;
-    input signed [WIDE-1:0] value;
-    begin
-      if (value > 40'sd32767) begin
-        sat_sample = 16'h7fff;
-      end else if (value < -40'sd32768) begin
-        sat_sample = 16'h8000;
-      end else begin
-        sat_sample = value[SW-1:0];
-      end
-    end
-  endfunction
-
-  function [TAP_W-1:0] sat_tap;
-    input signed [WIDE-1:0] value;
-    begin
-      if (value > 40'sd8388607) begin
-        sat_tap = 24'h7fffff;
-      end else if (value < -40'sd8388608) begin
-        sat_tap = 24'h800000;
-      end else begin
-        sat_tap = value[TAP_W-1:0];
-      end
-    end
-  endfunction
 
   // constellation point at position k pi/4, unit 4096
   function [CW-1:0] point;
@@ -683,10 +655,11 @@ module cnr_eq #(
     end
   end
 
-  // stage 2: products
-  reg [ FF_TAPS*CW-1:0] window_pipe[2:12];
-  reg [        L_W-1:0] state_pipe [2:13];
-  reg [DFE_TAPS*CW-1:0] past_pipe  [2:10];
+  // stage 2: datapath side pipes
+  reg [ FF_TAPS*CW-1:0] window_pipe[          2:12];
+  reg [        L_W-1:0] state_pipe [          2:13];
+  reg [DFE_TAPS*CW-1:0] past_pipe  [          2:10];
+  reg [         CW-1:0] rot_pipe   [ROT_STAGE+1:10];
 
   always @(posedge clk) begin
     window_pipe[2] <= window;
@@ -704,184 +677,39 @@ module cnr_eq #(
     for (k = 3; k <= 10; k = k + 1) begin
       past_pipe[k] <= past_pipe[k-1];
     end
-  end
-
-  reg signed [WIDE-1:0] ff_rr_reg[ 0:FF_TAPS-1];
-  reg signed [WIDE-1:0] ff_ii_reg[ 0:FF_TAPS-1];
-  reg signed [WIDE-1:0] ff_ri_reg[ 0:FF_TAPS-1];
-  reg signed [WIDE-1:0] ff_ir_reg[ 0:FF_TAPS-1];
-  reg signed [WIDE-1:0] fb_rr_reg[0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] fb_ii_reg[0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] fb_ri_reg[0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] fb_ir_reg[0:DFE_TAPS-1];
-
-  always @(posedge clk) begin
-    for (k = 0; k < FF_TAPS; k = k + 1) begin
-      ff_rr_reg[k] <= $signed(
-          window_pipe[2][k*CW+:SW]
-      ) * $signed(
-          state_pipe[2][L_TAPS+k*CTAP_W+8+:SW]
-      );
-      ff_ii_reg[k] <= $signed(
-          window_pipe[2][k*CW+SW+:SW]
-      ) * $signed(
-          state_pipe[2][L_TAPS+k*CTAP_W+TAP_W+8+:SW]
-      );
-      ff_ri_reg[k] <= $signed(
-          window_pipe[2][k*CW+:SW]
-      ) * $signed(
-          state_pipe[2][L_TAPS+k*CTAP_W+TAP_W+8+:SW]
-      );
-      ff_ir_reg[k] <= $signed(
-          window_pipe[2][k*CW+SW+:SW]
-      ) * $signed(
-          state_pipe[2][L_TAPS+k*CTAP_W+8+:SW]
-      );
-    end
-    for (k = 0; k < DFE_TAPS; k = k + 1) begin
-      fb_rr_reg[k] <= $signed(
-          past_pipe[2][k*CW+:SW]
-      ) * $signed(
-          state_pipe[2][L_DFE+k*CTAP_W+8+:SW]
-      );
-      fb_ii_reg[k] <= $signed(
-          past_pipe[2][k*CW+SW+:SW]
-      ) * $signed(
-          state_pipe[2][L_DFE+k*CTAP_W+TAP_W+8+:SW]
-      );
-      fb_ri_reg[k] <= $signed(
-          past_pipe[2][k*CW+:SW]
-      ) * $signed(
-          state_pipe[2][L_DFE+k*CTAP_W+TAP_W+8+:SW]
-      );
-      fb_ir_reg[k] <= $signed(
-          past_pipe[2][k*CW+SW+:SW]
-      ) * $signed(
-          state_pipe[2][L_DFE+k*CTAP_W+8+:SW]
-      );
-    end
-  end
-
-  // stage 3: partial sums
-  reg signed [WIDE-1:0] head_re;
-  reg signed [WIDE-1:0] head_im;
-  reg signed [WIDE-1:0] tail_re;
-  reg signed [WIDE-1:0] tail_im;
-  reg signed [WIDE-1:0] head_re_reg;
-  reg signed [WIDE-1:0] head_im_reg;
-  reg signed [WIDE-1:0] tail_re_reg;
-  reg signed [WIDE-1:0] tail_im_reg;
-  reg signed [WIDE-1:0] fb_re_reg;
-  reg signed [WIDE-1:0] fb_im_reg;
-
-  always @(*) begin
-    head_re = {WIDE{1'b0}};
-    head_im = {WIDE{1'b0}};
-    tail_re = {WIDE{1'b0}};
-    tail_im = {WIDE{1'b0}};
-    for (j = 0; j < FF_TAPS; j = j + 1) begin
-      if (j < HALF) begin
-        head_re = head_re + ff_rr_reg[j] - ff_ii_reg[j];
-        head_im = head_im + ff_ri_reg[j] + ff_ir_reg[j];
-      end else begin
-        tail_re = tail_re + ff_rr_reg[j] - ff_ii_reg[j];
-        tail_im = tail_im + ff_ri_reg[j] + ff_ir_reg[j];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    head_re_reg <= head_re;
-    head_im_reg <= head_im;
-    tail_re_reg <= tail_re;
-    tail_im_reg <= tail_im;
-    fb_re_reg   <= fb_rr_reg[0] - fb_ii_reg[0] + fb_rr_reg[1] - fb_ii_reg[1];
-    fb_im_reg   <= fb_ri_reg[0] + fb_ir_reg[0] + fb_ri_reg[1] + fb_ir_reg[1];
-  end
-
-  // stage 4: feed-forward sum
-  localparam signed [WIDE-1:0] HALF_Q14 = 40'sd8192;
-  localparam signed [WIDE-1:0] HALF_Q12 = 40'sd2048;
-  localparam signed [WIDE-1:0] UNIT_WIDE = 40'sd4096;
-
-  reg [SW-1:0] y_re_reg;
-  reg [SW-1:0] y_im_reg;
-  reg [SW-1:0] fb16_re_reg;
-  reg [SW-1:0] fb16_im_reg;
-
-  always @(posedge clk) begin
-    y_re_reg    <= sat_sample((head_re_reg + tail_re_reg + HALF_Q14) >>> 14);
-    y_im_reg    <= sat_sample((head_im_reg + tail_im_reg + HALF_Q14) >>> 14);
-    fb16_re_reg <= sat_sample((fb_re_reg + HALF_Q14) >>> 14);
-    fb16_im_reg <= sat_sample((fb_im_reg + HALF_Q14) >>> 14);
-  end
-
-  // stage 5: carrier rotation
-  reg signed [WIDE-1:0] rot_rc_reg;
-  reg signed [WIDE-1:0] rot_is_reg;
-  reg signed [WIDE-1:0] rot_ic_reg;
-  reg signed [WIDE-1:0] rot_rs_reg;
-  reg signed [WIDE-1:0] centre_rc_reg;
-  reg signed [WIDE-1:0] centre_is_reg;
-  reg signed [WIDE-1:0] centre_ic_reg;
-  reg signed [WIDE-1:0] centre_rs_reg;
-  reg        [  SW-1:0] centre_re_reg;
-  reg        [  SW-1:0] centre_im_reg;
-  reg        [  SW-1:0] centre_re_out_reg;
-  reg        [  SW-1:0] centre_im_out_reg;
-  reg signed [WIDE-1:0] fb_wide_re_reg;
-  reg signed [WIDE-1:0] fb_wide_im_reg;
-  reg        [  CW-1:0] rot_pipe          [ROT_STAGE+1:10];
-
-  always @(posedge clk) begin
-    rot_rc_reg            <= $signed(y_re_reg) * $signed(rot_cos);
-    rot_is_reg            <= $signed(y_im_reg) * $signed(rot_sin);
-    rot_ic_reg            <= $signed(y_im_reg) * $signed(rot_cos);
-    rot_rs_reg            <= $signed(y_re_reg) * $signed(rot_sin);
-    centre_rc_reg         <= $signed(window_pipe[ROT_STAGE][CENTRE*CW+:SW]) * $signed(rot_cos);
-    centre_is_reg         <= $signed(window_pipe[ROT_STAGE][CENTRE*CW+SW+:SW]) * $signed(rot_sin);
-    centre_ic_reg         <= $signed(window_pipe[ROT_STAGE][CENTRE*CW+SW+:SW]) * $signed(rot_cos);
-    centre_rs_reg         <= $signed(window_pipe[ROT_STAGE][CENTRE*CW+:SW]) * $signed(rot_sin);
-    fb_wide_re_reg        <= $signed(fb16_re_reg) * UNIT_WIDE;
-    fb_wide_im_reg        <= $signed(fb16_im_reg) * UNIT_WIDE;
     rot_pipe[ROT_STAGE+1] <= {rot_sin, rot_cos};
     for (k = ROT_STAGE + 2; k <= 10; k = k + 1) begin
       rot_pipe[k] <= rot_pipe[k-1];
     end
   end
 
-  // stage 6: feedback subtraction
-  reg [SW-1:0] z_re_reg;
-  reg [SW-1:0] z_im_reg;
-  reg [SW-1:0] z_re_out_reg;
-  reg [SW-1:0] z_im_out_reg;
+  // stages 2 to 8: feed-forward sum, rotation, feedback and slicer
+  wire [SW-1:0] z_re_out;
+  wire [SW-1:0] z_im_out;
+  wire [SW-1:0] centre_re_out;
+  wire [SW-1:0] centre_im_out;
+  wire [   2:0] slice_position;
 
-  always @(posedge clk) begin
-    z_re_reg <= sat_sample((rot_rc_reg + rot_is_reg - fb_wide_re_reg + HALF_Q12) >>> 12);
-    z_im_reg <= sat_sample((rot_ic_reg - rot_rs_reg - fb_wide_im_reg + HALF_Q12) >>> 12);
-    centre_re_reg <= sat_sample((centre_rc_reg + centre_is_reg + HALF_Q12) >>> 12);
-    centre_im_reg <= sat_sample((centre_ic_reg - centre_rs_reg + HALF_Q12) >>> 12);
-  end
-
-  // stages 7 and 8: slicer
-  wire [2:0] slice_position;
-
-  cnr_eq_slicer #(
-      .WIDTH(SW)
-  ) u_slicer (
-      .clk     (clk),
-      .mode    (record_pipe[7][R_SMODE+:2]),
-      .in_i    (z_re_reg),
-      .in_q    (z_im_reg),
-      .position(slice_position)
+  cnr_eq_ffsum #(
+      .FF_TAPS (FF_TAPS),
+      .DFE_TAPS(DFE_TAPS),
+      .TAP_W   (TAP_W)
+  ) u_ffsum (
+      .clk       (clk),
+      .window    (window_pipe[2]),
+      .ff_taps   (state_pipe[2][L_TAPS+:FF_TAPS*CTAP_W]),
+      .fb_taps   (state_pipe[2][L_DFE+:DFE_TAPS*CTAP_W]),
+      .past      (past_pipe[2]),
+      .centre    (window_pipe[ROT_STAGE][CENTRE*CW+:CW]),
+      .rot_cos   (rot_cos),
+      .rot_sin   (rot_sin),
+      .slice_mode(record_pipe[7][R_SMODE+:2]),
+      .z_re      (z_re_out),
+      .z_im      (z_im_out),
+      .x_re      (centre_re_out),
+      .x_im      (centre_im_out),
+      .position  (slice_position)
   );
-
-  always @(posedge clk) begin
-    z_re_out_reg <= z_re_reg;
-    z_im_out_reg <= z_im_reg;
-    centre_re_out_reg <= centre_re_reg;
-    centre_im_out_reg <= centre_im_reg;
-  end
 
   wire [R_W-1:0] out_record = record_pipe[OUT_STAGE-1];
   wire           out_known_kind = out_record[R_KIND+:`CNR_KIND_W] != `CNR_KIND_DATA;
@@ -897,10 +725,10 @@ module cnr_eq #(
   always @(posedge clk) begin
     eqo_carrier      <= out_record[R_CAR+:`CNR_CAR_W];
     eqo_sym          <= out_record[R_VALID] && out_record[R_SYM];
-    eqo_z_i          <= z_re_out_reg;
-    eqo_z_q          <= z_im_out_reg;
-    eqo_x_i          <= centre_re_out_reg;
-    eqo_x_q          <= centre_im_out_reg;
+    eqo_z_i          <= z_re_out;
+    eqo_z_q          <= z_im_out;
+    eqo_x_i          <= centre_re_out;
+    eqo_x_q          <= centre_im_out;
     eqo_decision     <= out_known_kind ? known_pos_pipe[OUT_STAGE-1] : slice_position;
     eqo_kind         <= out_record[R_KIND+:`CNR_KIND_W];
     eqo_known        <= out_record[R_KNOWN];
@@ -923,205 +751,73 @@ module cnr_eq #(
     eqo_arrival_frac <= out_record[R_ARRFR+:`CNR_ARRIVAL_FRAC_W];
   end
 
-  // stage 9: error
-  reg [CW-1:0] reference;
-  reg [SW-1:0] err_re_reg;
-  reg [SW-1:0] err_im_reg;
-  reg [   2:0] decision_pipe[OUT_STAGE+1:13];
+  // stages 9 to 13: LMS update
+  wire [C_W-1:0] control13 = control_pipe[13];
+  wire [L_W-1:0] state13 = state_pipe[13];
+  wire [FF_TAPS*CTAP_W-1:0] ff_taps_next;
+  wire [DFE_TAPS*CTAP_W-1:0] fb_taps_next;
+  wire [15:0] power_next;
+  wire frozen_next;
+  wire trained_next;
+  wire [2:0] decision_next;
+
+  cnr_eq_lms #(
+      .FF_TAPS (FF_TAPS),
+      .DFE_TAPS(DFE_TAPS),
+      .TAP_W   (TAP_W),
+      .CENTRE  (CENTRE)
+  ) u_lms (
+      .clk          (clk),
+      .cfg_train_thr(cfg_train_thr),
+      .cfg_freeze_hi(cfg_freeze_hi),
+      .cfg_freeze_lo(cfg_freeze_lo),
+      .decision     (eqo_decision),
+      .z_i          (eqo_z_i),
+      .z_q          (eqo_z_q),
+      .rot_cos      (rot_pipe[10][SW-1:0]),
+      .rot_sin      (rot_pipe[10][CW-1:SW]),
+      .past         (past_pipe[10]),
+      .window       (window_pipe[12]),
+      .fb_update    (control_pipe[12][C_LMS]),
+      .power_update (control_pipe[12][C_POW]),
+      .fb_mu        (control_pipe[12][C_MU+:`CNR_SHIFT_W]),
+      .power        (state_pipe[12][L_POW+:16]),
+      .fb_taps      (state_pipe[12][L_DFE+:DFE_TAPS*CTAP_W]),
+      .ff_update    (control13[C_LMS]),
+      .power_check  (control13[C_POW]),
+      .payload      (control13[C_PAYLOAD]),
+      .training     (control13[C_TRAIN]),
+      .ff_mu        (control13[C_MU+:`CNR_SHIFT_W]),
+      .ff_taps      (state13[L_TAPS+:FF_TAPS*CTAP_W]),
+      .frozen       (state13[L_FRZ]),
+      .trained      (state13[L_TRND]),
+      .ff_taps_next (ff_taps_next),
+      .fb_taps_next (fb_taps_next),
+      .power_next   (power_next),
+      .frozen_next  (frozen_next),
+      .trained_next (trained_next),
+      .decision_next(decision_next)
+  );
+
+  // stage 13: late context word
+  reg [L_W-1:0] late_next;
 
   always @(*) begin
-    reference = point(eqo_decision);
-  end
-
-  always @(posedge clk) begin
-    err_re_reg <= sat_sample(
-        $signed(
-            {{(WIDE - SW) {reference[SW-1]}}, reference[SW-1:0]}
-        ) - $signed(
-            {{(WIDE - SW) {eqo_z_i[SW-1]}}, eqo_z_i})
-    );
-    err_im_reg <= sat_sample(
-        $signed(
-            {{(WIDE - SW) {reference[CW-1]}}, reference[CW-1:SW]}
-        ) - $signed(
-            {{(WIDE - SW) {eqo_z_q[SW-1]}}, eqo_z_q})
-    );
-    decision_pipe[OUT_STAGE+1] <= eqo_decision;
-    for (k = OUT_STAGE + 2; k <= 13; k = k + 1) begin
-      decision_pipe[k] <= decision_pipe[k-1];
-    end
-  end
-
-  // stage 10: error products
-  reg signed [WIDE-1:0] eb_rc_reg;
-  reg signed [WIDE-1:0] eb_is_reg;
-  reg signed [WIDE-1:0] eb_ic_reg;
-  reg signed [WIDE-1:0] eb_rs_reg;
-  reg signed [WIDE-1:0] err_rr_reg;
-  reg signed [WIDE-1:0] err_ii_reg;
-  reg signed [WIDE-1:0] gd_rr_reg  [0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] gd_ii_reg  [0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] gd_ir_reg  [0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] gd_ri_reg  [0:DFE_TAPS-1];
-
-  always @(posedge clk) begin
-    eb_rc_reg  <= $signed(err_re_reg) * $signed(rot_pipe[10][SW-1:0]);
-    eb_is_reg  <= $signed(err_im_reg) * $signed(rot_pipe[10][CW-1:SW]);
-    eb_ic_reg  <= $signed(err_im_reg) * $signed(rot_pipe[10][SW-1:0]);
-    eb_rs_reg  <= $signed(err_re_reg) * $signed(rot_pipe[10][CW-1:SW]);
-    err_rr_reg <= $signed(err_re_reg) * $signed(err_re_reg);
-    err_ii_reg <= $signed(err_im_reg) * $signed(err_im_reg);
-    for (k = 0; k < DFE_TAPS; k = k + 1) begin
-      gd_rr_reg[k] <= $signed(err_re_reg) * $signed(past_pipe[10][k*CW+:SW]);
-      gd_ii_reg[k] <= $signed(err_im_reg) * $signed(past_pipe[10][k*CW+SW+:SW]);
-      gd_ir_reg[k] <= $signed(err_im_reg) * $signed(past_pipe[10][k*CW+:SW]);
-      gd_ri_reg[k] <= $signed(err_re_reg) * $signed(past_pipe[10][k*CW+SW+:SW]);
-    end
-  end
-
-  // stage 11: error rotated back
-  reg        [  SW-1:0] eb_re_reg;
-  reg        [  SW-1:0] eb_im_reg;
-  reg        [    15:0] err_power_reg;
-  reg signed [WIDE-1:0] fb_grad_re_reg[0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] fb_grad_im_reg[0:DFE_TAPS-1];
-  reg signed [WIDE-1:0] err_sq;
-
-  // error power in unit^2 * 2^14
-  always @(*) begin
-    err_sq = (err_rr_reg + err_ii_reg) >>> 10;
-  end
-
-  always @(posedge clk) begin
-    eb_re_reg     <= sat_sample((eb_rc_reg - eb_is_reg + HALF_Q12) >>> 12);
-    eb_im_reg     <= sat_sample((eb_ic_reg + eb_rs_reg + HALF_Q12) >>> 12);
-    err_power_reg <= (err_sq > 40'sd65535) ? 16'hffff : err_sq[15:0];
-    for (k = 0; k < DFE_TAPS; k = k + 1) begin
-      fb_grad_re_reg[k] <= gd_rr_reg[k] + gd_ii_reg[k];
-      fb_grad_im_reg[k] <= gd_ir_reg[k] - gd_ri_reg[k];
-    end
-  end
-
-  // stage 12: tap gradients
-  reg signed  [ WIDE-1:0] gf_rr_reg                               [   0:FF_TAPS-1];
-  reg signed  [ WIDE-1:0] gf_ii_reg                               [   0:FF_TAPS-1];
-  reg signed  [ WIDE-1:0] gf_ir_reg                               [   0:FF_TAPS-1];
-  reg signed  [ WIDE-1:0] gf_ri_reg                               [   0:FF_TAPS-1];
-  reg         [     15:0] power_reg;
-  reg         [TAP_W-1:0] fb_tap_reg                              [0:2*DFE_TAPS-1];
-  reg         [TAP_W-1:0] fb_tap_next                             [0:2*DFE_TAPS-1];
-  reg signed  [     17:0] power_next;
-  reg         [      4:0] fb_shift;
-  reg signed  [ WIDE-1:0] fb_value_re;
-  reg signed  [ WIDE-1:0] fb_value_im;
-
-  wire        [  C_W-1:0] control12 = control_pipe[12];
-  wire        [  L_W-1:0] state12 = state_pipe[12];
-  wire signed [     17:0] power_old = {2'b00, state12[L_POW+:16]};
-  wire signed [     17:0] power_new = {2'b00, err_power_reg};
-
-  // power += (sample - power) / 16
-  always @(*) begin
-    power_next = power_old + ((power_new - power_old) >>> 4);
-    fb_shift   = 5'd3 + {1'b0, control12[C_MU+:`CNR_SHIFT_W]};
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < FF_TAPS; k = k + 1) begin
-      gf_rr_reg[k] <= $signed(eb_re_reg) * $signed(window_pipe[12][k*CW+:SW]);
-      gf_ii_reg[k] <= $signed(eb_im_reg) * $signed(window_pipe[12][k*CW+SW+:SW]);
-      gf_ir_reg[k] <= $signed(eb_im_reg) * $signed(window_pipe[12][k*CW+:SW]);
-      gf_ri_reg[k] <= $signed(eb_re_reg) * $signed(window_pipe[12][k*CW+SW+:SW]);
-    end
-    if (control12[C_POW]) begin
-      power_reg <= power_next[17] ? 16'd0 : (power_next[16] ? 16'hffff : power_next[15:0]);
-    end else begin
-      power_reg <= state12[L_POW+:16];
-    end
-  end
-
-  always @(*) begin
-    for (j = 0; j < 2 * DFE_TAPS; j = j + 1) begin
-      fb_tap_next[j] = state12[L_DFE+j*TAP_W+:TAP_W];
-    end
-    fb_value_re = {WIDE{1'b0}};
-    fb_value_im = {WIDE{1'b0}};
-    if (control12[C_LMS]) begin
-      for (j = 0; j < DFE_TAPS; j = j + 1) begin
-        fb_value_re = $signed({{(WIDE - TAP_W) {state12[L_DFE+j*CTAP_W+TAP_W-1]}},
-                               state12[L_DFE+j*CTAP_W+:TAP_W]}) - (fb_grad_re_reg[j] >>> fb_shift);
-        fb_value_im = $signed({{(WIDE - TAP_W) {state12[L_DFE+j*CTAP_W+CTAP_W-1]}},
-                               state12[L_DFE+j*CTAP_W+TAP_W+:TAP_W]}) -
-            (fb_grad_im_reg[j] >>> fb_shift);
-        fb_tap_next[2*j] = sat_tap(fb_value_re);
-        fb_tap_next[2*j+1] = sat_tap(fb_value_im);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < 2 * DFE_TAPS; k = k + 1) begin
-      fb_tap_reg[k] <= fb_tap_next[k];
-    end
-  end
-
-  // stage 13: tap update, freeze
-  reg        [     4:0] ff_shift;
-  reg signed [WIDE-1:0] ff_value_re;
-  reg signed [WIDE-1:0] ff_value_im;
-  reg        [ L_W-1:0] late_next;
-  reg                   frozen_next;
-  reg                   trained_next;
-
-  wire       [ C_W-1:0] control13 = control_pipe[13];
-  wire       [ L_W-1:0] state13 = state_pipe[13];
-
-  always @(*) begin
-    ff_shift     = 5'd2 + {1'b0, control13[C_MU+:`CNR_SHIFT_W]};
-    late_next    = state13;
-    ff_value_re  = {WIDE{1'b0}};
-    ff_value_im  = {WIDE{1'b0}};
-    frozen_next  = state13[L_FRZ];
-    trained_next = state13[L_TRND];
-
-    if (control13[C_LMS]) begin
-      for (j = 0; j < FF_TAPS; j = j + 1) begin
-        ff_value_re = $signed({{(WIDE - TAP_W) {state13[L_TAPS+j*CTAP_W+TAP_W-1]}},
-                               state13[L_TAPS+j*CTAP_W+:TAP_W]}) + (gf_rr_reg[j] >>> ff_shift) +
-            (gf_ii_reg[j] >>> ff_shift);
-        ff_value_im = $signed({{(WIDE - TAP_W) {state13[L_TAPS+j*CTAP_W+CTAP_W-1]}},
-                               state13[L_TAPS+j*CTAP_W+TAP_W+:TAP_W]}) +
-            (gf_ir_reg[j] >>> ff_shift) - (gf_ri_reg[j] >>> ff_shift);
-        late_next[L_TAPS+j*CTAP_W+:TAP_W] = sat_tap(ff_value_re);
-        // the centre tap stays real so that the carrier loop alone holds the phase,
-        // otherwise taps and loop drift against each other and bias the fine frequency
-        if (j != CENTRE) begin
-          late_next[L_TAPS+j*CTAP_W+TAP_W+:TAP_W] = sat_tap(ff_value_im);
-        end
-      end
-    end
-    for (j = 0; j < 2 * DFE_TAPS; j = j + 1) begin
-      late_next[L_DFE+j*TAP_W+:TAP_W] = fb_tap_reg[j];
-    end
+    late_next = state13;
+    late_next[L_TAPS+:FF_TAPS*CTAP_W] = ff_taps_next;
+    late_next[L_DFE+:DFE_TAPS*CTAP_W] = fb_taps_next;
 
     if (control13[C_DEC]) begin
       late_next[L_D2V]    = state13[L_D1V];
       late_next[L_D2P+:3] = state13[L_D1P+:3];
       late_next[L_D1V]    = 1'b1;
-      late_next[L_D1P+:3] = decision_pipe[13];
+      late_next[L_D1P+:3] = decision_next;
     end
 
-    late_next[L_POW+:16] = power_reg;
-    if (control13[C_POW] && control13[C_PAYLOAD]) begin
-      frozen_next = state13[L_FRZ] ? (power_reg >= cfg_freeze_lo) : (power_reg > cfg_freeze_hi);
-    end
-    if (control13[C_POW] && control13[C_TRAIN] && !control13[C_PAYLOAD] && power_reg < cfg_train_thr)
-    begin
-      trained_next = 1'b1;
-    end
-    late_next[L_FRZ]  = frozen_next;
-    late_next[L_EVER] = state13[L_EVER] || frozen_next;
-    late_next[L_TRND] = trained_next;
+    late_next[L_POW+:16] = power_next;
+    late_next[L_FRZ]     = frozen_next;
+    late_next[L_EVER]    = state13[L_EVER] || frozen_next;
+    late_next[L_TRND]    = trained_next;
 
     // launch: centre tap at 1.0, everything else cleared
     if (control13[C_INIT]) begin

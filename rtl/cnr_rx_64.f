@@ -30,8 +30,12 @@ cnr_timing_seq.v
 cnr_timing_lock.v
 cnr_timing.v
 cnr_eq_slicer.v
+cnr_eq_ffsum.v
+cnr_eq_lms.v
 cnr_eq.v
 cnr_carrier_sincos.v
+cnr_carrier_loop.v
+cnr_carrier_fit.v
 cnr_carrier.v
 cnr_output_arb.v
 cnr_output_desc.v

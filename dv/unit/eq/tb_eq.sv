@@ -285,7 +285,7 @@ module tb_eq;
       end
     end
 
-  // capture, the feed-forward sum of a symbol is in y_re_reg four cycles before its output
+  // capture, the feed-forward sum of a symbol is in u_ffsum.y_re_reg four cycles before its output
   initial
     forever begin
       @(posedge clk);
@@ -293,7 +293,7 @@ module tb_eq;
       y_history[3] = y_history[2];
       y_history[2] = y_history[1];
       y_history[1] = y_history[0];
-      y_history[0] = {{16{dut.y_re_reg[15]}}, dut.y_re_reg};
+      y_history[0] = {{16{dut.u_ffsum.y_re_reg[15]}}, dut.u_ffsum.y_re_reg};
       if (eqo_valid && eqo_carrier == CARRIER_ID && eqo_sym && sym_count < MAX_SYMS) begin
         got_z_i[sym_count] = {{16{eqo_z_i[15]}}, eqo_z_i};
         got_z_q[sym_count] = {{16{eqo_z_q[15]}}, eqo_z_q};
