@@ -23,9 +23,6 @@ module cnr_bc_intake #(
 
     // allocation at the handshake
     output wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
-    output wire                              alloc_valid,
-    output wire [                CIDX_W-1:0] alloc_carrier,
-    output wire [                 QBITS-1:0] alloc_qidx,
 
     // verdict
     output wire                    vrd_valid,
@@ -92,9 +89,6 @@ module cnr_bc_intake #(
 
   assign s_axis_cmd_tready = cmd_ready;
   assign stat_cmd = stat_cmd_reg;
-  assign alloc_valid = accept_queue;
-  assign alloc_carrier = cmd_cidx;
-  assign alloc_qidx = intake_ptr_reg[cmd_cidx][QBITS-1:0];
 
   genvar g;
   generate
@@ -184,12 +178,11 @@ module cnr_bc_intake #(
   wire i1_field_bad = i1_bad_reserved || i1_bad_window || i1_bad_segments || i1_bad_mod ||
       i1_bad_pilot_len || i1_bad_payload || i1_bad_space;
 
-  // start on the internal index and its lead over the current frame
+  // start on the internal index, low half
   wire [HALF_W:0] i1_start_low = {1'b0, i1_start[HALF_W-1:0]} - {1'b0, counter_offset[HALF_W-1:0]};
-  wire [HALF_W+1:0] i1_lead_low = {2'b00, i1_start[HALF_W-1:0]} -
-      {2'b00, counter_offset[HALF_W-1:0]} - {2'b00, frame_index[HALF_W-1:0]};
 
-  // stage 2: high half, on offset and frame index taken in stage 1
+  // stage 2: high half of the start and low half of the lead, on offset and frame index taken in
+  // stage 1
   reg i2_valid_reg;
   reg [CIDX_W-1:0] i2_carrier_reg;
   reg [PTR_W-1:0] i2_ptr_reg;
@@ -200,8 +193,8 @@ module cnr_bc_intake #(
   reg i2_field_bad_reg;
   reg i2_disabled_reg;
   reg [HALF_W:0] i2_start_low_reg;
-  reg [HALF_W+1:0] i2_lead_low_reg;
   reg [HALF_W-1:0] i2_offset_high_reg;
+  reg [HALF_W-1:0] i2_frame_low_reg;
   reg [HALF_W-1:0] i2_frame_high_reg;
 
   always @(posedge clk) begin
@@ -223,27 +216,24 @@ module cnr_bc_intake #(
       i2_field_bad_reg <= i1_field_bad;
       i2_disabled_reg <= i1_disabled_reg;
       i2_start_low_reg <= i1_start_low;
-      i2_lead_low_reg <= i1_lead_low;
       i2_offset_high_reg <= counter_offset[`CNR_FRAME_W-1:HALF_W];
+      i2_frame_low_reg <= frame_index[HALF_W-1:0];
       i2_frame_high_reg <= frame_index[`CNR_FRAME_W-1:HALF_W];
     end
   end
 
   wire [HALF_W-1:0] i2_start_high = i2_start_reg[`CNR_FRAME_W-1:HALF_W] - i2_offset_high_reg -
       {{(HALF_W - 1) {1'b0}}, i2_start_low_reg[HALF_W]};
-  wire [HALF_W-1:0] i2_lead_carry = {
-    {(HALF_W - 2) {i2_lead_low_reg[HALF_W+1]}}, i2_lead_low_reg[HALF_W+1:HALF_W]
-  };
-  wire [HALF_W-1:0] i2_lead_high = i2_start_reg[`CNR_FRAME_W-1:HALF_W] - i2_offset_high_reg -
-      i2_frame_high_reg + i2_lead_carry;
+  wire [HALF_W:0] i2_lead_low = {1'b0, i2_start_low_reg[HALF_W-1:0]} - {1'b0, i2_frame_low_reg};
 
-  // stage 3: lead check and low half of the order check
+  // stage 3: high half of the lead, low half of the lead check and of the order check
   reg i3_valid_reg;
   reg [CIDX_W-1:0] i3_carrier_reg;
   reg [PTR_W-1:0] i3_ptr_reg;
   reg [`CNR_FRAME_W-1:0] i3_start_reg;
   reg [`CNR_FRAME_W-1:0] i3_start_int_reg;
-  reg [`CNR_FRAME_W-1:0] i3_lead_reg;
+  reg [HALF_W:0] i3_lead_low_reg;
+  reg [HALF_W-1:0] i3_frame_high_reg;
   reg [`CNR_TAG_W-1:0] i3_tag_reg;
   reg [`CNR_WIN_W-1:0] i3_window_reg;
   reg [`CNR_SEG_W-1:0] i3_segments_reg;
@@ -264,7 +254,8 @@ module cnr_bc_intake #(
       i3_ptr_reg <= i2_ptr_reg;
       i3_start_reg <= i2_start_reg;
       i3_start_int_reg <= {i2_start_high, i2_start_low_reg[HALF_W-1:0]};
-      i3_lead_reg <= {i2_lead_high, i2_lead_low_reg[HALF_W-1:0]};
+      i3_lead_low_reg <= i2_lead_low;
+      i3_frame_high_reg <= i2_frame_high_reg;
       i3_tag_reg <= i2_tag_reg;
       i3_window_reg <= i2_window_reg;
       i3_segments_reg <= i2_segments_reg;
@@ -273,9 +264,10 @@ module cnr_bc_intake #(
     end
   end
 
-  wire i3_too_close = i3_lead_reg[`CNR_FRAME_W-1] ||
-      ((i3_lead_reg[`CNR_FRAME_W-1:16] == {(`CNR_FRAME_W - 16) {1'b0}}) &&
-       (i3_lead_reg[15:0] < cfg_min_lead));
+  wire [HALF_W-1:0] i3_lead_high = i3_start_int_reg[`CNR_FRAME_W-1:HALF_W] - i3_frame_high_reg -
+      {{(HALF_W - 1) {1'b0}}, i3_lead_low_reg[HALF_W]};
+  wire i3_lead_short = (i3_lead_low_reg[15:0] < cfg_min_lead);
+  wire i3_lead_mid_zero = (i3_lead_low_reg[HALF_W-1:16] == {(HALF_W - 16) {1'b0}});
   wire [`CNR_FRAME_W-1:0] i3_last_end = last_end_reg[i3_carrier_reg];
   wire [HALF_W:0] i3_order_low = {1'b0, i3_start_int_reg[HALF_W-1:0]} -
       {1'b0, i3_last_end[HALF_W-1:0]};
@@ -293,7 +285,9 @@ module cnr_bc_intake #(
   reg [`CNR_SEG_W-1:0] i4_segments_reg;
   reg i4_field_bad_reg;
   reg i4_disabled_reg;
-  reg i4_too_close_reg;
+  reg [HALF_W-1:0] i4_lead_high_reg;
+  reg i4_lead_short_reg;
+  reg i4_lead_mid_zero_reg;
   reg i4_order_borrow_reg;
   reg [HALF_W-1:0] i4_last_end_high_reg;
   reg [HALF_W:0] i4_end_low_reg;
@@ -317,7 +311,9 @@ module cnr_bc_intake #(
       i4_segments_reg <= i3_segments_reg;
       i4_field_bad_reg <= i3_field_bad_reg;
       i4_disabled_reg <= i3_disabled_reg;
-      i4_too_close_reg <= i3_too_close;
+      i4_lead_high_reg <= i3_lead_high;
+      i4_lead_short_reg <= i3_lead_short;
+      i4_lead_mid_zero_reg <= i3_lead_mid_zero;
       i4_order_borrow_reg <= i3_order_low[HALF_W];
       i4_last_end_high_reg <= i3_last_end[`CNR_FRAME_W-1:HALF_W];
       i4_end_low_reg <= i3_end_low;
@@ -327,6 +323,8 @@ module cnr_bc_intake #(
   wire [HALF_W:0] i4_order_high = {1'b0, i4_start_int_reg[`CNR_FRAME_W-1:HALF_W]} -
       {1'b0, i4_last_end_high_reg} - {{HALF_W{1'b0}}, i4_order_borrow_reg};
   wire i4_order_bad = i4_order_high[HALF_W];
+  wire i4_too_close = i4_lead_high_reg[HALF_W-1] ||
+      ((i4_lead_high_reg == {HALF_W{1'b0}}) && i4_lead_mid_zero_reg && i4_lead_short_reg);
   wire [HALF_W-1:0] i4_end_high = i4_start_int_reg[`CNR_FRAME_W-1:HALF_W] +
       {{(HALF_W - 1) {1'b0}}, i4_end_low_reg[HALF_W]};
   reg [`CNR_RSN_W-1:0] i4_reason;
@@ -334,7 +332,7 @@ module cnr_bc_intake #(
   always @(*) begin
     if (i4_field_bad_reg) begin
       i4_reason = `CNR_RSN_FIELD;
-    end else if (i4_too_close_reg) begin
+    end else if (i4_too_close) begin
       i4_reason = `CNR_RSN_TOO_CLOSE;
     end else if (i4_order_bad) begin
       i4_reason = `CNR_RSN_ORDER;

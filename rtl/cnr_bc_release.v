@@ -26,36 +26,40 @@ module cnr_bc_release #(
     input  wire [`CNR_FRAME_W-1:0] rng_start,
     input  wire [  `CNR_TAG_W-1:0] rng_tag,
 
-    // grant and entry read
-    output wire                    grant_valid,
-    output wire [      CIDX_W-1:0] grant_carrier,
-    output wire                    rd_en,
-    output wire [CIDX_W+QBITS-1:0] rd_addr,
+    // grant
+    output wire              grant_valid,
+    output wire [CIDX_W-1:0] grant_carrier,
 
-    // entry words, one cycle after the read
-    input wire [         `CNR_TAG_W-1:0] rpt_tag,
-    input wire [       `CNR_FRAME_W-1:0] rpt_start,
-    input wire [    `CNR_FRAME_LO_W-1:0] rpt_start_lo,
-    input wire [         `CNR_RSN_W-1:0] rpt_reason,
-    input wire [       `CNR_PHASE_W-1:0] acq_freq,
-    input wire [        `CNR_GAIN_W-1:0] acq_gain,
-    input wire [      `CNR_METRIC_W-1:0] acq_peak,
-    input wire [      `CNR_METRIC_W-1:0] acq_runner,
-    input wire [      `CNR_METRIC_W-1:0] acq_thresh,
-    input wire [         `CNR_OUT_W-1:0] st_outcome,
-    input wire [         `CNR_RSN_W-1:0] st_reason,
-    input wire                           st_tlock,
-    input wire                           st_clock,
-    input wire                           st_frozen,
-    input wire [        `CNR_SLIP_W-1:0] st_slips,
-    input wire [       `CNR_PHASE_W-1:0] st_fine_freq,
-    input wire [    `CNR_FRAME_LO_W-1:0] st_arrival_lo,
-    input wire [`CNR_ARRIVAL_FRAC_W-1:0] st_arrival_frac,
-    input wire [       `CNR_COUNT_W-1:0] st_count,
-    input wire                           st_overflow,
-    input wire [       `CNR_COUNT_W-1:0] st_erasures,
-    input wire                           st_gap,
-    input wire                           st_trunc,
+    // descriptor words, written at the verdict, the acquisition result and the status report
+    input wire                           vrd_valid,
+    input wire [       CIDX_W+QBITS-1:0] vrd_addr,
+    input wire [         `CNR_TAG_W-1:0] vrd_tag,
+    input wire [       `CNR_FRAME_W-1:0] vrd_start_cmd,
+    input wire [    `CNR_FRAME_LO_W-1:0] vrd_start_lo,
+    input wire [         `CNR_RSN_W-1:0] vrd_reason,
+    input wire                           res_hit,
+    input wire [       CIDX_W+QBITS-1:0] res_addr,
+    input wire [       `CNR_PHASE_W-1:0] res_freq,
+    input wire [        `CNR_GAIN_W-1:0] res_gain,
+    input wire [      `CNR_METRIC_W-1:0] res_peak,
+    input wire [      `CNR_METRIC_W-1:0] res_runner,
+    input wire [      `CNR_METRIC_W-1:0] res_thresh,
+    input wire                           ret_status_hit,
+    input wire [       CIDX_W+QBITS-1:0] ret_addr,
+    input wire [         `CNR_OUT_W-1:0] ret_outcome,
+    input wire [         `CNR_RSN_W-1:0] ret_reason,
+    input wire                           ret_tlock,
+    input wire                           ret_clock,
+    input wire                           ret_frozen,
+    input wire [        `CNR_SLIP_W-1:0] ret_slips,
+    input wire [       `CNR_PHASE_W-1:0] ret_fine_freq,
+    input wire [    `CNR_FRAME_LO_W-1:0] ret_arrival_lo,
+    input wire [`CNR_ARRIVAL_FRAC_W-1:0] ret_arrival_frac,
+    input wire [       `CNR_COUNT_W-1:0] ret_count,
+    input wire                           ret_overflow,
+    input wire [       `CNR_COUNT_W-1:0] ret_erasures,
+    input wire                           ret_gap,
+    input wire                           ret_trunc,
 
     // descriptor release
     output wire                           rel_valid,
@@ -85,6 +89,8 @@ module cnr_bc_release #(
     output wire                           rel_trunc
 );
 
+  localparam integer ADDR_W = CIDX_W + QBITS;
+  localparam integer ENTRIES = NUM_CARRIERS << QBITS;
   localparam integer REQUESTS = NUM_CARRIERS + 1;
   localparam integer REQ_W = $clog2(REQUESTS);
   localparam [REQ_W-1:0] RANGE_INDEX = NUM_CARRIERS[REQ_W-1:0];
@@ -131,8 +137,105 @@ module cnr_bc_release #(
   assign grant_valid = issue && !pick_range;
   assign grant_carrier = pick_carrier;
   assign rng_ready = issue && pick_range;
-  assign rd_en = grant_valid;
-  assign rd_addr = {pick_carrier, report_qidx_flat[pick_carrier*QBITS+:QBITS]};
+  wire [ADDR_W-1:0] rd_addr = {pick_carrier, report_qidx_flat[pick_carrier*QBITS+:QBITS]};
+
+  // entry words, one cycle after the grant
+  wire [`CNR_TAG_W-1:0] rpt_tag;
+  wire [`CNR_FRAME_W-1:0] rpt_start;
+  wire [`CNR_FRAME_LO_W-1:0] rpt_start_lo;
+  wire [`CNR_RSN_W-1:0] rpt_reason;
+  wire [`CNR_PHASE_W-1:0] acq_freq;
+  wire [`CNR_GAIN_W-1:0] acq_gain;
+  wire [`CNR_METRIC_W-1:0] acq_peak;
+  wire [`CNR_METRIC_W-1:0] acq_runner;
+  wire [`CNR_METRIC_W-1:0] acq_thresh;
+  wire [`CNR_OUT_W-1:0] st_outcome;
+  wire [`CNR_RSN_W-1:0] st_reason;
+  wire st_tlock;
+  wire st_clock;
+  wire st_frozen;
+  wire [`CNR_SLIP_W-1:0] st_slips;
+  wire [`CNR_PHASE_W-1:0] st_fine_freq;
+  wire [`CNR_FRAME_LO_W-1:0] st_arrival_lo;
+  wire [`CNR_ARRIVAL_FRAC_W-1:0] st_arrival_frac;
+  wire [`CNR_COUNT_W-1:0] st_count;
+  wire st_overflow;
+  wire [`CNR_COUNT_W-1:0] st_erasures;
+  wire st_gap;
+  wire st_trunc;
+
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_TAG_W + `CNR_FRAME_W + `CNR_FRAME_LO_W + `CNR_RSN_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_command_ram (
+      .clk    (clk),
+      .rd_en  (grant_valid),
+      .rd_addr(rd_addr),
+      .rd_data({rpt_tag, rpt_start, rpt_start_lo, rpt_reason}),
+      .wr_en  (vrd_valid),
+      .wr_addr(vrd_addr),
+      .wr_data({vrd_tag, vrd_start_cmd, vrd_start_lo, vrd_reason})
+  );
+
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_PHASE_W + `CNR_GAIN_W + 3 * `CNR_METRIC_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_result_ram (
+      .clk    (clk),
+      .rd_en  (grant_valid),
+      .rd_addr(rd_addr),
+      .rd_data({acq_freq, acq_gain, acq_peak, acq_runner, acq_thresh}),
+      .wr_en  (res_hit),
+      .wr_addr(res_addr),
+      .wr_data({res_freq, res_gain, res_peak, res_runner, res_thresh})
+  );
+
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_OUT_W + `CNR_RSN_W + 3 + `CNR_SLIP_W + `CNR_PHASE_W + `CNR_FRAME_LO_W +
+              `CNR_ARRIVAL_FRAC_W + 2 * `CNR_COUNT_W + 3),
+      .DEPTH(ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_status_ram (
+      .clk(clk),
+      .rd_en(grant_valid),
+      .rd_addr(rd_addr),
+      .rd_data({
+        st_outcome,
+        st_reason,
+        st_tlock,
+        st_clock,
+        st_frozen,
+        st_slips,
+        st_fine_freq,
+        st_arrival_lo,
+        st_arrival_frac,
+        st_count,
+        st_overflow,
+        st_erasures,
+        st_gap,
+        st_trunc
+      }),
+      .wr_en(ret_status_hit),
+      .wr_addr(ret_addr),
+      .wr_data({
+        ret_outcome,
+        ret_reason,
+        ret_tlock,
+        ret_clock,
+        ret_frozen,
+        ret_slips,
+        ret_fine_freq,
+        ret_arrival_lo,
+        ret_arrival_frac,
+        ret_count,
+        ret_overflow,
+        ret_erasures,
+        ret_gap,
+        ret_trunc
+      })
+  );
 
   // descriptor held until accepted
   reg out_range_reg;

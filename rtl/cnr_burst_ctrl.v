@@ -152,55 +152,11 @@ module cnr_burst_ctrl #(
     end
   endgenerate
 
-  localparam [3:0] E_FREE = 4'd0;
-  localparam [3:0] E_PENDING = 4'd1;
-  localparam [3:0] E_QUEUED = 4'd2;
-  localparam [3:0] E_ACQ = 4'd3;
-  localparam [3:0] E_FOUND = 4'd4;
-  localparam [3:0] E_LAUNCHED = 4'd5;
-  localparam [3:0] E_TAIL = 4'd6;
-  localparam [3:0] E_INTAKE = 4'd8;
-  localparam [3:0] E_LATE = 4'd9;
-  localparam [3:0] E_NO_PEAK = 4'd10;
-  localparam [3:0] E_OVERLAP = 4'd11;
-  localparam [3:0] E_PASSED = 4'd12;
-  localparam [3:0] E_RETIRED = 4'd13;
-
-  integer c;
-  integer e;
-  genvar g;
-
-  // queue pointers, in command order per carrier
   wire [NUM_CARRIERS*PTR_W-1:0] intake_ptr_flat;
-  wire [PTR_W-1:0] intake_ptr[0:NUM_CARRIERS-1];
-  reg [PTR_W-1:0] demod_ptr_reg[0:NUM_CARRIERS-1];
-  reg [PTR_W-1:0] report_ptr_reg[0:NUM_CARRIERS-1];
-  reg [PTR_W-1:0] window_tail_reg[0:NUM_CARRIERS-1];
-  reg [PTR_W-1:0] open_ptr_reg[0:NUM_CARRIERS-1];
-  reg [PTR_W-1:0] eval_ptr_reg[0:NUM_CARRIERS-1];
-  reg [PTR_W-1:0] flush_count_reg[0:NUM_CARRIERS-1];
-  reg [NUM_CARRIERS-1:0] flush_realign_reg;
-  reg [3:0] entry_state_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] window_gap_reg;
-
   wire [NUM_CARRIERS-1:0] queue_full;
   wire [NUM_CARRIERS-1:0] flush_mask;
 
-  generate
-    for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_carrier
-      wire [PTR_W-1:0] used = intake_ptr[g] - report_ptr_reg[g];
-      assign intake_ptr[g] = intake_ptr_flat[g*PTR_W+:PTR_W];
-      assign queue_full[g] = used[QBITS];
-      assign carrier_busy[g] = (used != {PTR_W{1'b0}});
-      assign flush_mask[g] = realign_event ||
-          (flush_req && (flush_all || (flush_carrier == g[`CNR_CAR_W-1:0])));
-    end
-  endgenerate
-
   // intake and validation
-  wire alloc_valid;
-  wire [CIDX_W-1:0] alloc_carrier;
-  wire [QBITS-1:0] alloc_qidx;
   wire vrd_valid;
   wire [CIDX_W-1:0] vrd_carrier;
   wire [PTR_W-1:0] vrd_ptr;
@@ -245,9 +201,6 @@ module cnr_burst_ctrl #(
       .queue_full       (queue_full),
       .stat_cmd         (stat_cmd),
       .intake_ptr_flat  (intake_ptr_flat),
-      .alloc_valid      (alloc_valid),
-      .alloc_carrier    (alloc_carrier),
-      .alloc_qidx       (alloc_qidx),
       .vrd_valid        (vrd_valid),
       .vrd_carrier      (vrd_carrier),
       .vrd_ptr          (vrd_ptr),
@@ -274,23 +227,22 @@ module cnr_burst_ctrl #(
       .rng_tag          (rng_tag)
   );
 
-  // a verdict for a flushed entry does not join the window list
-  wire [PTR_W-1:0] vrd_offset = vrd_ptr - report_ptr_reg[vrd_carrier];
-  wire vrd_flushed = (vrd_offset < flush_count_reg[vrd_carrier]) || flush_mask[vrd_carrier];
-  wire window_push = vrd_valid && vrd_ok && !vrd_flushed;
+  wire window_push;
   wire [ADDR_W-1:0] vrd_addr = {vrd_carrier, vrd_ptr[QBITS-1:0]};
-  wire [ADDR_W-1:0] push_addr = {vrd_carrier, window_tail_reg[vrd_carrier][QBITS-1:0]};
-  wire [ADDR_W-1:0] alloc_addr = {alloc_carrier, alloc_qidx};
+  wire [ADDR_W-1:0] push_addr;
 
   // heads of the matched-filter record's carrier
   wire [CIDX_W-1:0] mf_cidx = mf_carrier[CIDX_W-1:0];
-  wire [PTR_W-1:0] mf_open_ptr = open_ptr_reg[mf_cidx];
-  wire [PTR_W-1:0] mf_eval_ptr = eval_ptr_reg[mf_cidx];
-  wire [PTR_W-1:0] mf_demod_ptr = demod_ptr_reg[mf_cidx];
-  wire [ADDR_W-1:0] mf_open_addr = {mf_cidx, mf_open_ptr[QBITS-1:0]};
-  wire [ADDR_W-1:0] mf_eval_addr = {mf_cidx, mf_eval_ptr[QBITS-1:0]};
-  wire [ADDR_W-1:0] mf_demod_addr = {mf_cidx, mf_demod_ptr[QBITS-1:0]};
-  wire [3:0] mf_demod_state = entry_state_reg[mf_demod_addr];
+  wire head_open_has;
+  wire [QBITS-1:0] head_open_pos;
+  wire head_eval_has;
+  wire head_demod_has;
+  wire head_demod_found;
+  wire head_demod_done;
+  wire [QBITS-1:0] head_demod_qidx;
+  wire [ADDR_W-1:0] mf_open_addr;
+  wire [ADDR_W-1:0] mf_eval_addr;
+  wire [ADDR_W-1:0] mf_demod_addr;
 
   // window list words
   wire [QBITS-1:0] open_qidx;
@@ -332,11 +284,9 @@ module cnr_burst_ctrl #(
 
   // acquisition results and retire
   wire [ADDR_W-1:0] res_addr = {res_carrier[CIDX_W-1:0], res_qidx[QBITS-1:0]};
-  wire res_hit = res_valid && (entry_state_reg[res_addr] == E_ACQ);
+  wire res_hit;
   wire [ADDR_W-1:0] ret_addr = {ret_carrier[CIDX_W-1:0], ret_qidx[QBITS-1:0]};
-  wire [3:0] ret_state = entry_state_reg[ret_addr];
-  wire ret_status_hit = ret_valid && !ret_tlast && (ret_state == E_LAUNCHED);
-  wire ret_tail_hit = ret_valid && ret_tlast && (ret_state == E_TAIL);
+  wire ret_status_hit;
 
   cnr_bc_search #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -356,13 +306,13 @@ module cnr_burst_ctrl #(
       .mf_frame         (mf_frame),
       .mf_sample_num    (mf_sample_num),
       .flush_mask       (flush_mask),
-      .head_open_has    (mf_open_ptr != window_tail_reg[mf_cidx]),
-      .head_open_pos    (mf_open_ptr[QBITS-1:0]),
-      .head_eval_has    (mf_eval_ptr != mf_open_ptr),
-      .head_demod_has   (mf_demod_ptr != intake_ptr[mf_cidx]),
-      .head_demod_found (mf_demod_state == E_FOUND),
-      .head_demod_done  (mf_demod_state[3]),
-      .head_demod_qidx  (mf_demod_ptr[QBITS-1:0]),
+      .head_open_has    (head_open_has),
+      .head_open_pos    (head_open_pos),
+      .head_eval_has    (head_eval_has),
+      .head_demod_has   (head_demod_has),
+      .head_demod_found (head_demod_found),
+      .head_demod_done  (head_demod_done),
+      .head_demod_qidx  (head_demod_qidx),
       .open_qidx        (open_qidx),
       .open_start       (open_start),
       .eval_qidx        (eval_qidx),
@@ -423,8 +373,6 @@ module cnr_burst_ctrl #(
       .rpl_gain         (rpl_gain)
   );
 
-  wire [ADDR_W-1:0] upd_demod_addr = {upd_carrier, demod_ptr_reg[upd_carrier][QBITS-1:0]};
-
   // report heads
   wire [NUM_CARRIERS-1:0] head_ready;
   wire [NUM_CARRIERS*`CNR_OUT_W-1:0] head_outcome_flat;
@@ -435,132 +383,75 @@ module cnr_burst_ctrl #(
   wire [NUM_CARRIERS-1:0] head_acq_ok;
   wire [NUM_CARRIERS-1:0] head_gap;
   wire [NUM_CARRIERS*QBITS-1:0] report_qidx_flat;
-
-  generate
-    for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_head
-      wire [ADDR_W-1:0] addr = {g[CIDX_W-1:0], report_ptr_reg[g][QBITS-1:0]};
-      wire [3:0] state = entry_state_reg[addr];
-      wire flushed = (flush_count_reg[g] != {PTR_W{1'b0}});
-      wire unfinished = (state == E_QUEUED) || (state == E_ACQ) || (state == E_FOUND);
-      wire missed = (state == E_NO_PEAK) || (state == E_OVERLAP);
-      assign report_qidx_flat[g*QBITS+:QBITS] = report_ptr_reg[g][QBITS-1:0];
-      assign head_ready[g] = (report_ptr_reg[g] != demod_ptr_reg[g]) &&
-          (state[3] || (flushed && unfinished));
-      assign head_outcome_flat[g*`CNR_OUT_W+:`CNR_OUT_W] = (missed && !flushed) ?
-          `CNR_OUT_MISSED : `CNR_OUT_ABORTED;
-      assign head_reason_flat[g*`CNR_RSN_W+:`CNR_RSN_W] = flushed ?
-          (flush_realign_reg[g] ? `CNR_RSN_REALIGN : `CNR_RSN_FLUSH) :
-          (state == E_NO_PEAK) ? `CNR_RSN_NO_PEAK : (state == E_OVERLAP) ? `CNR_RSN_OVERLAP :
-          `CNR_RSN_LATE;
-      assign head_reason_ram[g] = !flushed && (state == E_INTAKE);
-      assign head_status_outcome[g] = !flushed && (state == E_RETIRED);
-      assign head_status_ok[g] = (state == E_RETIRED);
-      assign head_acq_ok[g] = (state == E_FOUND) || missed || (state == E_PASSED) ||
-          (state == E_RETIRED);
-      assign head_gap[g] = window_gap_reg[addr];
-    end
-  endgenerate
-
   wire grant_valid;
   wire [CIDX_W-1:0] grant_carrier;
-  wire report_rd_en;
-  wire [ADDR_W-1:0] report_rd_addr;
 
-  // pointers and flush
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_realign_reg <= {NUM_CARRIERS{1'b0}};
-      for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
-        demod_ptr_reg[c] <= {PTR_W{1'b0}};
-        report_ptr_reg[c] <= {PTR_W{1'b0}};
-        window_tail_reg[c] <= {PTR_W{1'b0}};
-        open_ptr_reg[c] <= {PTR_W{1'b0}};
-        eval_ptr_reg[c] <= {PTR_W{1'b0}};
-        flush_count_reg[c] <= {PTR_W{1'b0}};
-      end
-    end else begin
-      for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
-        if (grant_valid && (grant_carrier == c[CIDX_W-1:0])) begin
-          report_ptr_reg[c] <= report_ptr_reg[c] + 1'b1;
-        end
-        if (flush_mask[c]) begin
-          demod_ptr_reg[c] <= intake_ptr[c];
-          open_ptr_reg[c] <= window_tail_reg[c];
-          eval_ptr_reg[c] <= window_tail_reg[c];
-          flush_realign_reg[c] <= realign_event;
-          flush_count_reg[c] <= intake_ptr[c] - report_ptr_reg[c] -
-              {{(PTR_W - 1) {1'b0}}, grant_valid && (grant_carrier == c[CIDX_W-1:0])};
-        end else begin
-          if (window_push && (vrd_carrier == c[CIDX_W-1:0])) begin
-            window_tail_reg[c] <= window_tail_reg[c] + 1'b1;
-          end
-          if (upd_carrier == c[CIDX_W-1:0]) begin
-            if (open_advance) begin
-              open_ptr_reg[c] <= open_ptr_reg[c] + 1'b1;
-            end
-            if (eval_advance) begin
-              eval_ptr_reg[c] <= eval_ptr_reg[c] + 1'b1;
-            end
-            if (demod_advance) begin
-              demod_ptr_reg[c] <= demod_ptr_reg[c] + 1'b1;
-            end
-          end
-          if (grant_valid && (grant_carrier == c[CIDX_W-1:0]) &&
-              (flush_count_reg[c] != {PTR_W{1'b0}})) begin
-            flush_count_reg[c] <= flush_count_reg[c] - 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // entry states
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        entry_state_reg[e] <= E_FREE;
-      end
-    end else begin
-      if (alloc_valid) begin
-        entry_state_reg[alloc_addr] <= E_PENDING;
-      end
-      if (vrd_valid) begin
-        entry_state_reg[vrd_addr] <= vrd_ok ? E_QUEUED : E_INTAKE;
-      end
-      if (open_late) begin
-        entry_state_reg[{upd_carrier, open_late_qidx}] <= E_LATE;
-      end
-      if (eval_done || eval_late) begin
-        entry_state_reg[{upd_carrier, eval_done_qidx}] <= eval_done ? E_ACQ : E_LATE;
-      end
-      if (launch_go || launch_overlap || launch_passed) begin
-        entry_state_reg[upd_demod_addr] <= launch_go ? E_LAUNCHED :
-            (launch_overlap ? E_OVERLAP : E_PASSED);
-      end
-      if (res_hit) begin
-        entry_state_reg[res_addr] <= res_found ? E_FOUND : E_NO_PEAK;
-      end
-      if (ret_status_hit) begin
-        entry_state_reg[ret_addr] <= (ret_outcome == `CNR_OUT_FOUND) ? E_TAIL : E_RETIRED;
-      end
-      if (ret_tail_hit) begin
-        entry_state_reg[ret_addr] <= E_RETIRED;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      window_gap_reg <= {ENTRIES{1'b0}};
-    end else begin
-      if (alloc_valid) begin
-        window_gap_reg[alloc_addr] <= 1'b0;
-      end
-      if (eval_done || eval_late) begin
-        window_gap_reg[{upd_carrier, eval_done_qidx}] <= eval_gap;
-      end
-    end
-  end
+  cnr_bc_queue #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CIDX_W      (CIDX_W),
+      .QBITS       (QBITS)
+  ) u_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .realign_event      (realign_event),
+      .flush_req          (flush_req),
+      .flush_all          (flush_all),
+      .flush_carrier      (flush_carrier),
+      .flush_mask         (flush_mask),
+      .queue_full         (queue_full),
+      .carrier_busy       (carrier_busy),
+      .intake_ptr_flat    (intake_ptr_flat),
+      .vrd_valid          (vrd_valid),
+      .vrd_carrier        (vrd_carrier),
+      .vrd_ptr            (vrd_ptr),
+      .vrd_ok             (vrd_ok),
+      .window_push        (window_push),
+      .push_addr          (push_addr),
+      .mf_cidx            (mf_cidx),
+      .head_open_has      (head_open_has),
+      .head_open_pos      (head_open_pos),
+      .head_eval_has      (head_eval_has),
+      .head_demod_has     (head_demod_has),
+      .head_demod_found   (head_demod_found),
+      .head_demod_done    (head_demod_done),
+      .head_demod_qidx    (head_demod_qidx),
+      .mf_open_addr       (mf_open_addr),
+      .mf_eval_addr       (mf_eval_addr),
+      .mf_demod_addr      (mf_demod_addr),
+      .upd_carrier        (upd_carrier),
+      .open_advance       (open_advance),
+      .eval_advance       (eval_advance),
+      .demod_advance      (demod_advance),
+      .open_late          (open_late),
+      .open_late_qidx     (open_late_qidx),
+      .eval_done          (eval_done),
+      .eval_late          (eval_late),
+      .eval_done_qidx     (eval_done_qidx),
+      .eval_gap           (eval_gap),
+      .launch_go          (launch_go),
+      .launch_overlap     (launch_overlap),
+      .launch_passed      (launch_passed),
+      .res_valid          (res_valid),
+      .res_addr           (res_addr),
+      .res_found          (res_found),
+      .res_hit            (res_hit),
+      .ret_valid          (ret_valid),
+      .ret_tlast          (ret_tlast),
+      .ret_addr           (ret_addr),
+      .ret_outcome        (ret_outcome),
+      .ret_status_hit     (ret_status_hit),
+      .grant_valid        (grant_valid),
+      .grant_carrier      (grant_carrier),
+      .head_ready         (head_ready),
+      .head_outcome_flat  (head_outcome_flat),
+      .head_reason_flat   (head_reason_flat),
+      .head_reason_ram    (head_reason_ram),
+      .head_status_outcome(head_status_outcome),
+      .head_status_ok     (head_status_ok),
+      .head_acq_ok        (head_acq_ok),
+      .head_gap           (head_gap),
+      .report_qidx_flat   (report_qidx_flat)
+  );
 
   // window list, written at the verdict
   cnr_ram_1r1w #(
@@ -652,104 +543,6 @@ module cnr_burst_ctrl #(
       .wr_data({res_index, res_frac, res_freq, res_gain})
   );
 
-  wire [`CNR_TAG_W-1:0] rpt_tag;
-  wire [`CNR_FRAME_W-1:0] rpt_start;
-  wire [`CNR_FRAME_LO_W-1:0] rpt_start_lo;
-  wire [`CNR_RSN_W-1:0] rpt_reason;
-  wire [`CNR_PHASE_W-1:0] acq_freq;
-  wire [`CNR_GAIN_W-1:0] acq_gain;
-  wire [`CNR_METRIC_W-1:0] acq_peak;
-  wire [`CNR_METRIC_W-1:0] acq_runner;
-  wire [`CNR_METRIC_W-1:0] acq_thresh;
-  wire [`CNR_OUT_W-1:0] st_outcome;
-  wire [`CNR_RSN_W-1:0] st_reason;
-  wire st_tlock;
-  wire st_clock;
-  wire st_frozen;
-  wire [`CNR_SLIP_W-1:0] st_slips;
-  wire [`CNR_PHASE_W-1:0] st_fine_freq;
-  wire [`CNR_FRAME_LO_W-1:0] st_arrival_lo;
-  wire [`CNR_ARRIVAL_FRAC_W-1:0] st_arrival_frac;
-  wire [`CNR_COUNT_W-1:0] st_count;
-  wire st_overflow;
-  wire [`CNR_COUNT_W-1:0] st_erasures;
-  wire st_gap;
-  wire st_trunc;
-
-  // descriptor words
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_TAG_W + `CNR_FRAME_W + `CNR_FRAME_LO_W + `CNR_RSN_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_command_ram (
-      .clk    (clk),
-      .rd_en  (report_rd_en),
-      .rd_addr(report_rd_addr),
-      .rd_data({rpt_tag, rpt_start, rpt_start_lo, rpt_reason}),
-      .wr_en  (vrd_valid),
-      .wr_addr(vrd_addr),
-      .wr_data({vrd_tag, vrd_start_cmd, vrd_start_int[`CNR_FRAME_LO_W-1:0], vrd_reason})
-  );
-
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_PHASE_W + `CNR_GAIN_W + 3 * `CNR_METRIC_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_result_ram (
-      .clk    (clk),
-      .rd_en  (report_rd_en),
-      .rd_addr(report_rd_addr),
-      .rd_data({acq_freq, acq_gain, acq_peak, acq_runner, acq_thresh}),
-      .wr_en  (res_hit),
-      .wr_addr(res_addr),
-      .wr_data({res_freq, res_gain, res_peak, res_runner, res_thresh})
-  );
-
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_OUT_W + `CNR_RSN_W + 3 + `CNR_SLIP_W + `CNR_PHASE_W + `CNR_FRAME_LO_W +
-              `CNR_ARRIVAL_FRAC_W + 2 * `CNR_COUNT_W + 3),
-      .DEPTH(ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_status_ram (
-      .clk(clk),
-      .rd_en(report_rd_en),
-      .rd_addr(report_rd_addr),
-      .rd_data({
-        st_outcome,
-        st_reason,
-        st_tlock,
-        st_clock,
-        st_frozen,
-        st_slips,
-        st_fine_freq,
-        st_arrival_lo,
-        st_arrival_frac,
-        st_count,
-        st_overflow,
-        st_erasures,
-        st_gap,
-        st_trunc
-      }),
-      .wr_en(ret_status_hit),
-      .wr_addr(ret_addr),
-      .wr_data({
-        ret_outcome,
-        ret_reason,
-        ret_tlock,
-        ret_clock,
-        ret_frozen,
-        ret_slips,
-        ret_fine_freq,
-        ret_arrival_lo,
-        ret_arrival_frac,
-        ret_count,
-        ret_overflow,
-        ret_erasures,
-        ret_gap,
-        ret_trunc
-      })
-  );
-
   cnr_bc_release #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .CIDX_W      (CIDX_W),
@@ -773,31 +566,35 @@ module cnr_burst_ctrl #(
       .rng_tag            (rng_tag),
       .grant_valid        (grant_valid),
       .grant_carrier      (grant_carrier),
-      .rd_en              (report_rd_en),
-      .rd_addr            (report_rd_addr),
-      .rpt_tag            (rpt_tag),
-      .rpt_start          (rpt_start),
-      .rpt_start_lo       (rpt_start_lo),
-      .rpt_reason         (rpt_reason),
-      .acq_freq           (acq_freq),
-      .acq_gain           (acq_gain),
-      .acq_peak           (acq_peak),
-      .acq_runner         (acq_runner),
-      .acq_thresh         (acq_thresh),
-      .st_outcome         (st_outcome),
-      .st_reason          (st_reason),
-      .st_tlock           (st_tlock),
-      .st_clock           (st_clock),
-      .st_frozen          (st_frozen),
-      .st_slips           (st_slips),
-      .st_fine_freq       (st_fine_freq),
-      .st_arrival_lo      (st_arrival_lo),
-      .st_arrival_frac    (st_arrival_frac),
-      .st_count           (st_count),
-      .st_overflow        (st_overflow),
-      .st_erasures        (st_erasures),
-      .st_gap             (st_gap),
-      .st_trunc           (st_trunc),
+      .vrd_valid          (vrd_valid),
+      .vrd_addr           (vrd_addr),
+      .vrd_tag            (vrd_tag),
+      .vrd_start_cmd      (vrd_start_cmd),
+      .vrd_start_lo       (vrd_start_int[`CNR_FRAME_LO_W-1:0]),
+      .vrd_reason         (vrd_reason),
+      .res_hit            (res_hit),
+      .res_addr           (res_addr),
+      .res_freq           (res_freq),
+      .res_gain           (res_gain),
+      .res_peak           (res_peak),
+      .res_runner         (res_runner),
+      .res_thresh         (res_thresh),
+      .ret_status_hit     (ret_status_hit),
+      .ret_addr           (ret_addr),
+      .ret_outcome        (ret_outcome),
+      .ret_reason         (ret_reason),
+      .ret_tlock          (ret_tlock),
+      .ret_clock          (ret_clock),
+      .ret_frozen         (ret_frozen),
+      .ret_slips          (ret_slips),
+      .ret_fine_freq      (ret_fine_freq),
+      .ret_arrival_lo     (ret_arrival_lo),
+      .ret_arrival_frac   (ret_arrival_frac),
+      .ret_count          (ret_count),
+      .ret_overflow       (ret_overflow),
+      .ret_erasures       (ret_erasures),
+      .ret_gap            (ret_gap),
+      .ret_trunc          (ret_trunc),
       .rel_valid          (rel_valid),
       .rel_ready          (rel_ready),
       .rel_outcome        (rel_outcome),

@@ -19,6 +19,7 @@ cnr_acq_freq.v
 cnr_acq_est.v
 cnr_acq.v
 cnr_bc_intake.v
+cnr_bc_queue.v
 cnr_bc_search.v
 cnr_bc_release.v
 cnr_burst_ctrl.v

@@ -1024,6 +1024,28 @@ module tb_bc;
       wait_frames(2);
     end
 
+    // leads at the carries of the split lead subtraction, with an offset that borrows from the
+    // high half; windows far ahead are flushed once the others have their descriptors
+    begin_test("lead_limits");
+    counter_offset = 48'h1234_56FF_FFF0;
+    send_simple(0, 4 - 1, 1, 10, 1, 0, id);
+    send_simple(1, -1, 1, 10, 1, 0, id);
+    send_simple(2, -(test_base / 2), 1, 10, 1, 0, id);
+    send_simple(3, 48'h1_0000 + 4 - 1, 1, 10, 1, 0, id);
+    send_simple(4, 48'h1_0000 - 1, 1, 10, 1, 0, id);
+    send_simple(5, 48'h100_0000 - 1, 1, 10, 1, 0, id);
+    send_simple(6, 48'h100_0000 + 4 - 1, 1, 10, 1, 0, id);
+    send_simple(7, 48'h7FFF_0000_0003, 1, 10, 1, 0, id);
+    wait_frames(20);
+    flush(1, 0, 0);
+    drain(3000);
+    for (int i = test_first; i < wins.size(); i++)
+    if (wins[i].c < 3 && !(wins[i].final_known && wins[i].exp_reason == `CNR_RSN_TOO_CLOSE))
+      fail($sformatf("window tag %0d on carrier %0d is not expected too close", wins[i].tag,
+                     wins[i].c));
+    finish_test();
+    total_errors += errors;
+
     // reset in mid-traffic and a command in the first cycle after it
     begin_test("reset");
     send_simple(1, 40, 2, 10, 1, 0, id);

@@ -1,0 +1,316 @@
+`include "cnr_defs.vh"
+
+module cnr_bc_queue #(
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer CIDX_W = 5,
+    parameter integer QBITS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                    realign_event,
+    input  wire                    flush_req,
+    input  wire                    flush_all,
+    input  wire [  `CNR_CAR_W-1:0] flush_carrier,
+    output wire [NUM_CARRIERS-1:0] flush_mask,
+    output wire [NUM_CARRIERS-1:0] queue_full,
+    output wire [NUM_CARRIERS-1:0] carrier_busy,
+
+    // intake
+    input  wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
+    input  wire                              vrd_valid,
+    input  wire [                CIDX_W-1:0] vrd_carrier,
+    input  wire [                   QBITS:0] vrd_ptr,
+    input  wire                              vrd_ok,
+    output wire                              window_push,
+    output wire [          CIDX_W+QBITS-1:0] push_addr,
+
+    // heads of the matched-filter record's carrier
+    input  wire [      CIDX_W-1:0] mf_cidx,
+    output wire                    head_open_has,
+    output wire [       QBITS-1:0] head_open_pos,
+    output wire                    head_eval_has,
+    output wire                    head_demod_has,
+    output wire                    head_demod_found,
+    output wire                    head_demod_done,
+    output wire [       QBITS-1:0] head_demod_qidx,
+    output wire [CIDX_W+QBITS-1:0] mf_open_addr,
+    output wire [CIDX_W+QBITS-1:0] mf_eval_addr,
+    output wire [CIDX_W+QBITS-1:0] mf_demod_addr,
+
+    // search updates
+    input wire [CIDX_W-1:0] upd_carrier,
+    input wire              open_advance,
+    input wire              eval_advance,
+    input wire              demod_advance,
+    input wire              open_late,
+    input wire [ QBITS-1:0] open_late_qidx,
+    input wire              eval_done,
+    input wire              eval_late,
+    input wire [ QBITS-1:0] eval_done_qidx,
+    input wire              eval_gap,
+    input wire              launch_go,
+    input wire              launch_overlap,
+    input wire              launch_passed,
+
+    // acquisition results and retire reports
+    input  wire                    res_valid,
+    input  wire [CIDX_W+QBITS-1:0] res_addr,
+    input  wire                    res_found,
+    output wire                    res_hit,
+    input  wire                    ret_valid,
+    input  wire                    ret_tlast,
+    input  wire [CIDX_W+QBITS-1:0] ret_addr,
+    input  wire [  `CNR_OUT_W-1:0] ret_outcome,
+    output wire                    ret_status_hit,
+
+    // report heads
+    input  wire                               grant_valid,
+    input  wire [                 CIDX_W-1:0] grant_carrier,
+    output wire [           NUM_CARRIERS-1:0] head_ready,
+    output wire [NUM_CARRIERS*`CNR_OUT_W-1:0] head_outcome_flat,
+    output wire [NUM_CARRIERS*`CNR_RSN_W-1:0] head_reason_flat,
+    output wire [           NUM_CARRIERS-1:0] head_reason_ram,
+    output wire [           NUM_CARRIERS-1:0] head_status_outcome,
+    output wire [           NUM_CARRIERS-1:0] head_status_ok,
+    output wire [           NUM_CARRIERS-1:0] head_acq_ok,
+    output wire [           NUM_CARRIERS-1:0] head_gap,
+    output wire [     NUM_CARRIERS*QBITS-1:0] report_qidx_flat
+);
+
+  localparam integer PTR_W = QBITS + 1;
+  localparam integer ADDR_W = CIDX_W + QBITS;
+  localparam integer ENTRIES = NUM_CARRIERS << QBITS;
+
+  // search side of an entry, from the verdict to the launch check
+  localparam [2:0] PRE_QUEUED = 3'd0;
+  localparam [2:0] PRE_ACQ = 3'd1;
+  localparam [2:0] PRE_FOUND = 3'd2;
+  localparam [2:0] PRE_INTAKE = 3'd3;
+  localparam [2:0] PRE_LATE = 3'd4;
+  localparam [2:0] PRE_NO_PEAK = 3'd5;
+  localparam [2:0] PRE_OVERLAP = 3'd6;
+  localparam [2:0] PRE_PASSED = 3'd7;
+
+  // replay side, from the launch to the retire reports
+  localparam [1:0] POST_NONE = 2'd0;
+  localparam [1:0] POST_LAUNCHED = 2'd1;
+  localparam [1:0] POST_TAIL = 2'd2;
+  localparam [1:0] POST_RETIRED = 2'd3;
+
+  integer c;
+  genvar g;
+
+  // queue pointers, in command order per carrier
+  wire [PTR_W-1:0] intake_ptr[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] verdict_ptr_reg[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] demod_ptr_reg[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] report_ptr_reg[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] window_tail_reg[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] open_ptr_reg[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] eval_ptr_reg[0:NUM_CARRIERS-1];
+  reg [PTR_W-1:0] flush_count_reg[0:NUM_CARRIERS-1];
+  reg [NUM_CARRIERS-1:0] flush_realign_reg;
+
+  // entry words are not reset: the verdict writes all three before any read, and an entry
+  // between the verdict and the intake pointers reads as pending whatever its words hold
+  reg [2:0] pre_reg[0:ENTRIES-1];
+  reg [1:0] post_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] gap_reg;
+
+  generate
+    for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_carrier
+      wire [PTR_W-1:0] used = intake_ptr[g] - report_ptr_reg[g];
+      assign intake_ptr[g] = intake_ptr_flat[g*PTR_W+:PTR_W];
+      assign queue_full[g] = used[QBITS];
+      assign carrier_busy[g] = (used != {PTR_W{1'b0}});
+      assign flush_mask[g] = realign_event ||
+          (flush_req && (flush_all || (flush_carrier == g[`CNR_CAR_W-1:0])));
+    end
+  endgenerate
+
+  // an entry from the verdict pointer up to the intake pointer still waits for its verdict
+  function pending;
+    input [QBITS-1:0] qidx;
+    input [PTR_W-1:0] verdict;
+    input [PTR_W-1:0] intake;
+    reg [QBITS-1:0] distance;
+    reg [PTR_W-1:0] waiting;
+    begin
+      distance = qidx - verdict[QBITS-1:0];
+      waiting  = intake - verdict;
+      pending  = ({1'b0, distance} < waiting);
+    end
+  endfunction
+
+  // a verdict for a flushed entry does not join the window list
+  wire [PTR_W-1:0] vrd_offset = vrd_ptr - report_ptr_reg[vrd_carrier];
+  wire vrd_flushed = (vrd_offset < flush_count_reg[vrd_carrier]) || flush_mask[vrd_carrier];
+  wire [ADDR_W-1:0] vrd_addr = {vrd_carrier, vrd_ptr[QBITS-1:0]};
+
+  assign window_push = vrd_valid && vrd_ok && !vrd_flushed;
+  assign push_addr   = {vrd_carrier, window_tail_reg[vrd_carrier][QBITS-1:0]};
+
+  // heads of the record's carrier
+  wire [PTR_W-1:0] mf_open_ptr = open_ptr_reg[mf_cidx];
+  wire [PTR_W-1:0] mf_eval_ptr = eval_ptr_reg[mf_cidx];
+  wire [PTR_W-1:0] mf_demod_ptr = demod_ptr_reg[mf_cidx];
+  wire mf_demod_pending = pending(
+      mf_demod_ptr[QBITS-1:0], verdict_ptr_reg[mf_cidx], intake_ptr[mf_cidx]
+  );
+  wire [2:0] mf_demod_pre = pre_reg[mf_demod_addr];
+  wire [1:0] mf_demod_post = post_reg[mf_demod_addr];
+
+  assign mf_open_addr = {mf_cidx, mf_open_ptr[QBITS-1:0]};
+  assign mf_eval_addr = {mf_cidx, mf_eval_ptr[QBITS-1:0]};
+  assign mf_demod_addr = {mf_cidx, mf_demod_ptr[QBITS-1:0]};
+  assign head_open_has = (mf_open_ptr != window_tail_reg[mf_cidx]);
+  assign head_open_pos = mf_open_ptr[QBITS-1:0];
+  assign head_eval_has = (mf_eval_ptr != mf_open_ptr);
+  assign head_demod_has = (mf_demod_ptr != intake_ptr[mf_cidx]);
+  assign head_demod_found = !mf_demod_pending && (mf_demod_post == POST_NONE) &&
+      (mf_demod_pre == PRE_FOUND);
+  assign head_demod_done = !mf_demod_pending &&
+      ((mf_demod_post == POST_RETIRED) || ((mf_demod_post == POST_NONE) &&
+                                           (mf_demod_pre >= PRE_INTAKE)));
+  assign head_demod_qidx = mf_demod_ptr[QBITS-1:0];
+
+  // results and retire reports are taken only by an entry that waits for them
+  wire [CIDX_W-1:0] res_cidx = res_addr[ADDR_W-1:QBITS];
+  wire [CIDX_W-1:0] ret_cidx = ret_addr[ADDR_W-1:QBITS];
+  wire res_pending = pending(res_addr[QBITS-1:0], verdict_ptr_reg[res_cidx], intake_ptr[res_cidx]);
+  wire ret_pending = pending(ret_addr[QBITS-1:0], verdict_ptr_reg[ret_cidx], intake_ptr[ret_cidx]);
+  wire [1:0] ret_post = post_reg[ret_addr];
+  wire ret_tail_hit = ret_valid && ret_tlast && !ret_pending && (ret_post == POST_TAIL);
+
+  assign res_hit = res_valid && !res_pending && (pre_reg[res_addr] == PRE_ACQ);
+  assign ret_status_hit = ret_valid && !ret_tlast && !ret_pending && (ret_post == POST_LAUNCHED);
+
+  // report heads
+  generate
+    for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_head
+      wire [ADDR_W-1:0] addr = {g[CIDX_W-1:0], report_ptr_reg[g][QBITS-1:0]};
+      wire waiting = pending(report_ptr_reg[g][QBITS-1:0], verdict_ptr_reg[g], intake_ptr[g]);
+      wire [2:0] pre = pre_reg[addr];
+      wire [1:0] post = post_reg[addr];
+      wire flushed = (flush_count_reg[g] != {PTR_W{1'b0}});
+      wire searched = !waiting && (post == POST_NONE);
+      wire unfinished = searched && (pre <= PRE_FOUND);
+      wire done = !waiting && ((post == POST_RETIRED) || (searched && (pre >= PRE_INTAKE)));
+      wire no_peak = searched && (pre == PRE_NO_PEAK);
+      wire overlap = searched && (pre == PRE_OVERLAP);
+      wire retired = !waiting && (post == POST_RETIRED);
+      assign report_qidx_flat[g*QBITS+:QBITS] = report_ptr_reg[g][QBITS-1:0];
+      assign head_ready[g] = (report_ptr_reg[g] != demod_ptr_reg[g]) &&
+          (done || (flushed && unfinished));
+      assign head_outcome_flat[g*`CNR_OUT_W+:`CNR_OUT_W] = ((no_peak || overlap) && !flushed) ?
+          `CNR_OUT_MISSED : `CNR_OUT_ABORTED;
+      assign head_reason_flat[g*`CNR_RSN_W+:`CNR_RSN_W] = flushed ?
+          (flush_realign_reg[g] ? `CNR_RSN_REALIGN : `CNR_RSN_FLUSH) :
+          no_peak ? `CNR_RSN_NO_PEAK : overlap ? `CNR_RSN_OVERLAP : `CNR_RSN_LATE;
+      assign head_reason_ram[g] = !flushed && searched && (pre == PRE_INTAKE);
+      assign head_status_outcome[g] = !flushed && retired;
+      assign head_status_ok[g] = retired;
+      assign head_acq_ok[g] = retired || (searched && ((pre == PRE_FOUND) || (pre >= PRE_NO_PEAK)));
+      assign head_gap[g] = gap_reg[addr];
+    end
+  endgenerate
+
+  // pointers and flush
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_realign_reg <= {NUM_CARRIERS{1'b0}};
+      for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
+        verdict_ptr_reg[c] <= {PTR_W{1'b0}};
+        demod_ptr_reg[c] <= {PTR_W{1'b0}};
+        report_ptr_reg[c] <= {PTR_W{1'b0}};
+        window_tail_reg[c] <= {PTR_W{1'b0}};
+        open_ptr_reg[c] <= {PTR_W{1'b0}};
+        eval_ptr_reg[c] <= {PTR_W{1'b0}};
+        flush_count_reg[c] <= {PTR_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
+        if (vrd_valid && (vrd_carrier == c[CIDX_W-1:0])) begin
+          verdict_ptr_reg[c] <= vrd_ptr + 1'b1;
+        end
+        if (grant_valid && (grant_carrier == c[CIDX_W-1:0])) begin
+          report_ptr_reg[c] <= report_ptr_reg[c] + 1'b1;
+        end
+        if (flush_mask[c]) begin
+          demod_ptr_reg[c] <= intake_ptr[c];
+          open_ptr_reg[c] <= window_tail_reg[c];
+          eval_ptr_reg[c] <= window_tail_reg[c];
+          flush_realign_reg[c] <= realign_event;
+          flush_count_reg[c] <= intake_ptr[c] - report_ptr_reg[c] -
+              {{(PTR_W - 1) {1'b0}}, grant_valid && (grant_carrier == c[CIDX_W-1:0])};
+        end else begin
+          if (window_push && (vrd_carrier == c[CIDX_W-1:0])) begin
+            window_tail_reg[c] <= window_tail_reg[c] + 1'b1;
+          end
+          if (upd_carrier == c[CIDX_W-1:0]) begin
+            if (open_advance) begin
+              open_ptr_reg[c] <= open_ptr_reg[c] + 1'b1;
+            end
+            if (eval_advance) begin
+              eval_ptr_reg[c] <= eval_ptr_reg[c] + 1'b1;
+            end
+            if (demod_advance) begin
+              demod_ptr_reg[c] <= demod_ptr_reg[c] + 1'b1;
+            end
+          end
+          if (grant_valid && (grant_carrier == c[CIDX_W-1:0]) &&
+              (flush_count_reg[c] != {PTR_W{1'b0}})) begin
+            flush_count_reg[c] <= flush_count_reg[c] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // entry words, later writers win as an entry moves on
+  wire [ADDR_W-1:0] upd_demod_addr = {upd_carrier, demod_ptr_reg[upd_carrier][QBITS-1:0]};
+
+  always @(posedge clk) begin
+    if (vrd_valid) begin
+      pre_reg[vrd_addr] <= vrd_ok ? PRE_QUEUED : PRE_INTAKE;
+    end
+    if (open_late) begin
+      pre_reg[{upd_carrier, open_late_qidx}] <= PRE_LATE;
+    end
+    if (eval_done || eval_late) begin
+      pre_reg[{upd_carrier, eval_done_qidx}] <= eval_done ? PRE_ACQ : PRE_LATE;
+    end
+    if (launch_overlap || launch_passed) begin
+      pre_reg[upd_demod_addr] <= launch_overlap ? PRE_OVERLAP : PRE_PASSED;
+    end
+    if (res_hit) begin
+      pre_reg[res_addr] <= res_found ? PRE_FOUND : PRE_NO_PEAK;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vrd_valid) begin
+      post_reg[vrd_addr] <= POST_NONE;
+    end
+    if (launch_go) begin
+      post_reg[upd_demod_addr] <= POST_LAUNCHED;
+    end
+    if (ret_status_hit) begin
+      post_reg[ret_addr] <= (ret_outcome == `CNR_OUT_FOUND) ? POST_TAIL : POST_RETIRED;
+    end
+    if (ret_tail_hit) begin
+      post_reg[ret_addr] <= POST_RETIRED;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vrd_valid) begin
+      gap_reg[vrd_addr] <= 1'b0;
+    end
+    if (eval_done || eval_late) begin
+      gap_reg[{upd_carrier, eval_done_qidx}] <= eval_gap;
+    end
+  end
+
+endmodule
