@@ -430,7 +430,8 @@ module cnr_carrier #(
       .sym13          (record_pipe[13][R_SYM]),
       .kind13         (record_pipe[13][R_KIND+:`CNR_KIND_W]),
       .mod13          (record_pipe[13][R_MOD+:`CNR_MOD_W]),
-      .launch         (head_launch_pipe[13]),
+      .launch         (record_pipe[13][R_LAUNCH]),
+      .coarse_valid   (head_launch_pipe[13]),
       .coarse         (head_freq_pipe[13]),
       .loop_next      (loop_next),
       .theta_next     (theta_next),
@@ -466,7 +467,8 @@ module cnr_carrier #(
     if (!rst_n) begin
       loop_wr_en_reg <= 1'b0;
     end else begin
-      loop_wr_en_reg <= head_valid_pipe[13] && (record_pipe[13][R_SYM] || head_launch_pipe[13]);
+      loop_wr_en_reg <= head_valid_pipe[13] &&
+          (record_pipe[13][R_SYM] || record_pipe[13][R_LAUNCH] || head_launch_pipe[13]);
     end
   end
 
@@ -478,7 +480,7 @@ module cnr_carrier #(
     lock13_pipe[14] <= loop_next[M_LOCKED];
     slips_pipe[14] <= slips_next;
     status_ctx_pipe[14] <= head_ctx_pipe[13];
-    launch_pipe[14] <= head_launch_pipe[13];
+    launch_pipe[14] <= record_pipe[13][R_LAUNCH];
   end
 
   cnr_context_ram #(

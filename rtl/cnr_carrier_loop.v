@@ -46,6 +46,7 @@ module cnr_carrier_loop #(
     input wire [ `CNR_KIND_W-1:0] kind13,
     input wire [  `CNR_MOD_W-1:0] mod13,
     input wire                    launch,
+    input wire                    coarse_valid,
     input wire [`CNR_PHASE_W-1:0] coarse,
 
     // stage 13 results
@@ -299,13 +300,19 @@ module cnr_carrier_loop #(
       loop_next[M_PREVV]   = 1'b0;
     end
 
+    // the coarse frequency arrives with the timing launch, which can come a visit before the
+    // equalizer's when the ending burst still owes its last symbol
+    if (coarse_valid) begin
+      loop_next[M_COARSE+:`CNR_PHASE_W] = coarse;
+    end
+
     // launch
     if (launch) begin
       loop_next                         = {M_W{1'b0}};
       theta_next                        = {THETA_W{1'b0}};
       loop_next[M_LOCKM+:16]            = 16'hffff;
       loop_next[M_MOD+:`CNR_MOD_W]      = mod13;
-      loop_next[M_COARSE+:`CNR_PHASE_W] = coarse;
+      loop_next[M_COARSE+:`CNR_PHASE_W] = coarse_valid ? coarse : loop13[M_COARSE+:`CNR_PHASE_W];
     end
   end
 

@@ -127,7 +127,10 @@ module cnr_eq #(
   localparam integer E_BQIDX = E_MOD + `CNR_MOD_W;
   localparam integer E_DEAD = E_BQIDX + `CNR_QIDX_W;
   localparam integer E_TCNT = E_DEAD + 1;
-  localparam integer E_W = E_TCNT + `CNR_TIMEOUT_W;
+  localparam integer E_LHELD = E_TCNT + `CNR_TIMEOUT_W;
+  localparam integer E_LGAP = E_LHELD + 1;
+  localparam integer E_AOWED = E_LGAP + 1;
+  localparam integer E_W = E_AOWED + 1;
 
   // late context: taps, decisions and error power
   localparam integer L_TAPS = 0;
@@ -305,12 +308,18 @@ module cnr_eq #(
   reg [`CNR_RSN_W-1:0] own_reason;
   reg lms_on;
   reg power_on;
+  reg launch_now;
+  reg launch_held;
+  reg abort_now;
+  reg abort_owed;
+  reg out_gap;
 
   wire trained = late_rd[L_TRND];
   wire frozen = late_rd[L_FRZ];
   wire ctx_pend = early_rd[E_PEND];
   wire ctx_hold = early_rd[E_HOLD];
   wire ctx_dead = early_rd[E_DEAD];
+  wire ctx_lheld = early_rd[E_LHELD];
   wire [1:0] ctx_ahead = {1'b0, early_rd[E_AHEAD]};
   wire [`CNR_TIMEOUT_W-1:0] ctx_train_count = early_rd[E_TCNT+:`CNR_TIMEOUT_W];
   wire training = s1_state_reg == `CNR_BST_TRAINING;
@@ -372,6 +381,12 @@ module cnr_eq #(
     own_end      = 1'b0;
     own_reason   = `CNR_RSN_TRAINING;
     out_state    = (training && trained) ? `CNR_BST_TRACKING : s1_state_reg;
+    launch_held  = 1'b0;
+    out_gap      = s1_gap_reg || (ctx_lheld && early_rd[E_LGAP]);
+
+    // a flush on the visit that completes a held launch belongs to the new burst, one visit later
+    abort_owed   = s1_abort_reg && ctx_hold && ctx_lheld;
+    abort_now    = (s1_abort_reg && !abort_owed) || early_rd[E_AOWED];
 
     // held end of a found burst: flush its last symbol
     if (ctx_hold) begin
@@ -406,7 +421,7 @@ module cnr_eq #(
     if (!timing_locked) begin
       own_reason = `CNR_RSN_TIMING;
     end
-    if (own_end && !s1_end_reg && !s1_abort_reg) begin
+    if (own_end && !s1_end_reg && !abort_now) begin
       out_end      = 1'b1;
       out_end_qidx = burst_qidx;
       out_outcome  = `CNR_OUT_MISSED;
@@ -425,74 +440,61 @@ module cnr_eq #(
       end
     end
 
-    if (!s1_launch_reg) begin
-      if (s1_sym_reg && !dead) begin
-        pend_valid   = 1'b1;
-        pend_kind    = s1_kind_reg;
-        pend_known   = s1_known_reg;
-        pend_last    = s1_last_reg;
-        pend_pre_end = s1_pre_end_reg;
-        pend_ahead   = strobe_ahead;
+    // the symbol of a launch record still belongs to the ending burst
+    if (s1_sym_reg && !dead) begin
+      pend_valid   = 1'b1;
+      pend_kind    = s1_kind_reg;
+      pend_known   = s1_known_reg;
+      pend_last    = s1_last_reg;
+      pend_pre_end = s1_pre_end_reg;
+      pend_ahead   = strobe_ahead;
+    end
+    if (s1_end_reg && !swallow_end) begin
+      if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid && !emit) begin
+        emit         = 1'b1;
+        emit_sym     = 1'b1;
+        emit_ahead   = pend_ahead;
+        emit_kind    = pend_kind;
+        emit_known   = pend_known;
+        emit_last    = pend_last;
+        emit_pre_end = pend_pre_end;
+        pend_valid   = 1'b0;
+        out_end      = 1'b1;
+      end else if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid) begin
+        hold = 1'b1;
+      end else begin
+        pend_valid = 1'b0;
+        out_end    = 1'b1;
       end
-      if (s1_end_reg && !swallow_end) begin
-        if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid && !emit) begin
-          emit         = 1'b1;
-          emit_sym     = 1'b1;
-          emit_ahead   = pend_ahead;
-          emit_kind    = pend_kind;
-          emit_known   = pend_known;
-          emit_last    = pend_last;
-          emit_pre_end = pend_pre_end;
-          pend_valid   = 1'b0;
-          out_end      = 1'b1;
-        end else if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid) begin
-          hold = 1'b1;
-        end else begin
-          pend_valid = 1'b0;
-          out_end    = 1'b1;
-        end
-      end
-    end else begin
-      if (s1_end_reg && !swallow_end) begin
-        if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid && !emit) begin
-          emit         = 1'b1;
-          emit_sym     = 1'b1;
-          emit_ahead   = pend_ahead;
-          emit_kind    = pend_kind;
-          emit_known   = pend_known;
-          emit_last    = pend_last;
-          emit_pre_end = pend_pre_end;
-        end
-        out_end = 1'b1;
-      end
+    end
+
+    // the launch waits for a held last symbol, so it leaves after that symbol's end
+    launch_held = s1_launch_reg && hold;
+    launch_now  = (s1_launch_reg && !hold) || ctx_lheld;
+    if (launch_now) begin
       pend_valid  = 1'b0;
       dead        = 1'b0;
       train_count = {`CNR_TIMEOUT_W{1'b0}};
       burst_mod   = s1_mod_reg;
       burst_qidx  = s1_qidx_reg;
-      if (s1_sym_reg) begin
-        pend_valid   = 1'b1;
-        pend_kind    = s1_kind_reg;
-        pend_known   = s1_known_reg;
-        pend_last    = s1_last_reg;
-        pend_pre_end = s1_pre_end_reg;
-        pend_ahead   = strobe_ahead;
-      end
     end
 
     // a flush drops whatever the burst still owes
-    if (s1_abort_reg) begin
-      emit       = 1'b0;
-      emit_sym   = 1'b0;
-      pend_valid = 1'b0;
-      hold       = 1'b0;
-      out_abort  = !ctx_dead;
-      dead       = 1'b0;
+    if (abort_now) begin
+      emit        = 1'b0;
+      emit_sym    = 1'b0;
+      pend_valid  = 1'b0;
+      hold        = 1'b0;
+      launch_held = 1'b0;
+      out_abort   = !ctx_dead || early_rd[E_AOWED];
+      dead        = 1'b0;
+    end else begin
+      out_abort = 1'b0;
     end
 
-    lms_on = emit_sym && !s1_launch_reg && timing_locked &&
+    lms_on = emit_sym && !launch_now && timing_locked &&
         (emit_kind == `CNR_KIND_PREAMBLE || !frozen);
-    power_on = emit_sym && !s1_launch_reg && timing_locked;
+    power_on = emit_sym && !launch_now && timing_locked;
   end
 
   // window with the emitted symbol at the centre tap
@@ -522,6 +524,9 @@ module cnr_eq #(
     early_wr[E_BQIDX+:`CNR_QIDX_W]          = burst_qidx;
     early_wr[E_DEAD]                        = dead;
     early_wr[E_TCNT+:`CNR_TIMEOUT_W]        = train_count;
+    early_wr[E_LHELD]                       = launch_held;
+    early_wr[E_LGAP]                        = s1_gap_reg;
+    early_wr[E_AOWED]                       = abort_owed;
   end
 
   // contexts
@@ -592,12 +597,12 @@ module cnr_eq #(
     record[R_PRE]                        = emit_pre_end;
     record[R_LAST]                       = emit_last;
     record[R_STATE+:`CNR_BST_W]          = out_state;
-    record[R_LAUNCH]                     = s1_launch_reg;
+    record[R_LAUNCH]                     = launch_now;
     record[R_ABORT]                      = out_abort;
     record[R_QIDX+:`CNR_QIDX_W]          = s1_qidx_reg;
     record[R_MOD+:`CNR_MOD_W]            = s1_mod_reg;
     record[R_PAY+:`CNR_PAY_W]            = s1_payload_reg;
-    record[R_GAP]                        = s1_gap_reg;
+    record[R_GAP]                        = out_gap;
     record[R_END]                        = out_end;
     record[R_EQIDX+:`CNR_QIDX_W]         = out_end_qidx;
     record[R_OUTC+:`CNR_OUT_W]           = out_outcome;
@@ -611,9 +616,9 @@ module cnr_eq #(
 
   always @(*) begin
     control = {C_W{1'b0}};
-    control[C_VALID] = s1_valid_reg && (emit || s1_launch_reg);
+    control[C_VALID] = s1_valid_reg && (emit || launch_now);
     control[C_CAR+:CTX_AW] = s1_ctx_reg;
-    control[C_INIT] = s1_launch_reg;
+    control[C_INIT] = launch_now;
     control[C_DEC] = emit_sym;
     control[C_LMS] = lms_on;
     control[C_POW] = power_on;

@@ -236,6 +236,35 @@ def lms_case(out_dir, name, taps, rot_angle, noise_rms, noisy=None, seed=1):
     return out
 
 
+def back_to_back(out_dir, taps, seed=3):
+    """Burst 2 launched on the record that carries the last symbol and the end of burst 1.
+
+    The timing unit sends no interpolant on the two visits after a launch, so burst 2's stream
+    starts on the third. Each burst is expected as if it ran alone."""
+    rng = np.random.default_rng(seed)
+    bursts = []
+    for qidx, (preamble, payload) in ((1, (32, 48)), (2, (32, 40))):
+        symbols, kinds, known, states, truth = echo_burst(rng, preamble, payload, MOD_QPSK, 0.01)
+        stream = half_stream(symbols, 10 ** (-12 / 20), 0.25, 0.01, rng)
+        bursts.append((Burst(stream, kinds, known, MOD_QPSK, states, qidx=qidx), truth))
+    first, second = bursts[0][0], bursts[1][0]
+    rows = visits(first, idle_after=0)
+    rows[-1].update(launch=1, qidx=second.qidx, mod=second.mod, payload=len(second.kinds),
+                    state=STATE_TIMING)
+    blank = dict.fromkeys(FIELDS.split(), 0)
+    later = visits(second, idle_before=0)
+    rows += [dict(blank, qidx=second.qidx, mod=second.mod, state=STATE_TIMING) for _ in range(2)]
+    rows += later[1:]
+    write_rows(os.path.join(out_dir, "back_to_back_stim.txt"), rows)
+    with open(os.path.join(out_dir, "back_to_back_exp.txt"), "w") as f:
+        for burst, truth in bursts:
+            out, _, _ = model(burst, taps, 1.0, 5, 7, 0.35, 0.45, 0.30)
+            for k, entry in enumerate(out):
+                z = entry["z"]
+                f.write(f"{burst.qidx:x} {int(k == len(out) - 1):x} {int(round(z.real * UNIT)) & 0xFFFFFFFF:x} "
+                        f"{int(round(z.imag * UNIT)) & 0xFFFFFFFF:x} {entry['position']:x}\n")
+
+
 def main():
     out_dir = sys.argv[1]
     taps = int(sys.argv[2]) if len(sys.argv) > 2 else 8
@@ -243,6 +272,7 @@ def main():
     postcursor(out_dir)
     lms_case(out_dir, "lms", taps, 0.3, 0.01)
     out = lms_case(out_dir, "freeze", taps, -0.7, 0.01, noisy=(200, 320, 1.0), seed=2)
+    back_to_back(out_dir, taps)
     frozen = [entry["frozen"] for entry in out]
     if not any(frozen) or frozen[-1]:
         raise SystemExit("freeze case does not freeze and recover in the model")

@@ -180,6 +180,13 @@ module tb_eq;
   reg     [`CNR_OUT_W-1:0] end_outcome;
   integer                  y_history      [         0:4];
 
+  // symbol, end and launch records in arrival order
+  integer                  event_count;
+  reg     [          15:0] event_flags    [0:MAX_SYMS-1];
+  integer                  event_z_i      [0:MAX_SYMS-1];
+  integer                  event_z_q      [0:MAX_SYMS-1];
+  integer                  event_pos      [0:MAX_SYMS-1];
+
   string                   test;
   string                   dir;
   integer                  failures;
@@ -327,6 +334,16 @@ module tb_eq;
           record_errors = record_errors + 1;
       end
       if (eqo_valid && (eqo_abort || eqo_gap)) record_errors = record_errors + 1;
+      if (eqo_valid && eqo_carrier == CARRIER_ID && (eqo_sym || eqo_end || eqo_launch) &&
+          event_count < MAX_SYMS) begin
+        event_flags[event_count] = {
+          eqo_qidx, eqo_end_qidx, eqo_outcome, eqo_launch, eqo_end, eqo_last, eqo_sym
+        };
+        event_z_i[event_count] = {{16{eqo_z_i[15]}}, eqo_z_i};
+        event_z_q[event_count] = {{16{eqo_z_q[15]}}, eqo_z_q};
+        event_pos[event_count] = {29'd0, eqo_decision};
+        event_count = event_count + 1;
+      end
       if (dut.control13[dut.C_VALID] && dut.control13[dut.C_DEC] &&
         dut.control13[dut.C_CAR+:4] == CARRIER_ID[3:0] && frozen_count < MAX_SYMS) begin
         got_frozen[frozen_count] = {31'd0, dut.frozen_next};
@@ -346,9 +363,111 @@ module tb_eq;
       pre_end_count = 0;
       tracking_count = 0;
       last_seen = 1'b0;
+      event_count = 0;
       running = 1'b1;
       while (row_next < row_count) @(posedge clk);
       repeat (64) @(posedge clk);
+    end
+  endtask
+
+  // burst 2 launched on the record with burst 1's last symbol and end: every symbol of burst 1
+  // leaves under its own taps, its end and burst 2's launch follow its last symbol on one record,
+  // and burst 2 starts from a fresh context
+  task automatic test_back_to_back;
+    integer fd;
+    integer n;
+    integer k;
+    integer count;
+    integer burst;
+    integer worst;
+    integer diff;
+    integer seen[1:2];
+    integer expected[1:2];
+    integer launches;
+    integer order_errors;
+    reg [31:0] e_qidx;
+    reg [31:0] e_last;
+    reg [31:0] e_i;
+    reg [31:0] e_q;
+    reg [31:0] e_pos;
+    integer exp_qidx[0:MAX_SYMS-1];
+    integer exp_last[0:MAX_SYMS-1];
+    integer exp_i[0:MAX_SYMS-1];
+    integer exp_q[0:MAX_SYMS-1];
+    integer exp_pos[0:MAX_SYMS-1];
+    reg [15:0] flags;
+    begin
+      load_rows({dir, "/back_to_back_stim.txt"});
+      rot_cos = 16'd4096;
+      rot_sin = 16'd0;
+      fd = $fopen({dir, "/back_to_back_exp.txt"}, "r");
+      count = 0;
+      expected[1] = 0;
+      expected[2] = 0;
+      while (!$feof(
+          fd
+      )) begin
+        n = $fscanf(fd, "%h %h %h %h %h", e_qidx, e_last, e_i, e_q, e_pos);
+        if (n == 5) begin
+          exp_qidx[count] = e_qidx;
+          exp_last[count] = e_last;
+          exp_i[count] = $signed(e_i);
+          exp_q[count] = $signed(e_q);
+          exp_pos[count] = e_pos;
+          expected[e_qidx] = expected[e_qidx] + 1;
+          count = count + 1;
+        end
+      end
+      $fclose(fd);
+      run_stream();
+
+      // walk the records: symbols of burst 1, then its end with burst 2's launch, then burst 2
+      burst = 1;
+      seen[1] = 0;
+      seen[2] = 0;
+      launches = 0;
+      order_errors = 0;
+      worst = 0;
+      k = 0;
+      for (n = 0; n < event_count; n = n + 1) begin
+        flags = event_flags[n];
+        if (flags[0]) begin
+          if (k < count && exp_qidx[k] == burst) begin
+            diff = event_z_i[n] - exp_i[k];
+            if (diff < 0) diff = -diff;
+            if (diff > worst) worst = diff;
+            diff = event_z_q[n] - exp_q[k];
+            if (diff < 0) diff = -diff;
+            if (diff > worst) worst = diff;
+            if (event_pos[n] != exp_pos[k]) order_errors = order_errors + 1;
+            if (flags[1] != (exp_last[k] != 0)) order_errors = order_errors + 1;
+          end else begin
+            order_errors = order_errors + 1;
+          end
+          seen[burst] = seen[burst] + 1;
+          k = k + 1;
+        end
+        if (flags[2]) begin
+          if (flags[10:6] != burst[4:0] || flags[5:4] != `CNR_OUT_FOUND || !(flags[0] && flags[1]))
+            order_errors = order_errors + 1;
+        end
+        if (flags[3]) begin
+          launches = launches + 1;
+          if (launches == 1 && (flags[15:11] != 5'd1 || flags[0] || flags[2]))
+            order_errors = order_errors + 1;
+          if (launches == 2 && (flags[15:11] != 5'd2 || burst != 1 || !flags[2]))
+            order_errors = order_errors + 1;
+        end
+        if (flags[2] && burst == 1) burst = 2;
+      end
+      $display(
+          "  back_to_back: burst 1 %0d of %0d symbols, burst 2 %0d of %0d, %0d launches, worst |z - model| %0d LSB",
+          seen[1], expected[1], seen[2], expected[2], launches, worst);
+      if (seen[1] != expected[1] || seen[2] != expected[2]) fail("symbol counts");
+      if (launches != 2) fail($sformatf("%0d launches, expected 2", launches));
+      if (order_errors != 0)
+        fail($sformatf("%0d records out of order or mislabelled", order_errors));
+      if (worst > 41) fail($sformatf("z differs from the model by %0d LSB", worst));
     end
   endtask
 
@@ -549,7 +668,8 @@ module tb_eq;
 
   initial begin
     failures = 0;
-    running  = 1'b0;
+    event_count = 0;
+    running = 1'b0;
     tm_valid = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "postcursor";
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
@@ -560,6 +680,7 @@ module tb_eq;
       "postcursor": test_postcursor();
       "lms": test_model("lms", 41, 1'b0);
       "freeze": test_model("freeze", 41, 1'b1);
+      "back_to_back": test_back_to_back();
       default: fail("unknown test");
     endcase
     if (failures == 0) begin
