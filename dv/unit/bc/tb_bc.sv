@@ -734,6 +734,13 @@ module tb_bc;
         if (rel_outcome == `CNR_OUT_MISSED && rel_reason == `CNR_RSN_NO_PEAK &&
             rel_peak != 24'd1000 + 24'(wins[id].tag))
           fail("missed descriptor metrics");
+        // a window aborted at intake never had acquisition results, so they read as zero
+        if (rel_outcome == `CNR_OUT_ABORTED && (rel_reason == `CNR_RSN_FIELD ||
+            rel_reason == `CNR_RSN_TOO_CLOSE || rel_reason == `CNR_RSN_ORDER ||
+            rel_reason == `CNR_RSN_DISABLED || rel_reason == `CNR_RSN_CARRIER_RANGE) &&
+            (rel_peak != '0 || rel_runner != '0 || rel_thresh != '0 || rel_freq != '0 ||
+             rel_gain != '0))
+          fail($sformatf("tag %0d unmeasured fields not zero", rel_tag));
         if (rel_gap != wins[id].gap) fail($sformatf("tag %0d gap %0d", rel_tag, rel_gap));
       end
     end
