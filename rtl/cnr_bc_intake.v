@@ -332,12 +332,12 @@ module cnr_bc_intake #(
   always @(*) begin
     if (i4_field_bad_reg) begin
       i4_reason = `CNR_RSN_FIELD;
+    end else if (i4_disabled_reg) begin
+      i4_reason = `CNR_RSN_DISABLED;
     end else if (i4_too_close) begin
       i4_reason = `CNR_RSN_TOO_CLOSE;
     end else if (i4_order_bad) begin
       i4_reason = `CNR_RSN_ORDER;
-    end else if (i4_disabled_reg) begin
-      i4_reason = `CNR_RSN_DISABLED;
     end else begin
       i4_reason = `CNR_RSN_NONE;
     end

@@ -411,10 +411,10 @@ module tb_bc;
     wins.push_back(x);
     unreported[car].push_back(id);
     if (!fields_ok(x, reserved)) finalize(id, `CNR_OUT_ABORTED, `CNR_RSN_FIELD);
+    else if (!cfg_enable[car]) finalize(id, `CNR_OUT_ABORTED, `CNR_RSN_DISABLED);
     else if (x.s_int - longint'(frame_index) < longint'(cfg_min_lead))
       finalize(id, `CNR_OUT_ABORTED, `CNR_RSN_TOO_CLOSE);
     else if (x.s_int < last_end[car]) finalize(id, `CNR_OUT_ABORTED, `CNR_RSN_ORDER);
-    else if (!cfg_enable[car]) finalize(id, `CNR_OUT_ABORTED, `CNR_RSN_DISABLED);
     else begin
       last_end[car] = x.s_int + 2 * w;
       wait_open[car].push_back(id);
