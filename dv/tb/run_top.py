@@ -165,7 +165,7 @@ def plusargs(test, files, outdir):
     return [f"+{key}={value}" for key, value in args.items()]
 
 
-def build_verilator(test, dut, build_root, built):
+def build_verilator(test, dut, build_root, built, extra_flags=()):
     params = test["params"]
     tag = f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
     if dut:
@@ -179,6 +179,7 @@ def build_verilator(test, dut, build_root, built):
                "--x-initial", "unique", "--x-assign", "unique",
                "--top-module", "cnr_tb", "-O2", "-j", str(os.cpu_count() or 2),
                "-Mdir", str(objdir), "-o", "Vcnr_tb", "-f", str(flist)]
+    command += extra_flags
     code = run_logged(command, objdir / "build.log")
     if code != 0:
         raise TestError(f"Verilator build failed (see {(objdir / 'build.log').relative_to(ROOT)})")
@@ -194,10 +195,11 @@ def run_test(test, args, build_root, built):
     files = tb_vectors.prepare(test, vectors, outdir)
     print(f"{test['name']}: soft bound {files['soft_bound']} LSB ({files['bound_source']})")
     extra = plusargs(test, files, outdir)
+    extra += [word.format(test=test["name"], outdir=outdir) for word in shlex.split(args.plusargs)]
     log = outdir / "run.log"
 
     if args.tool == "verilator":
-        binary = build_verilator(test, args.dut, build_root, built)
+        binary = build_verilator(test, args.dut, build_root, built, shlex.split(args.verilator_flags))
         command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test['seed']}",
                    "+verilator+error+limit+1000000"] + extra
     else:
@@ -261,6 +263,10 @@ def main():
     parser.add_argument("--vectors", help="folder of exported vectors, one subfolder per test")
     parser.add_argument("--dut", help="a stand-in source or file list for the top, instead of "
                         "rtl/cnr_rx_*.f")
+    parser.add_argument("--verilator-flags", default="",
+                        help="extra Verilator options for the bench build (give as --verilator-flags=...)")
+    parser.add_argument("--plusargs", default="",
+                        help="extra plusargs for every run, with {test} and {outdir} filled in")
     args = parser.parse_args()
 
     if args.error_pattern is None and args.tool == "verilator":
