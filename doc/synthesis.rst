@@ -130,10 +130,10 @@ Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
   in the flat run. Stage 1 of ``cnr_bc_intake`` computes the low half of the lead as start minus offset
   minus frame index, a three-operand 26-bit subtraction whose offset input comes from the ingest unit.
-  Suggested change: split ``i1_lead_low`` over two stages. Stage 1 keeps ``i1_start_low`` (start minus
-  offset) and registers the low half of ``frame_index``. A new stage 2 subtracts the registered frame index
-  from ``i2_start_low_reg``, and the high halves move one stage later. This adds one cycle to the command
-  intake.
+  The lead check has since been spread over stages 1 to 4 of the intake, one two-operand add per stage,
+  with the verdict still at stage 4. A flat whole-block run of the changed burst control met the clock with
+  +28 ps by the layout estimate (``make synth SYNTH_UNIT_MODULES=``), and the intake path no longer appears
+  among the worst paths.
 
 Arrival divider in timing
   From ``u_timing.u_arrival.div_rem_reg[g]`` to ``div_rem_reg[g+1]``, -91 ps in the unit run and +2 ps in
