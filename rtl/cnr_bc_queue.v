@@ -62,6 +62,7 @@ module cnr_bc_queue #(
     input  wire                    ret_tlast,
     input  wire [CIDX_W+QBITS-1:0] ret_addr,
     input  wire [  `CNR_OUT_W-1:0] ret_outcome,
+    input  wire                    ret_beat,
     output wire                    ret_status_hit,
 
     // report heads
@@ -297,7 +298,8 @@ module cnr_bc_queue #(
       post_reg[upd_demod_addr] <= POST_LAUNCHED;
     end
     if (ret_status_hit) begin
-      post_reg[ret_addr] <= (ret_outcome == `CNR_OUT_FOUND) ? POST_TAIL : POST_RETIRED;
+      // a burst that sent beats waits for its tlast report, so a late one never meets a reused entry
+      post_reg[ret_addr] <= ((ret_outcome == `CNR_OUT_FOUND) || ret_beat) ? POST_TAIL : POST_RETIRED;
     end
     if (ret_tail_hit) begin
       post_reg[ret_addr] <= POST_RETIRED;

@@ -439,6 +439,7 @@ module cnr_burst_ctrl #(
       .ret_tlast          (ret_tlast),
       .ret_addr           (ret_addr),
       .ret_outcome        (ret_outcome),
+      .ret_beat           (ret_count != {`CNR_COUNT_W{1'b0}}),
       .ret_status_hit     (ret_status_hit),
       .grant_valid        (grant_valid),
       .grant_carrier      (grant_carrier),
