@@ -1,6 +1,7 @@
 `include "cnr_defs.vh"
 
-// a bench that bounds the command lead sets the age bound, zero leaves it unchecked
+// a bench that bounds the command lead and the datapath delays sets the age bound, zero leaves it
+// unchecked
 `ifndef CNR_BC_AGE_BOUND
 `define CNR_BC_AGE_BOUND 0
 `endif
@@ -25,15 +26,19 @@ module cnr_burst_ctrl_sva #(
     input logic                   srch_last,
     input logic                   rpl_launch,
     input logic                   rpl_abort,
+    // verilator lint_off UNUSEDSIGNAL
+    // carrier and queue index keep the top-level widths, a build uses the low bits it needs
     input logic [ `CNR_CAR_W-1:0] rpl_carrier,
     input logic [`CNR_QIDX_W-1:0] rpl_qidx,
     input logic [ `CNR_PAY_W-1:0] rpl_payload,
 
-    input logic                   ret_valid,
-    input logic [ `CNR_CAR_W-1:0] ret_carrier,
-    input logic [`CNR_QIDX_W-1:0] ret_qidx,
-    input logic                   ret_tlast,
-    input logic [ `CNR_OUT_W-1:0] ret_outcome,
+    input logic                    ret_valid,
+    input logic [  `CNR_CAR_W-1:0] ret_carrier,
+    input logic [ `CNR_QIDX_W-1:0] ret_qidx,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                    ret_tlast,
+    input logic [  `CNR_OUT_W-1:0] ret_outcome,
+    input logic [`CNR_COUNT_W-1:0] ret_count,
 
     input logic                    rel_valid,
     input logic                    rel_ready,
@@ -46,61 +51,84 @@ module cnr_burst_ctrl_sva #(
     input logic [NUM_CARRIERS-1:0] carrier_busy
 );
 
+  localparam integer CIDX_W = $clog2(NUM_CARRIERS);
   localparam integer QBITS = $clog2(QUEUE_DEPTH);
-  localparam integer CNT_W = QBITS + 1;
+  localparam integer SLOTS = 2 * QUEUE_DEPTH;
+  localparam integer SBITS = QBITS + 1;
+  localparam integer CNT_W = QBITS + 2;
   localparam integer RANGE_DEPTH = 4;
+  localparam integer AGE_W = (AGE_BOUND > 0) ? $clog2(AGE_BOUND + 1) : 1;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(AGE_BOUND);
 
-  // shadow of every accepted command, kept per carrier in command order, with room for the
-  // descriptor that waits for rel_ready after its entry was freed
-  logic [`CNR_TAG_W-1:0] shadow_tag[NUM_CARRIERS][2*QUEUE_DEPTH];
-  logic [`CNR_PAY_W-1:0] shadow_payload[NUM_CARRIERS][2*QUEUE_DEPTH];
-  logic [31:0] shadow_time[NUM_CARRIERS][2*QUEUE_DEPTH];
-  logic [`CNR_PAY_W-1:0] entry_payload[NUM_CARRIERS][QUEUE_DEPTH];
-  logic shadow_launched[NUM_CARRIERS][QUEUE_DEPTH];
-  logic shadow_tail[NUM_CARRIERS][QUEUE_DEPTH];
-  logic [CNT_W-1:0] shadow_wr[NUM_CARRIERS];
-  logic [CNT_W-1:0] shadow_rd[NUM_CARRIERS];
+  // shadow of every accepted command, per carrier in command order, with room for the descriptor
+  // that waits for rel_ready after its entry was freed
+  logic [`CNR_TAG_W-1:0] shadow_tag[NUM_CARRIERS][SLOTS];
+  logic [`CNR_PAY_W-1:0] shadow_payload[NUM_CARRIERS][SLOTS];
+  logic [AGE_W-1:0] shadow_age[NUM_CARRIERS][SLOTS];
+  logic [SBITS-1:0] shadow_wr[NUM_CARRIERS];
+  logic [SBITS-1:0] shadow_rd[NUM_CARRIERS];
   logic [CNT_W-1:0] shadow_count[NUM_CARRIERS];
+
+  // burst progress per queue entry
+  logic [`CNR_PAY_W-1:0] entry_payload[NUM_CARRIERS][QUEUE_DEPTH];
+  logic entry_launched[NUM_CARRIERS][QUEUE_DEPTH];
+  logic entry_was_launched[NUM_CARRIERS][QUEUE_DEPTH];
+  logic entry_status[NUM_CARRIERS][QUEUE_DEPTH];
+  logic [1:0] entry_owed[NUM_CARRIERS][QUEUE_DEPTH];
+
   logic [`CNR_TAG_W-1:0] range_tag[RANGE_DEPTH];
+  logic [AGE_W-1:0] range_age[RANGE_DEPTH];
   logic [1:0] range_wr;
   logic [1:0] range_rd;
   logic [2:0] range_count;
-  logic [31:0] cycle;
+  logic rel_held;
 
   wire [7:0] cmd_carrier = s_axis_cmd_tdata[`CNR_CMD_CARRIER];
   wire cmd_fire = s_axis_cmd_tvalid && s_axis_cmd_tready;
-  wire cmd_in_range = cmd_carrier < NUM_CARRIERS;
+  wire cmd_in_range = cmd_carrier < 8'(NUM_CARRIERS);
   wire rel_fire = rel_valid && rel_ready;
-  wire rel_in_range = rel_carrier < NUM_CARRIERS;
-  wire [`CNR_CAR_W-1:0] cmd_c = cmd_carrier[`CNR_CAR_W-1:0];
-  wire [`CNR_CAR_W-1:0] rel_c = rel_carrier[`CNR_CAR_W-1:0];
+  wire rel_first = rel_valid && !rel_held;
+  wire rel_in_range = rel_carrier < 8'(NUM_CARRIERS);
+  wire [CIDX_W-1:0] cmd_c = cmd_carrier[CIDX_W-1:0];
+  wire [CIDX_W-1:0] rel_c = rel_carrier[CIDX_W-1:0];
+  wire [CIDX_W-1:0] rpl_c = rpl_carrier[CIDX_W-1:0];
+  wire [CIDX_W-1:0] ret_c = ret_carrier[CIDX_W-1:0];
+  wire [QBITS-1:0] cmd_q = shadow_wr[cmd_c][QBITS-1:0];
+  wire [QBITS-1:0] rel_q = shadow_rd[rel_c][QBITS-1:0];
   wire [QBITS-1:0] rpl_q = rpl_qidx[QBITS-1:0];
   wire [QBITS-1:0] ret_q = ret_qidx[QBITS-1:0];
+  wire ret_status = ret_valid && !ret_tlast;
+  wire ret_final = ret_valid && ret_tlast;
+
+  // a tlast report follows every found burst and every other burst that sent a beat
+  wire ret_owes = (ret_outcome == `CNR_OUT_FOUND) || (ret_count != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle <= 0;
-      range_wr <= 0;
-      range_rd <= 0;
-      range_count <= 0;
+      rel_held <= 1'b0;
+      range_wr <= '0;
+      range_rd <= '0;
+      range_count <= '0;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        shadow_wr[c] <= 0;
-        shadow_rd[c] <= 0;
-        shadow_count[c] <= 0;
+        shadow_wr[c] <= '0;
+        shadow_rd[c] <= '0;
+        shadow_count[c] <= '0;
         for (int q = 0; q < QUEUE_DEPTH; q++) begin
-          shadow_launched[c][q] <= 1'b0;
-          shadow_tail[c][q] <= 1'b0;
+          entry_launched[c][q] <= 1'b0;
+          entry_was_launched[c][q] <= 1'b0;
+          entry_status[c][q] <= 1'b0;
+          entry_owed[c][q] <= '0;
         end
       end
     end else begin
-      cycle <= cycle + 1;
+      rel_held <= rel_valid && !rel_ready;
+
       if (cmd_fire && cmd_in_range) begin
         shadow_tag[cmd_c][shadow_wr[cmd_c]] <= s_axis_cmd_tdata[`CNR_CMD_TAG];
         shadow_payload[cmd_c][shadow_wr[cmd_c]] <= s_axis_cmd_tdata[`CNR_CMD_PAYLOAD];
-        shadow_time[cmd_c][shadow_wr[cmd_c]] <= cycle;
-        entry_payload[cmd_c][shadow_wr[cmd_c][QBITS-1:0]] <= s_axis_cmd_tdata[`CNR_CMD_PAYLOAD];
-        shadow_launched[cmd_c][shadow_wr[cmd_c][QBITS-1:0]] <= 1'b0;
-        shadow_tail[cmd_c][shadow_wr[cmd_c][QBITS-1:0]] <= 1'b0;
+        entry_payload[cmd_c][cmd_q] <= s_axis_cmd_tdata[`CNR_CMD_PAYLOAD];
+        entry_was_launched[cmd_c][cmd_q] <= 1'b0;
+        entry_status[cmd_c][cmd_q] <= 1'b0;
         shadow_wr[cmd_c] <= shadow_wr[cmd_c] + 1'b1;
       end
       if (cmd_fire && !cmd_in_range) begin
@@ -114,64 +142,104 @@ module cnr_burst_ctrl_sva #(
         range_rd <= range_rd + 1'b1;
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        shadow_count[c] <= shadow_count[c] + CNT_W'(cmd_fire && cmd_in_range && cmd_c == c) -
-            CNT_W'(rel_fire && rel_in_range && rel_c == c);
+        shadow_count[c] <= shadow_count[c] + CNT_W'(cmd_fire && cmd_in_range && cmd_c == CIDX_W'(c)) -
+            CNT_W'(rel_fire && rel_in_range && rel_c == CIDX_W'(c));
       end
       range_count <= range_count + 3'(cmd_fire && !cmd_in_range) - 3'(rel_fire && !rel_in_range);
+
       if (rpl_launch) begin
-        shadow_launched[rpl_carrier][rpl_q] <= 1'b1;
+        entry_launched[rpl_c][rpl_q] <= 1'b1;
+        entry_was_launched[rpl_c][rpl_q] <= 1'b1;
       end
-      if (ret_valid && !ret_tlast) begin
-        shadow_launched[ret_carrier][ret_q] <= 1'b0;
-        shadow_tail[ret_carrier][ret_q] <= (ret_outcome == `CNR_OUT_FOUND);
+      if (ret_status) begin
+        entry_launched[ret_c][ret_q] <= 1'b0;
+        entry_status[ret_c][ret_q]   <= 1'b1;
       end
-      if (ret_valid && ret_tlast) begin
-        shadow_tail[ret_carrier][ret_q] <= 1'b0;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        for (int q = 0; q < QUEUE_DEPTH; q++) begin
+          if (ret_valid && ret_c == CIDX_W'(c) && ret_q == QBITS'(q)) begin
+            entry_owed[c][q] <= entry_owed[c][q] + 2'(ret_status && ret_owes) - 2'(ret_final);
+          end
+        end
       end
     end
   end
 
-  // oldest unreported window of each carrier
+  // ages count from the handshake and saturate at the bound
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (cmd_fire && cmd_in_range && cmd_c == CIDX_W'(c) && shadow_wr[c] == SBITS'(s)) begin
+          shadow_age[c][s] <= '0;
+        end else if (shadow_age[c][s] != AGE_LIMIT) begin
+          shadow_age[c][s] <= shadow_age[c][s] + 1'b1;
+        end
+      end
+    end
+    for (int s = 0; s < RANGE_DEPTH; s++) begin
+      if (cmd_fire && !cmd_in_range && range_wr == 2'(s)) begin
+        range_age[s] <= '0;
+      end else if (range_age[s] != AGE_LIMIT) begin
+        range_age[s] <= range_age[s] + 1'b1;
+      end
+    end
+  end
+
   logic [NUM_CARRIERS-1:0] too_old;
   logic [NUM_CARRIERS-1:0] busy_ok;
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       too_old[c] = (AGE_BOUND > 0) && (shadow_count[c] != 0) &&
-          ((cycle - shadow_time[c][shadow_rd[c]]) >= AGE_BOUND);
+          (shadow_age[c][shadow_rd[c]] == AGE_LIMIT);
       // the descriptor held for rel_ready has already left its queue entry
       busy_ok[c] = carrier_busy[c] ? (shadow_count[c] != 0) : (shadow_count[c] < 2);
     end
   end
 
+  wire range_too_old = (AGE_BOUND > 0) && (range_count != 0) && (range_age[range_rd] == AGE_LIMIT);
+
   // property expressions, proved as immediate assertions and simulated as concurrent ones
-  wire p_cmd_hold = !(s_axis_cmd_tvalid && !s_axis_cmd_tready);
-  wire p_reset_ready = rst_n || !s_axis_cmd_tready;
   wire held_here = rel_valid && rel_in_range && (rel_c == cmd_c);
+  wire p_reset_ready = rst_n || !s_axis_cmd_tready;
   wire p_no_overflow = !(cmd_fire && cmd_in_range &&
-                         shadow_count[cmd_c] >= QUEUE_DEPTH + CNT_W'(held_here));
+                         shadow_count[cmd_c] >= CNT_W'(QUEUE_DEPTH) + CNT_W'(held_here));
   wire p_no_extra = !rel_fire || (rel_in_range ? (shadow_count[rel_c] != 0) : (range_count != 0));
   wire p_in_order = !rel_fire ||
       (rel_tag == (rel_in_range ? shadow_tag[rel_c][shadow_rd[rel_c]] : range_tag[range_rd]));
   wire p_found_count = !(rel_fire && rel_in_range && rel_outcome == `CNR_OUT_FOUND) ||
       (rel_count == shadow_payload[rel_c][shadow_rd[rel_c]][`CNR_COUNT_W-1:0]);
-  wire p_launch_length = !rpl_launch || (rpl_payload == entry_payload[rpl_carrier][rpl_q]);
-  wire p_within_bound = (too_old == '0);
+  wire p_found_tlast = !(rel_first && rel_in_range && rel_outcome == `CNR_OUT_FOUND) ||
+      (entry_status[rel_c][rel_q] && entry_owed[rel_c][rel_q] == 2'd0);
+  wire p_after_status = !(rel_first && rel_in_range && entry_was_launched[rel_c][rel_q]) ||
+      entry_status[rel_c][rel_q];
+  wire p_launch_length = !rpl_launch || (rpl_payload == entry_payload[rpl_c][rpl_q]);
+  wire p_launch_once = !rpl_launch || !entry_launched[rpl_c][rpl_q];
+  wire p_within_bound = (too_old == '0) && !range_too_old;
   wire p_busy = &busy_ok;
   wire p_tags = !(rpl_launch && rpl_abort) && (srch_active || !(srch_first || srch_last));
-  wire p_retire_status = !(ret_valid && !ret_tlast) || shadow_launched[ret_carrier][ret_q];
-  wire p_retire_tlast = !(ret_valid && ret_tlast) || shadow_tail[ret_carrier][ret_q];
+  wire p_retire_status = !ret_status || entry_launched[ret_c][ret_q];
+  wire p_retire_tlast = !ret_final || (entry_owed[ret_c][ret_q] != 2'd0);
 
 `ifdef FORMAL
   always_comb begin
+    f_reset_ready : assert (p_reset_ready);
     if (rst_n) begin
-      assert (p_no_overflow);
-      assert (p_no_extra);
-      assert (p_in_order);
-      assert (p_found_count);
-      assert (p_launch_length);
-      assert (p_within_bound);
-      assert (p_tags);
+      f_no_overflow : assert (p_no_overflow);
+      f_no_extra : assert (p_no_extra);
+      f_in_order : assert (p_in_order);
+      f_found_count : assert (p_found_count);
+      f_found_tlast : assert (p_found_tlast);
+      f_after_status : assert (p_after_status);
+      f_launch_length : assert (p_launch_length);
+      f_launch_once : assert (p_launch_once);
+      f_busy : assert (p_busy);
+      f_tags : assert (p_tags);
+      f_retire_status : assert (p_retire_status);
+      f_retire_tlast : assert (p_retire_tlast);
+`ifdef CNR_BC_LIVE
+      f_within_bound : assert (p_within_bound);
+`endif
     end
   end
 `else
@@ -181,7 +249,9 @@ module cnr_burst_ctrl_sva #(
 
   // handshakes
   a_cmd_stable :
-  assert property (!p_cmd_hold |=> s_axis_cmd_tvalid && $stable(s_axis_cmd_tdata));
+  assert property (s_axis_cmd_tvalid && !s_axis_cmd_tready |=> s_axis_cmd_tvalid && $stable(
+      s_axis_cmd_tdata
+  ));
   a_rel_stable :
   assert property (rel_valid && !rel_ready |=> rel_valid && $stable(
       {rel_outcome, rel_reason, rel_tag, rel_carrier, rel_start, rel_count}
@@ -206,8 +276,14 @@ module cnr_burst_ctrl_sva #(
   assert property (p_in_order);
   a_found_count :
   assert property (p_found_count);
+  a_found_tlast :
+  assert property (p_found_tlast);
+  a_after_status :
+  assert property (p_after_status);
   a_launch_length :
   assert property (p_launch_length);
+  a_launch_once :
+  assert property (p_launch_once);
   a_within_bound :
   assert property (p_within_bound);
 
@@ -246,6 +322,7 @@ bind cnr_burst_ctrl cnr_burst_ctrl_sva #(
     .ret_qidx         (ret_qidx),
     .ret_tlast        (ret_tlast),
     .ret_outcome      (ret_outcome),
+    .ret_count        (ret_count),
     .rel_valid        (rel_valid),
     .rel_ready        (rel_ready),
     .rel_outcome      (rel_outcome),

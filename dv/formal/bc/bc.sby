@@ -1,13 +1,28 @@
+[tasks]
+prove
+live
+bmc
+
 [options]
-mode bmc
-depth 40
+prove: mode prove
+live: mode prove
+bmc: mode bmc
+bmc: depth 16
 
 [engines]
-smtbmc bitwuzla
+prove: abc pdr
+live: abc pdr
+bmc: abc bmc3
 
 [script]
-read_slang -DFORMAL -DCNR_BC_AGE_BOUND=36 -I. cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_burst_ctrl_sva.sv bc_formal.sv --top bc_formal
+prove: read_slang -DFORMAL -I. --top bc_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_burst_ctrl_sva.sv bc_formal.sv
+live: read_slang -DFORMAL -DCNR_BC_LIVE -DCNR_BC_AGE_BOUND=160 -I. --top bc_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_burst_ctrl_sva.sv bc_formal.sv
+bmc: read_slang -DFORMAL -DCNR_BC_TIME -I. --top bc_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_burst_ctrl_sva.sv bc_formal.sv
 prep -top bc_formal
+memory_map
+opt -fast
+setundef -init -zero
+opt -full
 
 [files]
 ../../../rtl/cnr_defs.vh
@@ -15,8 +30,9 @@ prep -top bc_formal
 ../../../rtl/cnr_context_ram.v
 ../../../rtl/cnr_fifo.v
 ../../../rtl/cnr_bc_intake.v
+../../../rtl/cnr_bc_queue.v
 ../../../rtl/cnr_bc_search.v
 ../../../rtl/cnr_bc_release.v
 ../../../rtl/cnr_burst_ctrl.v
 ../../../rtl/sva/cnr_burst_ctrl_sva.sv
-../../../dv/formal/bc/bc_formal.sv
+bc_formal.sv

@@ -1,225 +1,352 @@
 `include "cnr_defs.vh"
 
+// free inputs stand in for the datapath. without a define the time base is free as well, so a proof
+// covers every sequence of frame indices, sample numbers and counter offsets. CNR_BC_TIME counts
+// frames with a valid sample in every slot, and CNR_BC_LIVE also makes every abstract unit answer
+// within a few cycles, so the age bound can be checked
+
 module bc_formal (
-    input wire clk,
-    input wire cmd_valid_in,
-    input wire [`CNR_CMD_W-1:0] cmd_data_in,
-    input wire [3:0] enable_in,
-    input wire flush_in,
-    input wire flush_all_in,
-    input wire [1:0] flush_carrier_in,
-    input wire realign_in,
-    input wire gap_in,
-    input wire res_fire_in,
-    input wire res_found_in,
-    input wire [`CNR_CAND_W-1:0] res_index_in,
-    input wire [3:0] end_in,
-    input wire end_found_in,
-    input wire [`CNR_COUNT_W-1:0] step_in,
-    input wire tlast_fire_in,
-    input wire rel_ready_in
+    input logic clk,
+
+    // reset after the first cycles
+    input logic reset_in,
+
+    // commands
+    input logic cmd_valid_in,
+    input logic [1:0] cmd_carrier_in,
+    input logic cmd_range_in,
+    input logic cmd_bad_in,
+    input logic cmd_wide_in,
+    input logic [1:0] cmd_length_in,
+    input logic [1:0] cmd_lead_in,
+    input logic [`CNR_FRAME_W-1:0] cmd_start_in,
+
+    // registers
+    input logic [3:0] enable_in,
+    input logic [1:0] min_lead_in,
+    input logic flush_in,
+    input logic flush_all_in,
+    input logic [1:0] flush_carrier_in,
+    input logic realign_in,
+
+    // time base, used without CNR_BC_LIVE
+    input logic [`CNR_FRAME_W-1:0] frame_in,
+    input logic [`CNR_FRAME_W-1:0] index_in,
+    input logic [`CNR_FRAME_W-1:0] offset_in,
+    input logic [`CNR_SNUM_W-1:0] snum_in,
+    input logic sample_valid_in,
+    input logic gap_in,
+
+    // acquisition
+    input logic acq_take_in,
+    input logic [1:0] acq_pick_in,
+    input logic acq_found_in,
+    input logic [`CNR_CAND_W-1:0] acq_index_in,
+
+    // demodulation and output
+    input logic [1:0] out_event_in,
+    input logic tlast_take_in,
+    input logic [1:0] tlast_pick_in,
+    input logic rel_ready_in
 );
 
-  localparam integer N = 4;
-  localparam integer QD = 2;
-  localparam integer D = 16;
+  localparam int N = 4;
+  localparam int QD = 2;
+  localparam int D = 16;
+  localparam int OWED = 4;
 
-  // reset for the first two cycles
-  reg [1:0] boot = 2'd0;
-  always @(posedge clk) if (boot != 2'd3) boot <= boot + 2'd1;
-  wire rst_n = (boot == 2'd3);
+`ifdef CNR_BC_LIVE
+  `define CNR_BC_TIME
+  `define CNR_BC_FAIR
+`endif
 
-  // time base: every slot carries a valid sample
-  reg [1:0] slot = 2'd0;
-  reg [`CNR_FRAME_W-1:0] frame = '0;
-  always @(posedge clk) begin
+`ifdef CNR_BC_TIME
+  localparam bit TIME = 1'b1;
+  localparam int SEARCH_DELAY = 1;
+`else
+  localparam bit TIME = 1'b0;
+  localparam int SEARCH_DELAY = 63;
+`endif
+
+`ifdef CNR_BC_FAIR
+  localparam bit LIVE = 1'b1;
+`else
+  localparam bit LIVE = 1'b0;
+`endif
+
+  // reset
+  logic [1:0] boot = 2'd0;
+  always_ff @(posedge clk) if (boot != 2'd3) boot <= boot + 2'd1;
+  wire rst_n = (boot == 2'd3) && (LIVE || !reset_in);
+
+  // one slot per clock, carrier s in slot s
+  logic [1:0] slot = 2'd0;
+  logic [`CNR_FRAME_W-1:0] frame = '0;
+  always_ff @(posedge clk) begin
     slot <= slot + 2'd1;
     if (slot == 2'd3) frame <= frame + 1'b1;
   end
-  wire [`CNR_FRAME_W-1:0] frame_index = frame + 2;
-  (* anyconst *) reg [`CNR_FRAME_W-1:0] counter_offset;
-  (* anyconst *) reg [1:0] min_lead;
 
-  // commands: stable while held, distinct tags, short leads and narrow windows
-  reg [`CNR_TAG_W-1:0] tag_count = '0;
+  wire [`CNR_FRAME_W-1:0] mf_frame = TIME ? frame : frame_in;
+  wire [`CNR_FRAME_W-1:0] frame_index = TIME ? frame + 2 : index_in;
+  wire [`CNR_FRAME_W-1:0] counter_offset = TIME ? '0 : offset_in;
+  wire [`CNR_SNUM_W-1:0] mf_sample_num = TIME ? frame[`CNR_SNUM_W-1:0] : snum_in;
+  wire mf_sample_valid = TIME || sample_valid_in;
+  wire mf_gap = gap_in;
+
+  // commands, held until accepted, tagged with a sequence number per carrier
   wire tready;
-  reg held_valid = 1'b0;
-  reg [`CNR_CMD_W-1:0] held_data;
-  always @(posedge clk) begin
-    held_valid <= cmd_valid_in && !tready;
-    held_data <= cmd_data_in;
-    if (cmd_valid_in && tready) tag_count <= tag_count + 1'b1;
-  end
-  wire [`CNR_FRAME_W-1:0] lead = cmd_data_in[`CNR_CMD_START] - counter_offset - frame_index;
-  always @(*) begin
-    if (held_valid) assume (cmd_valid_in && cmd_data_in == held_data);
-    if (cmd_valid_in) begin
-      assume (cmd_data_in[`CNR_CMD_TAG] == tag_count);
-      assume ((lead + 48'd2) <= 48'd5);
-      assume (cmd_data_in[`CNR_CMD_WINDOW] <= 8'd2 || cmd_data_in[`CNR_CMD_WINDOW] > 8'd64);
-      assume (cmd_data_in[`CNR_CMD_CARRIER] < 8'd4 || cmd_data_in[`CNR_CMD_CARRIER] == 8'd9);
-    end
-    if (!rst_n) assume (!cmd_valid_in && !flush_in && !realign_in);
+  logic held_valid;
+  logic [`CNR_CMD_W-1:0] held_data;
+  logic [1:0] seq[N+1];
+  logic [`CNR_CMD_W-1:0] new_data;
+  wire [2:0] seq_index = cmd_range_in ? 3'(N) : {1'b0, cmd_carrier_in};
+  wire [`CNR_FRAME_W-1:0] new_start = TIME ? frame_index + `CNR_FRAME_W'(cmd_lead_in) : cmd_start_in;
+
+  always_comb begin
+    new_data = '0;
+    new_data[`CNR_CMD_CARRIER] = {5'd0, cmd_range_in, cmd_carrier_in};
+    new_data[`CNR_CMD_START] = new_start;
+    new_data[`CNR_CMD_WINDOW] = cmd_bad_in ? 8'd65 : (cmd_wide_in ? 8'd2 : 8'd1);
+    new_data[`CNR_CMD_SEGMENTS] = 8'd4;
+    new_data[`CNR_CMD_MOD] = `CNR_MOD_QPSK;
+    new_data[`CNR_CMD_PAYLOAD] = 13'(cmd_length_in) + 13'd1;
+    new_data[`CNR_CMD_TAG] = 16'(seq[seq_index]);
   end
 
-  // acquisition answers every last candidate within four cycles
-  wire srch_valid, srch_active, srch_first, srch_last;
-  wire [`CNR_CAR_W-1:0] srch_carrier;
-  wire [`CNR_SEG_W-1:0] srch_segments;
-  wire [`CNR_QIDX_W-1:0] srch_qidx;
-  wire [`CNR_CAND_W-1:0] srch_index;
-  reg [3:0] acq_pending = 4'd0;
-  reg [`CNR_QIDX_W-1:0] acq_qidx[0:3];
-  reg [`CNR_CAND_W-1:0] acq_last[0:3];
-  reg [2:0] acq_age[0:3];
-  reg [1:0] acq_pick;
-  reg acq_any;
-  integer i;
-  always @(*) begin
-    acq_any = 1'b0;
-    acq_pick = 2'd0;
-    for (i = 3; i >= 0; i = i - 1) begin
-      if (acq_pending[i] && (res_fire_in || acq_age[i] == 3'd3)) begin
-        acq_any = 1'b1;
-        acq_pick = i[1:0];
+  wire cmd_valid = held_valid || cmd_valid_in;
+  wire [`CNR_CMD_W-1:0] cmd_data = held_valid ? held_data : new_data;
+  wire [7:0] cmd_carrier = cmd_data[`CNR_CMD_CARRIER];
+  wire [2:0] cmd_seq_index = cmd_carrier[2] ? 3'(N) : cmd_carrier[2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      for (int i = 0; i <= N; i++) seq[i] <= '0;
+    end else begin
+      held_valid <= cmd_valid && !tready;
+      if (cmd_valid && tready) seq[cmd_seq_index] <= seq[cmd_seq_index] + 1'b1;
+    end
+    held_data <= cmd_data;
+  end
+
+  // acquisition answers each window's last candidate, forced after three cycles
+  logic srch_valid, srch_active, srch_first, srch_last;
+  logic [`CNR_CAR_W-1:0] srch_carrier;
+  logic [`CNR_SEG_W-1:0] srch_segments;
+  logic [`CNR_QIDX_W-1:0] srch_qidx;
+  logic [`CNR_CAND_W-1:0] srch_index;
+  logic [N-1:0] acq_pending;
+  logic [`CNR_QIDX_W-1:0] acq_qidx[N];
+  logic [`CNR_CAND_W-1:0] acq_last[N];
+  logic [1:0] acq_wait[N];
+  logic acq_forced;
+  logic [1:0] acq_force_pick;
+
+  always_comb begin
+    acq_forced = 1'b0;
+    acq_force_pick = 2'd0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (acq_pending[i] && acq_wait[i] == 2'd3) begin
+        acq_forced = 1'b1;
+        acq_force_pick = 2'(i);
       end
     end
   end
-  always @(*) if (acq_any) assume (res_index_in <= acq_last[acq_pick]);
-  always @(posedge clk) begin
-    for (i = 0; i < 4; i = i + 1) if (acq_pending[i]) acq_age[i] <= acq_age[i] + 3'd1;
-    if (acq_any) acq_pending[acq_pick] <= 1'b0;
-    if (srch_last) begin
-      acq_pending[srch_carrier[1:0]] <= 1'b1;
-      acq_qidx[srch_carrier[1:0]] <= srch_qidx;
-      acq_last[srch_carrier[1:0]] <= srch_index;
-      acq_age[srch_carrier[1:0]] <= 3'd0;
+
+  wire [1:0] acq_pick = acq_forced ? acq_force_pick : acq_pick_in;
+  wire res_valid = acq_pending[acq_pick] && (acq_forced || acq_take_in);
+  wire [`CNR_CAND_W-1:0] res_index = (acq_index_in > acq_last[acq_pick]) ? acq_last[acq_pick] :
+      acq_index_in;
+  wire [1:0] srch_c = srch_carrier[1:0];
+  wire acq_clash = srch_last && acq_pending[srch_c] && !(res_valid && acq_pick == srch_c);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_pending <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (acq_pending[i] && acq_wait[i] != 2'd3) acq_wait[i] <= acq_wait[i] + 2'd1;
+      end
+      if (res_valid) acq_pending[acq_pick] <= 1'b0;
+      if (srch_last) begin
+        acq_pending[srch_c] <= 1'b1;
+        acq_qidx[srch_c] <= srch_qidx;
+        acq_last[srch_c] <= srch_index;
+        acq_wait[srch_c] <= 2'd0;
+      end
     end
-    if (!rst_n) acq_pending <= 4'd0;
   end
 
-  // datapath and output: one burst per carrier, counted in soft symbols
-  wire rpl_valid, rpl_launch, rpl_abort;
-  wire [`CNR_CAR_W-1:0] rpl_carrier;
-  wire [`CNR_QIDX_W-1:0] rpl_qidx;
-  wire [`CNR_PAY_W-1:0] rpl_payload;
-  reg [3:0] active = 4'd0;
-  reg [`CNR_QIDX_W-1:0] act_qidx[0:3];
-  reg [`CNR_PAY_W-1:0] act_length[0:3];
-  reg [`CNR_PAY_W-1:0] act_count[0:3];
-  reg [3:0] tail = 4'd0;
-  reg [`CNR_QIDX_W-1:0] tail_qidx[0:3];
-  reg [2:0] tail_age[0:3];
+  // bursts in band per carrier, oldest first: the oldest is at the output, a later launch ends it
+  logic rpl_valid, rpl_launch, rpl_abort;
+  logic [`CNR_CAR_W-1:0] rpl_carrier;
+  logic [`CNR_QIDX_W-1:0] rpl_qidx;
+  logic [`CNR_PAY_W-1:0] rpl_payload;
+  logic band_valid[N][2];
+  logic [`CNR_QIDX_W-1:0] band_qidx[N][2];
+  logic [`CNR_PAY_W-1:0] band_length[N][2];
+  logic band_abort[N][2];
+  logic [`CNR_PAY_W-1:0] delivered[N];
+  logic band_overflow;
+
+  // tlast beats waiting for the soft sink, per carrier in symbol order
+  logic [`CNR_QIDX_W-1:0] owed_qidx[N][OWED];
+  logic [1:0] owed_rd[N];
+  logic [2:0] owed_count[N];
+
   wire [1:0] rc = rpl_carrier[1:0];
+  wire head_valid = rpl_valid && band_valid[rc][0];
+  wire head_abort = band_abort[rc][0];
+  wire [`CNR_PAY_W-1:0] head_length = band_length[rc][0];
+  wire [`CNR_PAY_W-1:0] head_done = delivered[rc];
+  wire head_full = (head_done == head_length);
+  wire head_truncated = band_valid[rc][1];
+  wire owed_room = (owed_count[rc] != 3'(OWED));
 
-  // reports leave one per cycle, status before tlast on each carrier
-  reg ret_valid;
-  reg [`CNR_CAR_W-1:0] ret_carrier;
-  reg [`CNR_QIDX_W-1:0] ret_qidx;
-  reg ret_tlast;
-  reg [`CNR_OUT_W-1:0] ret_outcome;
-  reg [`CNR_COUNT_W-1:0] ret_count;
-  reg [1:0] pick;
-  reg pick_tlast;
-  reg pick_any;
-  always @(*) begin
-    pick_any = 1'b0;
-    pick = 2'd0;
-    pick_tlast = 1'b0;
-    for (i = 3; i >= 0; i = i - 1) begin
-      if (tail[i] && (tlast_fire_in || tail_age[i] == 3'd3)) begin
-        pick_any = 1'b1;
-        pick = i[1:0];
-        pick_tlast = 1'b1;
-      end
+  // live: the burst runs without pause and may still fail before its payload
+  wire want_deliver = LIVE ? !head_abort && !head_full && !(out_event_in == 2'd2 && head_done == 0) :
+      (out_event_in == 2'd1);
+  wire want_end = LIVE ? !want_deliver : (out_event_in == 2'd2);
+  wire deliver = head_valid && want_deliver && !head_abort && !head_full;
+  wire end_aborted = head_abort;
+  wire end_found = !head_abort && (head_full || head_truncated);
+  wire end_missed = !head_abort && !head_full && !head_truncated && (head_done == 0);
+  wire end_owes = end_found || (end_aborted && head_done != 0);
+  wire end_burst = head_valid && want_end && (end_aborted || end_found || end_missed) &&
+      (owed_room || !end_owes);
+
+  // retire reports: status first, tlast reports in free cycles
+  logic [1:0] tlast_rotate;
+  wire [1:0] tlast_pick = LIVE ? tlast_rotate : tlast_pick_in;
+  wire tlast_report = !end_burst && (owed_count[tlast_pick] != 0) && (LIVE || tlast_take_in);
+
+  logic ret_valid;
+  logic [`CNR_CAR_W-1:0] ret_carrier;
+  logic [`CNR_QIDX_W-1:0] ret_qidx;
+  logic ret_tlast;
+  logic [`CNR_OUT_W-1:0] ret_outcome;
+  logic [`CNR_COUNT_W-1:0] ret_count;
+
+  always_comb begin
+    ret_valid = end_burst || tlast_report;
+    ret_tlast = !end_burst;
+    ret_carrier = end_burst ? `CNR_CAR_W'(rc) : `CNR_CAR_W'(tlast_pick);
+    ret_qidx = end_burst ? band_qidx[rc][0] : owed_qidx[tlast_pick][owed_rd[tlast_pick]];
+    ret_outcome = end_aborted ? `CNR_OUT_ABORTED : (end_found ? `CNR_OUT_FOUND : `CNR_OUT_MISSED);
+    ret_count = end_found ? head_length : head_done;
+    if (!end_burst) begin
+      ret_outcome = `CNR_OUT_FOUND;
+      ret_count   = '0;
     end
-    if (!pick_any) begin
-      for (i = 3; i >= 0; i = i - 1) begin
-        if (active[i] && !tail[i] && (end_in[i] || (rpl_abort && rc == i[1:0]) ||
-                                      (rpl_launch && rc == i[1:0]))) begin
-          pick_any = 1'b1;
-          pick = i[1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    tlast_rotate <= slot + 2'd3;
+    if (!rst_n) begin
+      band_overflow <= 1'b0;
+      for (int i = 0; i < N; i++) begin
+        band_valid[i][0] <= 1'b0;
+        band_valid[i][1] <= 1'b0;
+        delivered[i] <= '0;
+        owed_rd[i] <= '0;
+        owed_count[i] <= '0;
+      end
+    end else begin
+      if (deliver) delivered[rc] <= delivered[rc] + 1'b1;
+      if (end_burst) begin
+        band_valid[rc][0] <= band_valid[rc][1];
+        band_qidx[rc][0] <= band_qidx[rc][1];
+        band_length[rc][0] <= band_length[rc][1];
+        band_abort[rc][0] <= band_abort[rc][1];
+        band_valid[rc][1] <= 1'b0;
+        delivered[rc] <= '0;
+      end
+      if (rpl_valid && rpl_abort) begin
+        if (band_valid[rc][1] && !end_burst && band_qidx[rc][1] == rpl_qidx) begin
+          band_abort[rc][1] <= 1'b1;
+        end else if (band_valid[rc][1] && end_burst && band_qidx[rc][1] == rpl_qidx) begin
+          band_abort[rc][0] <= 1'b1;
+        end else if (!band_valid[rc][1] && band_valid[rc][0] && !end_burst &&
+                     band_qidx[rc][0] == rpl_qidx) begin
+          band_abort[rc][0] <= 1'b1;
         end
       end
-    end
-  end
-  wire ending_found = pick_any && !pick_tlast && !(rpl_abort && rc == pick) &&
-      (end_found_in || (rpl_launch && rc == pick));
-  always @(*) begin
-    ret_valid = pick_any;
-    ret_carrier = {4'd0, pick};
-    ret_tlast = pick_tlast;
-    ret_qidx = pick_tlast ? tail_qidx[pick] : act_qidx[pick];
-    ret_outcome = pick_tlast ? `CNR_OUT_FOUND :
-        (ending_found ? `CNR_OUT_FOUND : ((rpl_abort && rc == pick) ? `CNR_OUT_ABORTED :
-                                          `CNR_OUT_MISSED));
-    ret_count = ending_found ? act_length[pick] : act_count[pick];
-  end
-  // a launch waits while the previous burst of its carrier still owes a report
-  always @(*) if (rpl_launch && (tail[rc] || (active[rc] && !(pick_any && !pick_tlast && pick == rc))))
-    assume (0);
-  always @(posedge clk) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      if (tail[i]) tail_age[i] <= tail_age[i] + 3'd1;
-      if (active[i] && act_count[i] + step_in <= act_length[i])
-        act_count[i] <= act_count[i] + step_in;
-    end
-    if (pick_any && pick_tlast) tail[pick] <= 1'b0;
-    if (pick_any && !pick_tlast) begin
-      active[pick] <= 1'b0;
-      if (ret_outcome == `CNR_OUT_FOUND) begin
-        tail[pick] <= 1'b1;
-        tail_qidx[pick] <= act_qidx[pick];
-        tail_age[pick] <= 3'd0;
+      if (rpl_valid && rpl_launch) begin
+        if (band_valid[rc][1] && !end_burst) begin
+          band_overflow <= 1'b1;
+        end else if (band_valid[rc][0] && !end_burst) begin
+          band_valid[rc][1]  <= 1'b1;
+          band_qidx[rc][1]   <= rpl_qidx;
+          band_length[rc][1] <= rpl_payload;
+          band_abort[rc][1]  <= 1'b0;
+        end else if (band_valid[rc][1]) begin
+          band_valid[rc][1]  <= 1'b1;
+          band_qidx[rc][1]   <= rpl_qidx;
+          band_length[rc][1] <= rpl_payload;
+          band_abort[rc][1]  <= 1'b0;
+        end else begin
+          band_valid[rc][0] <= 1'b1;
+          band_qidx[rc][0] <= rpl_qidx;
+          band_length[rc][0] <= rpl_payload;
+          band_abort[rc][0] <= 1'b0;
+          delivered[rc] <= '0;
+        end
       end
-    end
-    if (rpl_launch) begin
-      active[rc] <= 1'b1;
-      act_qidx[rc] <= rpl_qidx;
-      act_length[rc] <= rpl_payload;
-      act_count[rc] <= '0;
-    end
-    if (!rst_n) begin
-      active <= 4'd0;
-      tail <= 4'd0;
+      if (end_burst && end_owes) begin
+        owed_qidx[rc][2'(owed_rd[rc]+owed_count[rc])] <= band_qidx[rc][0];
+      end
+      if (tlast_report) owed_rd[tlast_pick] <= owed_rd[tlast_pick] + 1'b1;
+      for (int i = 0; i < N; i++) begin
+        owed_count[i] <= owed_count[i] + 3'(end_burst && end_owes && rc == 2'(i)) -
+            3'(tlast_report && tlast_pick == 2'(i));
+      end
     end
   end
 
-  // descriptor sink stalls at most two cycles
-  reg [1:0] stall = 2'd0;
-  wire rel_valid;
-  wire rel_ready = rel_ready_in || stall == 2'd2;
-  always @(posedge clk) stall <= (rel_valid && !rel_ready) ? stall + 2'd1 : 2'd0;
+  // descriptor sink stalls at most two cycles when live
+  logic [1:0] stall;
+  logic rel_valid;
+  wire rel_ready = rel_ready_in || (LIVE && stall == 2'd2);
+  always_ff @(posedge clk) stall <= (rel_valid && !rel_ready) ? stall + 2'd1 : 2'd0;
+
+  // the abstract units keep to their own contracts
+  always_comb begin
+    if (rst_n) begin
+      f_band_room : assert (!band_overflow);
+      f_acq_single : assert (!acq_clash);
+    end
+  end
 
   cnr_burst_ctrl #(
       .NUM_CARRIERS(N),
       .MAX_PREAMBLE(32),
       .REPLAY_DEPTH(D),
       .QUEUE_DEPTH (QD),
-      .SEARCH_DELAY(1),
+      .SEARCH_DELAY(SEARCH_DELAY),
       .DEPTH_CHECK (0)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .s_axis_cmd_tvalid(cmd_valid_in),
+      .s_axis_cmd_tvalid(cmd_valid),
       .s_axis_cmd_tready(tready),
-      .s_axis_cmd_tdata(cmd_data_in),
+      .s_axis_cmd_tdata(cmd_data),
       .frame_index(frame_index),
       .counter_offset(counter_offset),
       .realign_event(realign_in),
       .cfg_enable(enable_in),
-      .cfg_min_lead({14'd0, min_lead}),
+      .cfg_min_lead({14'd0, min_lead_in}),
       .flush_req(flush_in),
       .flush_all(flush_all_in),
       .flush_carrier({4'd0, flush_carrier_in}),
       .carrier_busy(),
       .stat_cmd(),
-      .mf_valid(rst_n),
+      .mf_valid(1'b1),
       .mf_carrier({4'd0, slot}),
-      .mf_sample_valid(1'b1),
-      .mf_gap(gap_in),
-      .mf_frame(frame),
-      .mf_sample_num(frame[15:0]),
+      .mf_sample_valid(mf_sample_valid),
+      .mf_gap(mf_gap),
+      .mf_frame(mf_frame),
+      .mf_sample_num(mf_sample_num),
       .srch_valid(srch_valid),
       .srch_carrier(srch_carrier),
       .srch_active(srch_active),
@@ -228,11 +355,11 @@ module bc_formal (
       .srch_segments(srch_segments),
       .srch_qidx(srch_qidx),
       .srch_index(srch_index),
-      .res_valid(acq_any),
+      .res_valid(res_valid),
       .res_carrier({4'd0, acq_pick}),
       .res_qidx(acq_qidx[acq_pick]),
-      .res_found(res_found_in),
-      .res_index(res_index_in),
+      .res_found(acq_found_in),
+      .res_index(res_index),
       .res_frac('0),
       .res_freq('0),
       .res_gain('0),

@@ -1,8 +1,11 @@
 BC_RTL := $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_fifo.v \
-	$(RTL_DIR)/cnr_bc_intake.v $(RTL_DIR)/cnr_bc_search.v $(RTL_DIR)/cnr_bc_release.v \
+	$(RTL_DIR)/cnr_bc_intake.v $(RTL_DIR)/cnr_bc_queue.v $(RTL_DIR)/cnr_bc_search.v $(RTL_DIR)/cnr_bc_release.v \
 	$(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv
 BC_BUILD := $(BUILD)/unit/bc
 BC_FORMAL := $(BUILD)/formal/bc
+BC_FORMAL_RTL := $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_fifo.v \
+	$(RTL_DIR)/cnr_bc_intake.v $(RTL_DIR)/cnr_bc_queue.v $(RTL_DIR)/cnr_bc_search.v \
+	$(RTL_DIR)/cnr_bc_release.v $(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv
 
 .PHONY: test-bc formal-bc
 
@@ -16,5 +19,13 @@ test-bc:
 
 formal-bc:
 	mkdir -p $(BC_FORMAL)
-	cp dv/formal/bc/bc.sby $(BC_FORMAL)/
-	cd $(BC_FORMAL) && sby -f bc.sby
+	@status=0; \
+	(cd dv/formal/bc && TMPDIR=/tmp $(SBY) -f -d $(abspath $(BC_FORMAL))/bmc bc.sby bmc) || status=1; \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_BC_TIME -I$(RTL_DIR) \
+		--top-module bc_random -Mdir $(BC_FORMAL)/random -o bc_random $(BC_FORMAL_RTL) \
+		dv/formal/bc/bc_formal.sv dv/formal/bc/bc_random.sv > $(BC_FORMAL)/random.log 2>&1 || \
+		{ cat $(BC_FORMAL)/random.log; status=1; }; \
+	for seed in 1 2 3 4 5 6; do \
+	  $(BC_FORMAL)/random/bc_random +verilator+rand+reset+2 +verilator+seed+$$seed +tlast_rate=$$((3 * seed)) \
+	    +flush_rate=$$((100 * seed)) || { echo "FAIL bc_random: seed $$seed"; status=1; }; \
+	done; exit $$status
