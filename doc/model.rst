@@ -20,7 +20,9 @@ runs from ``dv/model``::
 
 The default values of every gain, step and threshold are in
 ``cnrmodel/params.py``, each with its unit. They are the reset values of the
-corresponding registers.
+corresponding registers in doc/registers.rst, written in the register
+encodings and converted to the model's units (timing gains per symbol, carrier
+gains in radians per radian).
 
 Signal conventions
 ------------------
@@ -114,97 +116,109 @@ samples from it. The estimates are:
 
 - coarse frequency, the angle of sum C_{k+1} C_k* divided by 2 pi 16, on the
   16-bit cycles-per-sample grid;
-- fractional timing, the vertex of the parabola through S at the peak and its
-  neighbours, mapped through the odd polynomial c1 v + c3 v^3 + c5 v^5 of each
-  roll-off (the vertex alone is biased by up to 0.07 sample because S follows a
-  squared raised cosine), then rounded to 1/128 sample within +-0.5;
-- gain, the mean segment magnitude divided by 8 and by the segment loss
-  ``|sin(8 pi f) / (8 sin(pi f))|`` at the coarse frequency f in cycles per
-  symbol;
-- carrier phase at the peak, the angle of sum C_k exp(-j 2 pi f c_k) with c_k
-  the segment centre, on the 16-bit grid.
+- fractional timing, the vertex v of the parabola through S at the peak and
+  its neighbours, mapped through c1 v + c3 v^3 + c5 v^5 and rounded to 1/128
+  sample within +-0.5. One polynomial serves every roll-off (c1 = 1.4738,
+  c3 = -3.1371, c5 = 5.1044, a least-squares fit over the squared pulses of the
+  three roll-offs). The model takes the coefficients from
+  ``rtl/gen_farrow_tables.py`` as the RTL holds them;
+- gain, from the preamble amplitude sqrt((S - E) / (56 K)) at the peak. Under
+  noise alone S and E both grow by 8 K times the noise power, so the difference
+  leaves the signal term 56 K A^2. The Q4.12 gain word is
+  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded.
+
+The carrier phase at the peak is still computed and exported, but the replay
+does not use it.
 
 Replay and timing
 ~~~~~~~~~~~~~~~~~
 
 A found burst is launched 8 samples ahead of the peak candidate. The
-derotator's phase starts at the estimated carrier phase minus 8 frequency
-steps and advances by the 16-bit frequency word per sample, so the carrier loop
-starts with a small phase error. The Q4.12 gain word is UNIT over the matched
-filter radius, rounded. A version of the model without the start phase pulled
-the carrier loop in from an arbitrary phase, which charged its integrator, and
-a third of the QPSK bursts at 10 dB slipped.
+derotator starts at phase 0 on the launch sample and advances by the 16-bit
+coarse frequency word per sample. The gain word scales the samples to unit
+radius.
 
-The strobes are held on the acquisition's grid (nominal period, first strobe
-at launch + 8 + fraction) over the whole preamble. The cubic Lagrange
-interpolator forms the on-time and midpoint samples. The arrival estimator
-accumulates A = sum s_k y(t_k) and B = sum s_k y'(t_k) over the preamble, with
-y' from a separate 8-tap fractional-delay differentiator (see below). The
-strobe offset is
+The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples
+before preamble symbol 0's strobe (launch + 8 + fraction) and places seven
+interpolants before it, the midpoints and symbols -3 to -1, one sample apart.
+Each interpolant then advances by 1 + v samples. At every symbol from preamble
+symbol 1 on, the Gardner error e = Re(y(k - 1/2)* (y(k - 1) - y(k))) updates the
+loop as omega += Ki e and v = omega + Kp e, with Kp and Ki half of the per-symbol
+gains in ``params.py`` (the registers hold them per interpolant). The
+interpolant right after a strobe is already placed when that symbol's update
+is written, so the new step takes effect one interpolant later. The Gardner
+error of symbol 0 is formed but not applied.
+
+The lock test runs at preamble symbols 15, 31 and so on. It asserts when
+``|sum a y|^2 >= TIMING_LOCK_THRESH 16 sum |y|^2`` over the last 16 symbols,
+latches, and switches the loop to the tracking gains from the next symbol on.
+If it has not asserted by symbol TIMING_LOCK_TIMEOUT, the burst is missed with
+the timing reason.
+
+The arrival estimator accumulates C = sum a_k y(t_k) and D = sum a_k y'(t_k)
+over the preamble at the loop's strobes, with y' from the 8-tap
+fractional-delay differentiator on samples b-4 to b+3 (see below). The strobe
+offset is
 
 ::
 
-   eps   = Re(B A*) / (|A|^2 kappa)
+   eps   = Re(C* D) / (|C|^2 |kappa|)
    kappa = g(0) + 2 sum_{n=1..8} g(n) R(n) / L
 
 where R(n) is the preamble's autocorrelation at lag n and g(n) the slope of
 the differentiator's output against strobe offset for a pulse n symbols away,
-averaged over mu (printed by ``tables``). The neighbour terms matter: with the
-lone-pulse gain g(0), a preamble with R(1) = 13 of 64 leaves a 34 % gain error,
-and the estimator's noise variance is proportional to -1/kappa. At the end of the preamble the NCO
-applies -eps once and the Gardner loop starts, with acquisition gains for
-TIMING_ACQ_SYMBOLS symbols and tracking gains after that. Holding the strobes
-keeps the Gardner loop's pattern jitter out of the estimator, whose gain is
-exact only for a constant offset. The reported arrival is::
+averaged over mu and over the three roll-offs (the table of
+``rtl/gen_farrow_tables.py``). The neighbour terms matter: with the lone-pulse
+gain g(0), a preamble with R(1) = 13 of 64 leaves a 34 % gain error. The
+estimate refers to the strobes as a whole, so the reported arrival is::
 
-   arrival = mean(t_k) - eps - (L - 1) / 2 T - 8
+   arrival = mean_k (t_k - 2 k) + eps - 8
 
-in carrier samples at the matched-filter input, where T is the loop's mean
-strobe period over the payload when at least CLOCK_MIN_SYMBOLS were tracked,
-and 2 otherwise. A shorter payload gives a noisier period than ignoring the
-offset, which costs at most 0.003 symbol at 100 ppm.
-
-The timing lock detector asserts at the first preamble symbol k >= 7 for which
-the last 8 strobes give ``|sum s y|^2 >= TIMING_LOCK_THRESH 8 sum |y|^2``. It must
-assert by preamble symbol TIMING_LOCK_TIMEOUT, or the burst is missed with the
-timing reason.
+in carrier samples at the matched-filter input, with the mean over the
+preamble symbols and t_k measured from the launch sample.
 
 Equalizer and carrier
 ~~~~~~~~~~~~~~~~~~~~~
 
-The feed-forward taps sit at half-symbol offsets -4 .. +3 around the strobe
-and start as a unit centre tap. For symbol k the equalizer forms
-r = sum w x, z = r exp(-j theta) - sum b d, and the decision d (the known value
-for preamble and pilot symbols, the nearest point otherwise). LMS updates
-w += mu e exp(j theta) x* and b -= mu e d_past* with e = d - z, from the
-training state on. The centre tap's imaginary part is not updated, so the
-equalizer cannot take over the carrier phase. The step is EQ_MU_TRAIN on the
-preamble, EQ_MU_DD_FAST for the first EQ_DD_FAST_SYMBOLS payload symbols and
-EQ_MU_DD after that, pilots included. The error power ``P += 2^-4 (|e|^2 - P)``
-moves the state from training to tracking below EQ_TRAIN_THRESH. In the
-payload adaptation freezes above EQ_FREEZE_ON and resumes below EQ_FREEZE_OFF.
+The feed-forward taps sit at T/2. Counted from the newest interpolant, the
+centre tap is index 2, so symbol k is equalized from the interpolants k + 1 down
+to k - 2.5 and leaves at the strobe of symbol k + 1. The last symbol of a burst
+leaves after its end record, with zero in place of the interpolants after its
+own strobe. At the launch the centre tap is 1 and every other tap 0. For
+symbol k the equalizer forms r = sum w x, z = r exp(-j theta) - sum b d, and the
+decision d (the known value for preamble and pilot symbols, the nearest point
+otherwise). LMS updates w += mu e exp(j theta) x* and b -= (mu / 2) e d_past*
+with e = d - z. The centre tap's imaginary part is not updated, so the equalizer
+cannot take over the carrier phase. The step mu is EQ_MU_TRAIN (2^-7) on known
+symbols and EQ_MU_DD (2^-8) on data. The burst state moves from timing to
+training at the timing lock symbol itself. Adaptation and the error power
+``P += 2^-4 (|e|^2 - P)``, which starts at 1, run from the training state on. The
+state moves from training to tracking on a preamble symbol with P below
+EQ_TRAIN_THRESH. In the payload (data and pilots) adaptation freezes above
+EQ_FREEZE_ON and resumes below EQ_FREEZE_OFF.
 
-The carrier loop uses e_phi = Im(z d*) and updates theta += omega + kp e_phi,
-omega += ki e_phi. The lock metric M += 2^-4 (Re(z d*) - M) asserts lock above
-CARRIER_LOCK_THRESH from preamble symbol CARRIER_LOCK_MIN on, which switches
-the loop to tracking gains. At the end of the preamble:
+The carrier loop uses e = Im(z d*) in radians and updates f += ki e, then
+theta += f + kp e, on every symbol. At preamble symbol 0, whose z is taken at
+theta = 0, theta is first set to the 1/8-cycle sector of z a and the update is
+then added. The lock metric ``M += 2^-3 (e^2 - M)`` starts at 65535 / 2^16 and
+latches lock the first time it falls below CARRIER_LOCK_THRESH, which switches
+the gains from the next symbol on. The fine frequency is the least-squares
+slope of the measured phase theta + e (theta before the symbol's update) over
+the preamble symbols from the lock symbol to the last. It replaces f for the
+first payload symbol, and coarse plus fine is reported. At the end of the
+preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
-2. the lock metric must be above its threshold (else missed, carrier);
+2. the loop must be locked with at least 8 fit symbols (else missed, carrier);
 3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT (else missed, frequency);
-4. the angle of sum z s* over the second half of the preamble must be within
-   pi/M (else missed, ambiguity).
+4. the 1/8-cycle sector of sum z a over the preamble symbols from the lock
+   symbol on must be 0 (else missed, ambiguity).
 
-The fine frequency is the linear regression of the preamble phase,
-``L sum (k - kbar) Im(s_k y_k A*) / (2 pi |A|^2 sum (k - kbar)^2)`` cycles per
-symbol, on the coarse-derotated strobes. It is added to the coarse estimate for
-the descriptor and the capture check, and it is loaded into omega at the end of
-the preamble. At the end of each pilot block the phase of sum z s* is rounded
-to a multiple q of 2 pi / M. A slip is declared when the same non-zero q is
-seen at two consecutive blocks, whatever P is. Then theta moves by q 2 pi / M
-and the slip count increments. Averaging two pilot symbols of one block was
-tried as the confirmation and gave 1.2e-3 false slips per block for 8PSK at
-14 dB, so it is not used.
+At the end of each pilot block the sector (1/8 cycle, whatever the modulation)
+of the block's sum z p is taken. A slip is declared when the same non-zero
+sector is seen at two consecutive blocks, or when a block of at least two pilots
+lies in a non-zero sector. Then theta moves by that sector, the slip count
+increments and the block history is cleared.
 
 Detection threshold
 -------------------
@@ -290,23 +304,25 @@ pulse. For a lone raised cosine with its peak at mu = 0 it gives -0.080 per
 sample at roll-off 0.20, where the true slope is zero. Divided by the curvature
 -0.84 per sample squared this is a timing bias that varies with mu.
 ``measure/derivative_bias.py`` evaluates it over mu. The differentiator that
-replaces it is a Farrow structure on the 8 samples b-3 .. b+4, cubic in mu,
+replaces it is a Farrow structure on the 8 samples b-4 .. b+3, cubic in mu,
 designed by weighted least squares of j omega over the raised-cosine band of
-each roll-off. Its bias is set by the cubic in mu rather than by its length: 6
-taps reach the same bias as 8, and 4 taps double it.
+roll-off 0.35 and used for every roll-off, with Q2.13 coefficients from
+``rtl/gen_farrow_tables.py``. Designs for each roll-off alone show that the
+bias is set by the cubic in mu rather than by the length: 6 taps reach the same
+bias as 8, and 4 taps double it.
 
 .. list-table::
    :header-rows: 1
 
    * - derivative
      - bias RMS over mu (0.20 / 0.25 / 0.35)
-     - arrival RMS, QPSK 10 dB, 2,000 bursts (0.20 / 0.25 / 0.35)
+     - bias max over mu (0.20 / 0.25 / 0.35)
    * - cubic Lagrange
      - 0.0319 / 0.0324 / 0.0338 symbol
-     - 0.0404 / 0.0411 / 0.0426 symbol
-   * - 8-tap differentiator
-     - 0.00009 / 0.00009 / 0.00011 symbol
-     - 0.0145 / 0.0142 / 0.0137 symbol
+     - 0.0473 / 0.0480 / 0.0498 symbol
+   * - shared 8-tap differentiator
+     - 0.000091 / 0.000097 / 0.000119 symbol
+     - 0.00036 / 0.00040 / 0.00039 symbol
 
 Vector export
 -------------
@@ -358,10 +374,13 @@ Soft values of the RTL must satisfy, on each rail of every data symbol,
    |soft_rtl - sat8(32 z_model)| <= 1 LSB
 
 provided the RTL runs the same algorithm with the same decisions: every slicer
-decision, lock and handoff equal to the model's, and the acquisition words
-(peak, fraction, 16-bit frequency and phase, Q4.12 gain) equal. The model
+decision, lock, sector and handoff equal to the model's, and the acquisition
+words (peak, fraction, 16-bit frequency, Q4.12 gain) equal. The model
 quantizes those words exactly as the registers hold them, so they are equal
-when the history is. The budget, with unit radius equal to 32 soft LSBs, is:
+when the history is. Because the timing loop now runs over the preamble, its
+strobes depend on rounded samples too, and because the carrier phase is seeded
+from a sector of the first preamble symbol, a seed in a different sector is a
+differing decision. The budget, with unit radius equal to 32 soft LSBs, is:
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +400,9 @@ when the history is. The budget, with unit radius equal to 32 soft LSBs, is:
    * - carrier phase
      - 16 bits per cycle
      - pi/2^16 x 1.4 x 32 = 0.002
+   * - timing NCO position
+     - 16 fraction bits per sample (assumed)
+     - 2^-17 x 1.3 (largest pulse slope per sample) x 1.1 x 32 = 0.0003
    * - equalizer taps and loop states
      - taps Q2.14, loop states at least as fine
      - 0.1 (random walk held by the loops)
@@ -389,7 +411,8 @@ when the history is. The budget, with unit radius equal to 32 soft LSBs, is:
      - 0.71, bounded by 1
 
 The loop term is not a worst case but the spread measured by running the model
-with those roundings applied (``measure/soft_bound.py``). A different decision
+with those roundings applied (``measure/soft_bound.py``), which covers the
+timing, equalizer and carrier loops of the specified algorithm together. A different decision
 changes the decision-feedback, LMS and carrier updates, so after a differing
 decision the bound no longer holds for that burst. At high Es/N0 decisions agree
 on every burst. At the 8PSK operating point about one burst in fifteen has at
@@ -399,8 +422,10 @@ count within the binomial spread) and not against the bound.
 Measured results
 ----------------
 
-All figures are from the model, measured against the generator's truth with
-the ``--full`` sizes. Each script exits non-zero when its target is missed.
+All figures are from the model, measured against the generator's truth. The
+arrival figures use the ``--full`` size and the others the default size of
+each script, given in the conditions. Each script exits non-zero when its
+target is missed.
 
 .. list-table::
    :header-rows: 1
@@ -410,47 +435,47 @@ the ``--full`` sizes. Each script exits non-zero when its target is missed.
      - result
    * - arrival RMS <= 0.02 symbol
      - QPSK 10 dB, L = 64, 2,000 bursts, +-2 %, +-100 ppm, payload 32
-     - 0.0145, 0.0142 and 0.0137 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean below 0.0002
+     - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0002 to +0.0011
    * - found >= 99 %
-     - QPSK 3 dB, +-2 %, +-100 ppm, 2,000 bursts per length
-     - L = 128 and 64: 100 %. L = 32: 93.0 % (known limit)
+     - QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length
+     - L = 128: 100 %. L = 64: 99.7 % (one ambiguity). L = 32: 70.0 % (missed)
    * - false detections <= 2 per 10^6 positions
-     - noise only, 10^7 positions per length, noise 64 and 24 LSB per rail
-     - 0 to 8 per 10^7 (at most 0.8 per 10^6). Exceedances at the Beta law's 1e-3 point within 2.3 % of expectation
+     - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
+     - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
    * - implementation loss <= 0.5 dB
-     - 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 400 bursts per point
-     - QPSK at 1e-3: 0.34 dB, 0.36 dB with pilots. 8PSK at 1e-2: 0.47 dB, 0.47 dB with pilots
+     - 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point
+     - QPSK at theory + 0.5 dB: SER 8.3e-4, 2.6e-3 with pilots (missed). 8PSK: SER 1.01e-2 (missed), 9.8e-3 with pilots
    * - capture limit, L = 64
-     - 10 and 3 dB, +-2.0 % and +-2.5 %, 1,000 bursts per point
-     - 2.0 %: all found. 2.5 %: all missed with the frequency reason but one burst at 3 dB (not detected). Frequency error 0.024 % RMS at 10 dB, 0.054 % at 3 dB
+     - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
+     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.0 and 100 % found at 2.0 %, 0.5 and 2.5 % found at 2.5 % (missed). Frequency error 0.031 to 0.034 % RMS at 10 dB, 0.09 to 0.12 % at 3 dB
    * - capture limit, L = 32
-     - 3 dB, 1,000 bursts per point
-     - 2.0 %: 82 % and 79 % found, 4 to 5 % missed on frequency, the rest not detected. 2.5 %: 4 to 5 % found. Frequency error 0.15 to 0.19 % RMS
+     - 3 dB, 200 bursts per point
+     - 2.0 %: 50 to 53 % found. 2.5 %: 15 to 20 % found. Frequency error 1.2 to 2.1 % RMS
    * - false slips
-     - implementation-loss points, pilots every 16, 50,800 blocks per case
-     - none for QPSK (P = 1, 2) and 8PSK P = 2, 2.8e-4 per block for 8PSK P = 1
+     - implementation-loss points, pilots every 16, 5,080 blocks per case
+     - QPSK: 5.5e-3 per block (P = 1) and 2.6e-2 (P = 2), missed. 8PSK: none (P = 1), 7.9e-4 (P = 2)
    * - pi/4 step in 8PSK
      - 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst, SER after the snap equal to SER before
+     - one slip counted in every burst, SER after the snap no higher than before
    * - soft-symbol bound
-     - rounded datapath against float, 200 bursts per case
-     - largest difference 0.57 soft LSB on bursts with equal decisions
+     - rounded datapath against float
+     - largest difference 0.56 soft LSB on bursts with equal decisions
 
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 93.0 % of bursts at 3 dB with +-2 %
-  of frequency offset, below the 99 % target. The coherent loss of 8-symbol
-  segments at 2 % costs about 2 points against zero offset (96.0 % in 1,000
-  bursts).
-- With a 32-symbol preamble at 3 dB the frequency estimate is about 0.15 % RMS,
-  so 4 to 5 % of bursts at 2.0 % are rejected by the capture check and 4 to 5 %
-  at 2.5 % pass it.
-- The 8PSK implementation loss of 0.47 dB leaves little margin. A second run
-  with another seed measured SER 1.02e-2 at theory + 0.5 dB (slip run, P = 1).
-- At 3 dB the payload of a found QPSK burst has a symbol error rate of about
-  0.24 against 0.15 in theory. The residual frequency error after a 64-symbol
-  preamble (0.054 % RMS) makes the decision-directed carrier loop slip.
+- A 32-symbol preamble is found in 70 % of bursts at 3 dB with +-2 % of
+  frequency offset. Most misses are carrier lock (fewer than 8 fit symbols or
+  no lock by the end of the preamble) and frequency, because the lock metric
+  starts near 1 rad^2 and is smoothed by 1/8.
+- The fine frequency is a fit over the locked part of the preamble only, so at
+  3 dB it is two to ten times noisier than a fit over the whole preamble. At
+  L = 64 and 2.5 % up to 2.5 % of bursts pass the capture check.
+- The slip rule uses 1/8-cycle sectors for every modulation. For QPSK a block
+  whose phase error passes pi/8 is snapped by pi/4, off the constellation,
+  which gives the false slips above and the QPSK loss with pilots.
+- The 8PSK implementation loss without pilots is at the limit (SER 1.01e-2 at
+  theory + 0.5 dB in 40 bursts).
 - A half-symbol echo moves the estimated arrival towards the echo, because the
-  estimator finds the peak of the received pulse (0.13 sample in
-  ``eight_psk_pilots``). The arrival target is specified without echo.
+  estimator finds the peak of the received pulse. The arrival target is
+  specified without echo.

@@ -1,7 +1,7 @@
 import argparse
 import sys
 
-from . import acquisition, demod, interp, params, pulses, scenario
+from . import acquisition, interp, params, pulses, scenario
 
 
 def main(argv=None):
@@ -40,13 +40,13 @@ def main(argv=None):
                                                     pulses.mf_coefficients(alpha)))
             c1, c3, c5 = acquisition.frac_correction(alpha)
             print(f"  fraction correction: {c1:.6f} {c3:.6f} {c5:.6f}")
-            table, first = interp.differentiator_table(alpha)
-            print(f"  differentiator, taps at b{first:+d} .. b{first + table.shape[1] - 1:+d},"
-                  " rows mu^0 .. mu^3:")
-            for row in table:
-                print("   ", " ".join(f"{value:+.6f}" for value in row))
-            curvature = demod.curvature_table(alpha, "differentiator")
-            print("  estimator curvature g(0..8):", " ".join(f"{v:+.5f}" for v in curvature))
+        table, first = interp.shared_differentiator()
+        print(f"differentiator, every roll-off, taps at b{first:+d} .. b{first + table.shape[1] - 1:+d},"
+              " rows mu^0 .. mu^3:")
+        for row in table:
+            print("   ", " ".join(f"{value:+.6f}" for value in row))
+        print("estimator curvature g(0..8), mean over roll-offs:",
+              " ".join(f"{v:+.5f}" for v in interp.shared_kappa_lags()))
         return 0
     return 1
 

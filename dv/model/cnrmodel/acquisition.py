@@ -1,11 +1,10 @@
-import functools
 from dataclasses import dataclass
 
 import numpy as np
 from scipy.stats import beta
 
 from . import params
-from .pulses import composite_pulse
+from . import interp
 
 
 def eta(segments, pfa=params.ETA_PFA):
@@ -28,22 +27,14 @@ def eta_register(segments):
     return params.eta_code(eta(segments)) / float(1 << params.ETA_W)
 
 
-@functools.lru_cache(maxsize=None)
-def frac_correction(alpha):
+def frac_correction(alpha=None):
     """Odd polynomial (c1, c3, c5) mapping the parabola vertex to the pulse offset.
 
-    The vertex through S at the peak and its two neighbours (half a symbol
-    apart) is biased because S follows the squared raised cosine, not a
-    parabola. The fit is over offsets of -0.5 .. 0.5 sample.
+    The vertex through S at the peak and its two neighbours is biased because S
+    follows the squared pulse, not a parabola. One compromise fit over the three
+    roll-offs serves every carrier, so alpha is not used.
     """
-    times, response = composite_pulse(alpha)
-    shape = lambda t: np.interp(t, times, response) ** 2
-    offset = np.linspace(-0.5, 0.5, 201)
-    prev, peak, succ = shape(-1 - offset), shape(-offset), shape(1 - offset)
-    vertex = 0.5 * (prev - succ) / (prev - 2 * peak + succ)
-    basis = np.stack([vertex, vertex ** 3, vertex ** 5], axis=-1)
-    coefficients, *_ = np.linalg.lstsq(basis, offset, rcond=None)
-    return tuple(float(c) for c in coefficients)
+    return interp.shared_frac_correction()
 
 
 def segment_correlations(hist, preamble, first, count):
@@ -82,7 +73,7 @@ class Search:
     threshold: np.ndarray   # eta * 8 * E at the peak
     frac: np.ndarray        # fractional timing, samples, multiple of 1/128
     freq: np.ndarray        # coarse frequency, cycles per sample, on the 16-bit grid
-    amplitude: np.ndarray   # preamble amplitude on the history scale
+    amplitude: np.ndarray   # preamble amplitude on the history scale, sqrt((S - E) / 56 K)
     phase: np.ndarray       # carrier phase at the peak candidate, rad
 
 
@@ -129,12 +120,9 @@ def search(hist, preamble, first, count, alpha, eta_value=None):
     freq = np.angle(phasor) / (2 * np.pi * params.SEGMENT * params.SPS)
     freq = np.floor(freq * (1 << params.PHASE_W) + 0.5) / (1 << params.PHASE_W)
 
-    f_sym = freq * params.SPS
-    with np.errstate(divide="ignore", invalid="ignore"):
-        loss = np.where(np.abs(f_sym) > 1e-9,
-                        np.abs(np.sin(np.pi * params.SEGMENT * f_sym)
-                               / (params.SEGMENT * np.sin(np.pi * f_sym))), 1.0)
-    amplitude = np.mean(np.abs(c_peak), axis=-1) / params.SEGMENT / loss
+    e_peak = take(e_all, peak + 1)
+    spread = params.SEGMENT * (params.SEGMENT - 1) * segments
+    amplitude = np.sqrt(np.maximum(s_peak - e_peak, 0.0) / spread)
 
     centre = params.SPS * (params.SEGMENT * np.arange(segments) + (params.SEGMENT - 1) / 2.0)
     unwind = np.exp(-2j * np.pi * freq[..., None] * centre)

@@ -4,8 +4,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import params
-from .generator import KIND_DATA, KIND_PILOT, KIND_PREAMBLE, ORDER, constellation
-from .interp import LAGRANGE_OFFSET, differentiator, lagrange, lagrange_derivative
+from .generator import KIND_DATA, KIND_PILOT, KIND_PREAMBLE, constellation
+from .interp import (LAGRANGE_OFFSET, differentiator, lagrange, lagrange_derivative,
+                     shared_kappa_lags)
 from .pulses import composite_pulse
 
 STATE_TIMING = 1
@@ -19,20 +20,17 @@ class Settings:
     alpha: float = 0.25
     derivative: str = "differentiator"    # or "lagrange"
     kappa: float = None                   # arrival estimator gain, None to use the table
-    use_clock_estimate: bool = True
     timing_kp_acq: float = params.TIMING_KP_ACQ
     timing_ki_acq: float = params.TIMING_KI_ACQ
     timing_kp_trk: float = params.TIMING_KP_TRK
     timing_ki_trk: float = params.TIMING_KI_TRK
-    timing_acq_symbols: int = params.TIMING_ACQ_SYMBOLS
     timing_lock_thresh: float = params.TIMING_LOCK_THRESH
+    timing_lock_span: int = params.TIMING_LOCK_SPAN
     timing_lock_timeout: int = params.TIMING_LOCK_TIMEOUT
     ff_taps: int = params.FF_TAPS
-    ff_centre: int = None
+    ff_centre: int = params.FF_CENTRE
     eq_mu_train: float = params.EQ_MU_TRAIN
     eq_mu_dd: float = params.EQ_MU_DD
-    eq_mu_dd_fast: float = params.EQ_MU_DD_FAST
-    eq_dd_fast_symbols: int = params.EQ_DD_FAST_SYMBOLS
     eq_mu_dfe_scale: float = params.EQ_MU_DFE_SCALE
     eq_power_shift: int = params.EQ_POWER_SHIFT
     eq_train_thresh: float = params.EQ_TRAIN_THRESH
@@ -43,14 +41,14 @@ class Settings:
     carrier_kp_trk: float = params.CARRIER_KP_TRK
     carrier_ki_trk: float = params.CARRIER_KI_TRK
     carrier_lock_shift: int = params.CARRIER_LOCK_SHIFT
+    carrier_lock_start: float = params.CARRIER_LOCK_START
     carrier_lock_thresh: float = params.CARRIER_LOCK_THRESH
-    carrier_lock_min: int = params.CARRIER_LOCK_MIN
+    carrier_fit_min: int = params.CARRIER_FIT_MIN
     capture_limit: float = params.CAPTURE_LIMIT
     pin_centre: bool = True
-    timing_jump: bool = True
     load_fine: bool = True
     fixed_point: bool = False
-    clock_min_symbols: int = params.CLOCK_MIN_SYMBOLS
+    zero_after_last: bool = True
 
 
 @dataclass
@@ -124,7 +122,7 @@ def derivative(y, t, settings):
     if settings.derivative == "lagrange":
         weights, first = lagrange_derivative(mu), LAGRANGE_OFFSET
     else:
-        weights, first = differentiator(mu, settings.alpha)
+        weights, first = differentiator(mu)
     samples = _gather(y, base + first, weights.shape[-1])
     return np.sum(weights * samples, axis=-1)
 
@@ -135,14 +133,16 @@ ESTIMATOR_LAGS = 8
 @functools.lru_cache(maxsize=None)
 def curvature_table(alpha, method):
     """g(n): slope of the derivative estimate against strobe offset for a pulse
-    n symbols away, n = 0..ESTIMATOR_LAGS, averaged over the fraction mu."""
+    n symbols away, n = 0..ESTIMATOR_LAGS, averaged over the fraction mu. The
+    receiver uses the table of the shared differentiator, the mean over the
+    roll-offs (shared_kappa_lags); this one is for a single roll-off."""
     times, response = composite_pulse(alpha, resolution=256, span=20)
     shape = lambda t: np.interp(t, times, response, left=0.0, right=0.0)
     mus = (np.arange(32) + 0.5) / 32
     if method == "lagrange":
         weights, first = lagrange_derivative(mus), LAGRANGE_OFFSET
     else:
-        weights, first = differentiator(mus, alpha)
+        weights, first = differentiator(mus)
     taps = np.arange(weights.shape[-1]) + first
     step = 1e-3
     table = []
@@ -161,7 +161,10 @@ def estimator_gain(symbols, alpha, method):
     preamble's autocorrelation R(n), so the gain is
     g(0) + 2 sum over n of g(n) R(n) / L.
     """
-    table = curvature_table(alpha, method)
+    if method == "lagrange":
+        table = curvature_table(alpha, method)
+    else:
+        table = shared_kappa_lags()
     symbols = np.asarray(symbols, dtype=float)
     length = symbols.shape[-1]
     gain = np.full(symbols.shape[:-1], table[0])
@@ -175,9 +178,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     """Replay-lane demodulation of a batch.
 
     y is (B, n): matched-filter output from the launch sample on, derotated by the
-    coarse frequency and scaled to unit radius. start (B,) is the first strobe
-    (symbol 0) in samples after the launch sample. coarse (B,) is the coarse
-    frequency already removed, in cycles per symbol, for the capture-range check.
+    coarse frequency and scaled to unit radius. start (B,) is the strobe of
+    preamble symbol 0 in samples after the launch sample. coarse (B,) is the
+    coarse frequency already removed, in cycles per symbol, for the capture check.
     """
     batch = y.shape[0]
     if coarse is None:
@@ -185,125 +188,124 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     nsym = frame.symbols
     preamble = frame.preamble
     kinds = frame.kinds
-    order = ORDER[frame.modulation]
+    known = frame.known
     points = constellation(frame.modulation)
 
-    # timing: strobes held on the acquisition's grid over the preamble, which
-    # feeds the arrival estimator, then the Gardner loop from the first payload
-    # symbol on, started from the estimator's correction
-    lead = 2
-    span = nsym + lead + 2
-    on_time = np.zeros((batch, span), dtype=complex)
-    mid = np.zeros((batch, span), dtype=complex)
-    strobe = np.zeros((batch, span))
-    gardner = np.zeros((batch, span)) if trace else None
-    known = frame.known
+    # interpolant i sits at symbol (i - pre) / 2, so symbol k is interpolant pre + 2k
+    pre = params.TIMING_PRE_INTERPOLANTS
+    taps = settings.ff_taps
+    centre = settings.ff_centre
+    count = pre + 2 * (nsym - 1) + centre + 1
+    values = np.zeros((batch, count), dtype=complex)
+    position = np.zeros((batch, count))
+    gardner = np.zeros((batch, nsym))
+
     ref = known[:, :preamble]
     kappa = settings.kappa
     if kappa is None:
         kappa = estimator_gain(ref.real, settings.alpha, settings.derivative)
+    coherent = np.zeros(batch, dtype=complex)
+    slope_sum = np.zeros(batch, dtype=complex)
 
-    tau = start - lead * params.SPS
-    acc = np.zeros(batch)
-    corr = np.zeros(batch)
-    a = np.zeros(batch, dtype=complex)
-    b = np.zeros(batch, dtype=complex)
-    offset = np.zeros(batch)
+    # timing loop, per interpolant
+    step = np.ones(batch)
+    next_step = np.ones(batch)
+    switch = -1
+    omega = np.zeros(batch)
     lock_at = np.full(batch, -1)
-    for j in range(span):
-        k = j - lead
-        interval = params.SPS + acc + corr
-        if j > 0:
-            mid_t = tau + 0.5 * interval
-            tau = tau + interval
-            mid[:, j] = interpolate(y, mid_t)
-            if settings.fixed_point:
-                mid[:, j] = to_sample(mid[:, j])
-        on_time[:, j] = interpolate(y, tau)
+    span = settings.timing_lock_span
+    for i in range(count):
+        if i == 0:
+            position[:, 0] = start - pre * params.SPS / 2
+        else:
+            # the interpolant after a strobe is already placed when the strobe's
+            # update is written, so the new step starts one interpolant later
+            if i == switch:
+                step = next_step
+            position[:, i] = position[:, i - 1] + step
+        values[:, i] = interpolate(y, position[:, i])
         if settings.fixed_point:
-            on_time[:, j] = to_sample(on_time[:, j])
-        strobe[:, j] = tau
-        corr = np.zeros(batch)
-        if 0 <= k < preamble:
-            a += known[:, k] * on_time[:, j]
-            slope = derivative(y, tau, settings)
+            values[:, i] = to_sample(values[:, i])
+        if (i - pre) % 2 or i < pre:
+            continue
+        k = (i - pre) // 2
+        if k >= nsym:
+            continue
+        if k < preamble:
+            coherent += known[:, k] * values[:, i]
+            slope = derivative(y, position[:, i], settings)
             if settings.fixed_point:
                 slope = to_sample(slope)
-            b += known[:, k] * slope
-        if k == preamble - 1:
-            offset = np.real(b * np.conj(a)) / np.maximum(np.abs(a) ** 2, 1e-30) / kappa
-            if settings.timing_jump:
-                corr = -offset
-        if preamble <= k < nsym:
-            error = np.real(np.conj(mid[:, j]) * (on_time[:, j - 1] - on_time[:, j]))
-            if gardner is not None:
-                gardner[:, j] = error
-            if k < preamble + settings.timing_acq_symbols:
-                kp, ki = settings.timing_kp_acq, settings.timing_ki_acq
-            else:
-                kp, ki = settings.timing_kp_trk, settings.timing_ki_trk
-            corr = corr + kp * error
-            acc = acc + ki * error
-        if params.SEGMENT - 1 <= k < preamble:
-            window = slice(j - params.SEGMENT + 1, j + 1)
-            block = known[:, k - params.SEGMENT + 1:k + 1]
-            coherent = np.abs(np.sum(block * on_time[:, window], axis=-1)) ** 2
-            total = np.sum(np.abs(on_time[:, window]) ** 2, axis=-1)
-            newly = (lock_at < 0) & (coherent >= settings.timing_lock_thresh
-                                     * params.SEGMENT * total)
+            slope_sum += known[:, k] * slope
+        error = np.real(np.conj(values[:, i - 1]) * (values[:, i - 2] - values[:, i]))
+        gardner[:, k] = error
+        # symbol 0's error is formed but the loop starts at symbol 1
+        if k >= 1:
+            tracking = (lock_at >= 0) & (lock_at < k)
+            kp = np.where(tracking, settings.timing_kp_trk, settings.timing_kp_acq) / 2
+            ki = np.where(tracking, settings.timing_ki_trk, settings.timing_ki_acq) / 2
+            omega = omega + ki * error
+            next_step = 1.0 + omega + kp * error
+            switch = i + 2
+        if k < preamble and k % span == span - 1:
+            index = pre + 2 * np.arange(k - span + 1, k + 1)
+            block = known[:, k - span + 1:k + 1]
+            energy = np.sum(np.abs(values[:, index]) ** 2, axis=-1)
+            correlation = np.abs(np.sum(block * values[:, index], axis=-1)) ** 2
+            newly = (lock_at < 0) & (correlation >= settings.timing_lock_thresh * span * energy)
             lock_at = np.where(newly, k, lock_at)
 
-    # arrival, corrected by the loop's mean symbol period over the payload once
-    # that is long enough to beat the nominal period
-    pre = slice(lead, lead + preamble)
-    tracked = nsym - 1 - preamble
-    if settings.use_clock_estimate and tracked >= settings.clock_min_symbols:
-        period = (strobe[:, lead + nsym - 1] - strobe[:, lead + preamble]) / tracked
-    else:
-        period = np.full(batch, float(params.SPS))
-    clock_at_end = period
-    arrival = np.mean(strobe[:, pre], axis=-1) - offset - 0.5 * (preamble - 1) * period
+    on_time = values[:, pre:pre + 2 * nsym:2]
+    strobe = position[:, pre:pre + 2 * nsym:2]
 
-    # fine frequency, linear regression of the preamble phase
-    u = ref * on_time[:, pre]
-    centred = np.arange(preamble) - 0.5 * (preamble - 1)
-    num = np.sum(centred * np.imag(u * np.conj(a)[:, None]), axis=-1)
-    fine = preamble * num / (2 * np.pi * np.maximum(np.abs(a) ** 2, 1e-30)
-                             * np.sum(centred ** 2))
+    # arrival: symbol 0's strobe corrected by the data-aided estimate
+    with np.errstate(divide="ignore", invalid="ignore"):
+        offset = (np.real(np.conj(coherent) * slope_sum)
+                  / np.maximum(np.abs(coherent) ** 2, 1e-30) / np.abs(kappa))
+    arrival = np.mean(strobe[:, :preamble] - params.SPS * np.arange(preamble), axis=-1) + offset
+    tracked = nsym - 1 - preamble
+    clock_at_end = ((strobe[:, -1] - strobe[:, preamble]) / tracked if tracked > 0
+                    else np.full(batch, float(params.SPS)))
 
     # equalizer and carrier loop
-    taps = settings.ff_taps
-    centre = taps // 2 if settings.ff_centre is None else settings.ff_centre
     w = np.zeros((batch, taps), dtype=complex)
-    w[:, centre] = 1.0
+    oldest_centre = taps - 1 - centre
+    w[:, oldest_centre] = 1.0
     dfe = np.zeros((batch, params.DFE_TAPS), dtype=complex)
     past = np.zeros((batch, params.DFE_TAPS), dtype=complex)
     theta = np.zeros(batch)
-    omega = np.zeros(batch)
-    lock_metric = np.zeros(batch)
+    freq = np.zeros(batch)
+    lock_metric = np.full(batch, settings.carrier_lock_start)
+    locked = np.zeros(batch, dtype=bool)
+    lock_symbol = np.full(batch, preamble)
+    theta_history = np.zeros((batch, preamble))
     power = np.ones(batch)
     frozen = np.zeros(batch, dtype=bool)
     ever_frozen = np.zeros(batch, dtype=bool)
-    carrier_locked = np.zeros(batch, dtype=bool)
-    lock_lost = np.zeros(batch, dtype=bool)
     state = np.full(batch, STATE_TIMING)
     reason = np.zeros(batch, dtype=np.int64)
     slips = np.zeros(batch, dtype=np.int64)
-    pending = np.zeros(batch, dtype=np.int64)
+    previous_sector = np.zeros(batch, dtype=np.int64)
     pilot_sum = np.zeros(batch, dtype=complex)
+    pilot_count = 0
     ambiguity_sum = np.zeros(batch, dtype=complex)
+    fine = np.zeros(batch)
     data_count = int(np.sum(kinds == KIND_DATA))
     soft = np.zeros((batch, data_count), dtype=complex)
     decisions = np.zeros((batch, data_count), dtype=np.int64)
-    mu_dfe = settings.eq_mu_dfe_scale
     smooth_power = 2.0 ** -settings.eq_power_shift
     smooth_lock = 2.0 ** -settings.carrier_lock_shift
-    step = 2 * np.pi / order
-    traces = {"theta": [], "power": [], "lock": []} if trace else None
+    sector_step = np.pi / 4
+    traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": []} if trace else None
 
     data_index = 0
     for k in range(nsym):
-        x = on_time_half(on_time, mid, lead, k, taps, centre)
+        newest = pre + 2 * k + centre
+        index = np.clip(newest - taps + 1 + np.arange(taps), 0, count - 1)
+        x = values[:, index]
+        # the last symbol leaves after its end record, before any later interpolant
+        if k == nsym - 1 and settings.zero_after_last:
+            x = np.where((index > pre + 2 * k)[None, :], 0.0, x)
         rotation = np.exp(-1j * theta)
         r = np.sum(w * x, axis=-1)
         if settings.fixed_point:
@@ -322,87 +324,99 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
 
         # in-band state
         if kind == KIND_PREAMBLE:
-            timing_now = (state == STATE_TIMING) & (lock_at >= 0) & (lock_at < k)
+            timing_now = (state == STATE_TIMING) & (lock_at >= 0) & (lock_at <= k)
             state = np.where(timing_now, STATE_TRAINING, state)
-            if k == settings.timing_lock_timeout:
-                late = (state == STATE_TIMING) & (reason == 0)
-                reason = np.where(late, REASON_TIMING, reason)
+        if k == settings.timing_lock_timeout:
+            late = (state == STATE_TIMING) & (reason == 0)
+            reason = np.where(late, REASON_TIMING, reason)
 
         # adaptation
         adapt = (state >= STATE_TRAINING) & ~frozen
-        if kind == KIND_PREAMBLE:
-            mu = settings.eq_mu_train
-        elif k < preamble + settings.eq_dd_fast_symbols:
-            mu = settings.eq_mu_dd_fast
-        else:
-            mu = settings.eq_mu_dd
+        mu = settings.eq_mu_dd if kind == KIND_DATA else settings.eq_mu_train
         gain = np.where(adapt, mu, 0.0)
         update = (gain * error * np.conj(rotation))[:, None] * np.conj(x)
         if settings.pin_centre:
-            update[:, centre] = update[:, centre].real
+            update[:, oldest_centre] = update[:, oldest_centre].real
         w = w + update
-        dfe = dfe - (mu_dfe * gain * error)[:, None] * np.conj(past)
+        dfe = dfe - (settings.eq_mu_dfe_scale * gain * error)[:, None] * np.conj(past)
         if settings.fixed_point:
             w = to_tap(w)
             dfe = to_tap(dfe)
         past = np.concatenate([decision[:, None], past[:, :-1]], axis=-1)
-        power = power + smooth_power * (np.abs(error) ** 2 - power)
-        if kind == KIND_DATA:
+        training = state >= STATE_TRAINING
+        power = np.where(training, power + smooth_power * (np.abs(error) ** 2 - power), power)
+        if kind != KIND_PREAMBLE:
             frozen = np.where(power > settings.eq_freeze_on, True,
                               np.where(power < settings.eq_freeze_off, False, frozen))
             ever_frozen |= frozen
-
         if kind == KIND_PREAMBLE:
             training_done = (state == STATE_TRAINING) & (power < settings.eq_train_thresh)
             state = np.where(training_done, STATE_TRACKING, state)
 
-        # carrier loop
+        # carrier loop, seeded with the sector of the first preamble symbol
+        # the seed replaces the phase, and the first update still applies on top
         phase_error = np.imag(z * np.conj(decision))
-        lock_metric = lock_metric + smooth_lock * (np.real(z * np.conj(decision)) - lock_metric)
-        locked_now = (lock_metric > settings.carrier_lock_thresh) & (k >= settings.carrier_lock_min)
-        carrier_locked |= locked_now
-        if kind == KIND_DATA:
-            lock_lost |= ~locked_now
-        kp = np.where(carrier_locked, settings.carrier_kp_trk, settings.carrier_kp_acq)
-        ki = np.where(carrier_locked, settings.carrier_ki_trk, settings.carrier_ki_acq)
-        theta = theta + omega + kp * phase_error
-        omega = omega + ki * phase_error
+        measured = theta + phase_error
+        if k == 0:
+            theta = np.round(np.angle(z * np.conj(decision)) / sector_step) * sector_step
+        lock_metric = lock_metric + smooth_lock * (phase_error ** 2 - lock_metric)
+        kp = np.where(locked, settings.carrier_kp_trk, settings.carrier_kp_acq)
+        ki = np.where(locked, settings.carrier_ki_trk, settings.carrier_ki_acq)
+        freq = freq + ki * phase_error
+        theta = theta + freq + kp * phase_error
+        newly = ~locked & (lock_metric < settings.carrier_lock_thresh)
+        if kind == KIND_PREAMBLE:
+            lock_symbol = np.where(newly, k, lock_symbol)
+        locked |= newly
+        if kind == KIND_PREAMBLE:
+            theta_history[:, k] = measured
+            ambiguity_sum += np.where(locked, z * np.conj(decision), 0.0)
 
-        if kind == KIND_PREAMBLE and k >= preamble // 2:
-            ambiguity_sum += z * np.conj(decision)
-
-        # pilots
+        # pilot blocks, sectors of 1/8 cycle whatever the modulation
         if kind == KIND_PILOT:
             pilot_sum += z * np.conj(decision)
+            pilot_count += 1
             if k + 1 == nsym or kinds[k + 1] != KIND_PILOT:
-                steps = np.round(np.angle(pilot_sum) / step).astype(np.int64)
-                steps = (steps + order // 2) % order - order // 2
-                confirmed = (steps != 0) & (steps == pending)
-                pending = np.where(confirmed, 0, steps)
-                theta = theta + np.where(confirmed, steps * step, 0.0)
-                slips += confirmed
+                sector = np.round(np.angle(pilot_sum) / sector_step).astype(np.int64)
+                sector = (sector + 4) % 8 - 4
+                slip = (sector != 0) & ((sector == previous_sector) | (pilot_count >= 2))
+                theta = theta + np.where(slip, sector * sector_step, 0.0)
+                slips += slip
+                previous_sector = np.where(slip, 0, sector)
                 pilot_sum = np.zeros(batch, dtype=complex)
+                pilot_count = 0
 
         if kind == KIND_DATA:
             soft[:, data_index] = z
             decisions[:, data_index] = index
             data_index += 1
 
-        # end-of-preamble checks
+        # end of the preamble: fine frequency and the handoff checks
         if k == preamble - 1:
+            symbols = np.arange(preamble)
+            fit = symbols[None, :] >= lock_symbol[:, None]
+            points_fit = np.sum(fit, axis=-1)
+            mean_k = np.sum(fit * symbols, axis=-1) / np.maximum(points_fit, 1)
+            centred = np.where(fit, symbols[None, :] - mean_k[:, None], 0.0)
+            denominator = np.sum(centred ** 2, axis=-1)
+            slope = np.where(denominator > 0,
+                             np.sum(centred * theta_history, axis=-1) / np.maximum(denominator, 1e-30),
+                             0.0)
+            fine = slope / (2 * np.pi)
             if settings.load_fine:
-                omega = 2 * np.pi * fine
+                freq = slope.copy()
             ok = state == STATE_TRACKING
             reason = np.where((state == STATE_TIMING) & (reason == 0), REASON_TIMING, reason)
             reason = np.where((state == STATE_TRAINING) & (reason == 0), REASON_TRAINING,
                               reason)
-            lock_fail = ok & ~locked_now
+            lock_fail = ok & ~(locked & (points_fit >= settings.carrier_fit_min))
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
             freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)
             reason = np.where(freq_fail & (reason == 0), REASON_FREQUENCY, reason)
             ok &= ~freq_fail
-            amb_fail = ok & (np.abs(np.angle(ambiguity_sum)) >= np.pi / order)
+            ambiguity = np.round(np.angle(ambiguity_sum) / sector_step).astype(np.int64) % 8
+            amb_fail = ok & (ambiguity != 0)
             reason = np.where(amb_fail & (reason == 0), REASON_AMBIGUITY, reason)
             state = np.where(reason == 0, STATE_PAYLOAD, state)
 
@@ -410,24 +424,16 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             traces["theta"].append(theta.copy())
             traces["power"].append(power.copy())
             traces["lock"].append(lock_metric.copy())
+            traces["freq"].append(freq.copy())
+            traces["taps"].append(np.concatenate([w[:, ::-1], dfe], axis=-1))
 
+    carrier_lock = locked & (lock_metric < settings.carrier_lock_thresh)
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
-                    lock_at >= 0, carrier_locked & ~lock_lost, ever_frozen, clock_at_end)
+                    lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
     if trace:
+        taps_trace = np.stack(traces.pop("taps"), axis=1)
         result.trace = {k: np.array(v).T for k, v in traces.items()}
-        result.trace.update(strobe=strobe, gardner=gardner, on_time=on_time, w=w, dfe=dfe)
+        result.trace["taps"] = taps_trace
+        result.trace.update(strobe=strobe, gardner=gardner, on_time=on_time, w=w, dfe=dfe,
+                            position=position, values=values)
     return result
-
-
-def on_time_half(on_time, mid, lead, k, taps, centre):
-    """Feed-forward input of symbol k: half-symbol interpolants at offsets
-    -centre .. taps - 1 - centre around its strobe, oldest first."""
-    values = []
-    for i in range(taps):
-        offset = i - centre
-        j = k + lead
-        if offset % 2 == 0:
-            values.append(on_time[:, j + offset // 2])
-        else:
-            values.append(mid[:, j + (offset + 1) // 2])
-    return np.stack(values, axis=-1)

@@ -1,4 +1,6 @@
 import functools
+import importlib.util
+import pathlib
 
 import numpy as np
 
@@ -67,8 +69,50 @@ def differentiator_table(alpha, taps=params.DIFF_TAPS, order=params.DIFF_ORDER, 
     return solution.reshape(order + 1, taps), first
 
 
-def differentiator(mu, alpha):
-    table, first = differentiator_table(alpha)
+@functools.lru_cache(maxsize=None)
+def farrow_tables():
+    """The constant tables that rtl/gen_farrow_tables.py writes for the RTL."""
+    path = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "gen_farrow_tables.py"
+    spec = importlib.util.spec_from_file_location("gen_farrow_tables", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+@functools.lru_cache(maxsize=None)
+def shared_differentiator():
+    """The one differentiator of every roll-off, coefficients as the RTL holds them."""
+    tables = farrow_tables()
+    table = tables.quantized_table() / float(1 << tables.DIFF_FRAC)
+    return table, tables.DIFF_FIRST
+
+
+@functools.lru_cache(maxsize=None)
+def shared_kappa_lags():
+    """g(0..8), mean over the roll-offs, as the RTL holds them."""
+    tables = farrow_tables()
+    lags = tables.kappa_lags(tables.quantized_table())
+    scale = float(1 << tables.KAPPA_FRAC)
+    return tuple(float(v) for v in np.round(lags * scale) / scale)
+
+
+@functools.lru_cache(maxsize=None)
+def shared_frac_correction():
+    """(c1, c3, c5) of the acquisition fraction, as the RTL holds them."""
+    tables = farrow_tables()
+    c1, c3, c5 = tables.frac_correction()
+    return (round(c1 * (1 << tables.FRAC_C1_FRAC)) / float(1 << tables.FRAC_C1_FRAC),
+            round(c3 * (1 << tables.FRAC_C3_FRAC)) / float(1 << tables.FRAC_C3_FRAC),
+            round(c5 * (1 << tables.FRAC_C5_FRAC)) / float(1 << tables.FRAC_C5_FRAC))
+
+
+def differentiator(mu, alpha=None):
+    """Weights of the shared differentiator at fraction mu. With alpha, the
+    design for that roll-off alone, which only the bias study uses."""
+    if alpha is None:
+        table, first = shared_differentiator()
+    else:
+        table, first = differentiator_table(alpha)
     mu = np.asarray(mu, dtype=float)
     powers = mu[..., None] ** np.arange(table.shape[0])
     return powers @ table, first

@@ -40,42 +40,43 @@ ACQ_W = 6                        # history rail width, signed
 ACQ_SHIFT = 5                    # MF word >> ACQ_SHIFT, then saturate to ACQ_W
 ETA_PFA = 3e-7                   # per-position false-alarm probability
 
-# timing loop: Gardner error at unit radius, kp in samples per unit error,
-# ki in samples per symbol per unit error
-TIMING_KP_ACQ = 0.040
-TIMING_KI_ACQ = 1.9e-4
-TIMING_KP_TRK = 0.010
-TIMING_KI_TRK = 2.5e-5
-TIMING_ACQ_SYMBOLS = 24          # payload symbols on acquisition gains
-CLOCK_MIN_SYMBOLS = 512          # tracked symbols before the mean period corrects arrival
-TIMING_LOCK_THRESH = 0.50        # |sum s y|^2 / (8 sum |y|^2), last 8 preamble symbols
-TIMING_LOCK_TIMEOUT = 48         # preamble symbol by which timing lock must assert
+# timing loop: Gardner error at unit radius, gains per symbol (the registers hold
+# them per interpolant, half of these), kp in samples per unit error and ki in
+# samples per symbol per unit error
+TIMING_KP_ACQ = 2 * 1311 / 2 ** 16
+TIMING_KI_ACQ = 2 * 1594 / 2 ** 24
+TIMING_KP_TRK = 2 * 328 / 2 ** 16
+TIMING_KI_TRK = 2 * 210 / 2 ** 24
+TIMING_LOCK_THRESH = 32768 / 2 ** 16   # |sum a y|^2 / (16 sum |y|^2), last 16 preamble symbols
+TIMING_LOCK_SPAN = 16                  # lock test at preamble symbols 15, 31, ...
+TIMING_LOCK_TIMEOUT = 48               # symbols
+TIMING_PRE_INTERPOLANTS = 7            # before preamble symbol 0
 
 # arrival estimator
 DIFF_TAPS = 8                    # fractional-delay differentiator length, samples
 DIFF_ORDER = 3                   # polynomial order of its Farrow form in mu
 
 # equalizer
-EQ_MU_TRAIN = 0.010              # LMS step on known symbols, per unit radius^2
-EQ_MU_DD_FAST = 0.006            # LMS step on decisions, first payload symbols
-EQ_DD_FAST_SYMBOLS = 256         # payload symbols on the fast step
-EQ_MU_DD = 0.003                 # LMS step on decisions after that
-EQ_MU_DFE_SCALE = 1.0            # DFE step relative to the feed-forward step
-EQ_POWER_SHIFT = 4               # error power smoothing 2^-4 per symbol
-EQ_TRAIN_THRESH = 1.00           # error power, unit radius^2, training to tracking
-EQ_FREEZE_ON = 1.20              # error power above which adaptation freezes
-EQ_FREEZE_OFF = 1.00             # error power below which it resumes
+FF_CENTRE = 2                    # centre tap, counted from the newest interpolant
+EQ_MU_TRAIN = 2.0 ** -7          # LMS step on known symbols, per unit radius^2
+EQ_MU_DD = 2.0 ** -8             # LMS step on decisions
+EQ_MU_DFE_SCALE = 0.5            # feedback step relative to the feed-forward step
+EQ_POWER_SHIFT = 4               # error power smoothing 2^-4 per symbol, from 1
+EQ_TRAIN_THRESH = 16384 / 2 ** 14   # error power, unit radius^2, training to tracking
+EQ_FREEZE_ON = 19661 / 2 ** 14      # error power above which the payload freezes
+EQ_FREEZE_OFF = 16384 / 2 ** 14     # error power below which it resumes
 
-# carrier loop: phase error Im(z d*) at unit radius, kp in rad per unit
-# error, ki in rad per symbol per unit error
-CARRIER_KP_ACQ = 0.040
-CARRIER_KI_ACQ = 0.0005
-CARRIER_KP_TRK = 0.030
-CARRIER_KI_TRK = 0.0003
-CARRIER_LOCK_SHIFT = 4           # lock metric smoothing 2^-4 per symbol
-CARRIER_LOCK_THRESH = 0.40       # smoothed Re(z d*), unit radius
-CARRIER_LOCK_MIN = 16            # symbols on acquisition gains at least
-CAPTURE_LIMIT = 0.0225           # |coarse + fine| limit, fraction of symbol rate
+# carrier loop: phase error Im(z d*) in rad at unit radius, gains in rad per rad
+# (the registers hold them in cycles per rad)
+CARRIER_KP_ACQ = 2 * math.pi * 417 / 2 ** 16
+CARRIER_KI_ACQ = 2 * math.pi * 1335 / 2 ** 24
+CARRIER_KP_TRK = 2 * math.pi * 313 / 2 ** 16
+CARRIER_KI_TRK = 2 * math.pi * 801 / 2 ** 24
+CARRIER_LOCK_SHIFT = 3           # lock metric smoothing 2^-3 per symbol
+CARRIER_LOCK_START = 65535 / 2 ** 16   # lock metric at the launch, rad^2, the largest it holds
+CARRIER_LOCK_THRESH = 26214 / 2 ** 16   # smoothed squared phase error, rad^2
+CARRIER_FIT_MIN = 8              # fit symbols needed for carrier lock
+CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
 
 def eta_code(eta):

@@ -82,9 +82,7 @@ def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
     gain = gain_word(search.amplitude * history_scale(acq_shift))
     n = np.arange(needed)
     cycles = 1 << params.PHASE_W
-    start_phase = (np.floor(search.phase / (2 * np.pi) * cycles + 0.5)
-                   - np.floor(search.freq * cycles + 0.5) * params.LAUNCH_LEAD)
-    phase = (start_phase[:, None] + np.floor(search.freq * cycles + 0.5)[:, None] * n) % cycles
+    phase = (np.floor(search.freq * cycles + 0.5)[:, None] * n) % cycles
     derotate = np.exp(-2j * np.pi * phase / cycles)
     scale = frontend.mf_word_scale() * gain / (1 << params.GAIN_FRAC) / params.UNIT
     if settings.fixed_point:

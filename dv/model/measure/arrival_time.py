@@ -18,8 +18,7 @@ def mcrb(esn0_db, preamble, alpha):
 def measure(args, alpha, derivative):
     template = BurstSpec(modulation="qpsk", preamble=args.preamble, payload=args.payload,
                          esn0_db=args.esn0, rolloff=alpha)
-    settings = demod.Settings(alpha=alpha, derivative=derivative,
-                              use_clock_estimate=not args.no_clock)
+    settings = demod.Settings(alpha=alpha, derivative=derivative)
     errors, missed = [], 0
     for batch, result in run_batches(template, args.bursts, args.seed, settings=settings,
                                      freq_range=args.freq, ppm_range=args.ppm):
@@ -43,8 +42,6 @@ def main():
     parser.add_argument("--rolloff", type=float, nargs="*", default=None)
     parser.add_argument("--derivative", choices=("differentiator", "lagrange", "both"),
                         default="differentiator")
-    parser.add_argument("--no-clock", action="store_true",
-                        help="ignore the loop's clock-offset estimate")
     parser.add_argument("--seed", type=int, default=11)
     args = parser.parse_args()
     if args.bursts is None:

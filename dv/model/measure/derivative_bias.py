@@ -14,6 +14,11 @@ def bias_curve(alpha, method, taps=None, order=None):
     curvature = interp.raised_cosine_curvature(alpha)
     if method == "lagrange":
         slope = interp.sample_pulse_derivative(alpha, mu, "lagrange")
+    elif method == "shared":
+        weights, first = interp.differentiator(mu)
+        offsets = np.arange(weights.shape[-1]) + first
+        t = (offsets[None, :] - mu[:, None]) / 2.0
+        slope = np.sum(weights * interp.raised_cosine(t, alpha), axis=-1)
     else:
         table, first = interp.differentiator_table(alpha, taps, order)
         weights = (mu[:, None] ** np.arange(order + 1)) @ table
@@ -36,16 +41,23 @@ def main():
         print(f" {alpha:.2f}    {slope[0]:+.4f}                     {np.sqrt(np.mean(bias ** 2)):.4f}"
               f"                  {np.max(np.abs(bias)):.4f}")
 
-    print("fractional-delay differentiator, cubic in mu")
+    print("fractional-delay differentiator designed for each roll-off, cubic in mu")
     print("rolloff  taps  bias RMS over mu (sym)  bias max (sym)")
     for alpha in args.rolloff:
         for taps in (4, 6, 8, 10):
             _, _, bias = bias_curve(alpha, "differentiator", taps, 3)
             rms = np.sqrt(np.mean(bias ** 2))
             print(f" {alpha:.2f}    {taps:2d}    {rms:.6f}                {np.max(np.abs(bias)):.6f}")
-            if taps == 8:
-                ok &= rms < 0.1 * TARGET
-    return verdict(ok, "8-tap differentiator bias below a tenth of the arrival target")
+
+    # the receiver's differentiator, one quantized table for every roll-off
+    print("shared 8-tap differentiator (rtl/gen_farrow_tables.py)")
+    print("rolloff  bias RMS over mu (sym)  bias max (sym)")
+    for alpha in args.rolloff:
+        _, _, bias = bias_curve(alpha, "shared")
+        rms = np.sqrt(np.mean(bias ** 2))
+        print(f" {alpha:.2f}    {rms:.6f}                {np.max(np.abs(bias)):.6f}")
+        ok &= rms < 0.1 * TARGET
+    return verdict(ok, "shared 8-tap differentiator bias below a tenth of the arrival target")
 
 
 if __name__ == "__main__":
