@@ -214,11 +214,13 @@ preamble:
 4. the 1/8-cycle sector of sum z a over the preamble symbols from the lock
    symbol on must be 0 (else missed, ambiguity).
 
-At the end of each pilot block the sector (1/8 cycle, whatever the modulation)
-of the block's sum z p is taken. A slip is declared when the same non-zero
-sector is seen at two consecutive blocks, or when a block of at least two pilots
-lies in a non-zero sector. Then theta moves by that sector, the slip count
-increments and the block history is cleared.
+At the end of each pilot block the phase of the block's sum z p is rounded to
+a multiple of 2 pi / M, with M = 2, 4 and 8 for BPSK, QPSK and 8PSK. A slip is
+declared when the same non-zero multiple is seen at two consecutive blocks, or
+when a block of at least two pilots gives a non-zero multiple. Then theta moves
+by that multiple of 2 pi / M, the slip count increments and the block history
+is cleared. The seed and the ambiguity check keep their 1/8-cycle sectors for
+every modulation.
 
 Detection threshold
 -------------------
@@ -425,7 +427,8 @@ Measured results
 All figures are from the model, measured against the generator's truth. The
 arrival figures use the ``--full`` size and the others the default size of
 each script, given in the conditions. Each script exits non-zero when its
-target is missed.
+target is missed. Where a row names a make target, its figures are the output
+of that target.
 
 .. list-table::
    :header-rows: 1
@@ -442,21 +445,24 @@ target is missed.
    * - false detections <= 2 per 10^6 positions
      - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
-   * - implementation loss <= 0.5 dB
-     - 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point
-     - QPSK at theory + 0.5 dB: SER 8.3e-4, 2.6e-3 with pilots (missed). 8PSK: SER 1.01e-2 (missed), 9.8e-3 with pilots
+   * - implementation loss <= 0.5 dB, QPSK SER 1e-3
+     - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
+     - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
+   * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
+     - ``make test-model-loss-8psk``, conditions as for QPSK
+     - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.0 and 100 % found at 2.0 %, 0.5 and 2.5 % found at 2.5 % (missed). Frequency error 0.031 to 0.034 % RMS at 10 dB, 0.09 to 0.12 % at 3 dB
    * - capture limit, L = 32
      - 3 dB, 200 bursts per point
      - 2.0 %: 50 to 53 % found. 2.5 %: 15 to 20 % found. Frequency error 1.2 to 2.1 % RMS
-   * - false slips
-     - implementation-loss points, pilots every 16, 5,080 blocks per case
-     - QPSK: 5.5e-3 per block (P = 1) and 2.6e-2 (P = 2), missed. 8PSK: none (P = 1), 7.9e-4 (P = 2)
+   * - false slips <= SER / 10 per block
+     - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
+     - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
    * - pi/4 step in 8PSK
-     - 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst, SER after the snap no higher than before
+     - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
+     - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
    * - soft-symbol bound
      - rounded datapath against float
      - largest difference 0.56 soft LSB on bursts with equal decisions
@@ -471,11 +477,8 @@ Known limits
 - The fine frequency is a fit over the locked part of the preamble only, so at
   3 dB it is two to ten times noisier than a fit over the whole preamble. At
   L = 64 and 2.5 % up to 2.5 % of bursts pass the capture check.
-- The slip rule uses 1/8-cycle sectors for every modulation. For QPSK a block
-  whose phase error passes pi/8 is snapped by pi/4, off the constellation,
-  which gives the false slips above and the QPSK loss with pilots.
-- The 8PSK implementation loss without pilots is at the limit (SER 1.01e-2 at
-  theory + 0.5 dB in 40 bursts).
+- The 8PSK implementation loss without pilots is at the limit (SER 1.010e-2 at
+  theory + 0.5 dB in 40 bursts), so ``make test-model-loss-8psk`` fails.
 - A half-symbol echo moves the estimated arrival towards the echo, because the
   estimator finds the peak of the received pulse. The arrival target is
   specified without echo.

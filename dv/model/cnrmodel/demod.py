@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import params
-from .generator import KIND_DATA, KIND_PILOT, KIND_PREAMBLE, constellation
+from .generator import KIND_DATA, KIND_PILOT, KIND_PREAMBLE, ORDER, constellation
 from .interp import (LAGRANGE_OFFSET, differentiator, lagrange, lagrange_derivative,
                      shared_kappa_lags)
 from .pulses import composite_pulse
@@ -285,7 +285,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     state = np.full(batch, STATE_TIMING)
     reason = np.zeros(batch, dtype=np.int64)
     slips = np.zeros(batch, dtype=np.int64)
-    previous_sector = np.zeros(batch, dtype=np.int64)
+    previous_multiple = np.zeros(batch, dtype=np.int64)
     pilot_sum = np.zeros(batch, dtype=complex)
     pilot_count = 0
     ambiguity_sum = np.zeros(batch, dtype=complex)
@@ -296,6 +296,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     smooth_power = 2.0 ** -settings.eq_power_shift
     smooth_lock = 2.0 ** -settings.carrier_lock_shift
     sector_step = np.pi / 4
+    order = ORDER[frame.modulation]
+    slip_step = 2 * np.pi / order
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": []} if trace else None
 
     data_index = 0
@@ -372,17 +374,17 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             theta_history[:, k] = measured
             ambiguity_sum += np.where(locked, z * np.conj(decision), 0.0)
 
-        # pilot blocks, sectors of 1/8 cycle whatever the modulation
+        # pilot blocks, in multiples of 2 pi / M
         if kind == KIND_PILOT:
             pilot_sum += z * np.conj(decision)
             pilot_count += 1
             if k + 1 == nsym or kinds[k + 1] != KIND_PILOT:
-                sector = np.round(np.angle(pilot_sum) / sector_step).astype(np.int64)
-                sector = (sector + 4) % 8 - 4
-                slip = (sector != 0) & ((sector == previous_sector) | (pilot_count >= 2))
-                theta = theta + np.where(slip, sector * sector_step, 0.0)
+                multiple = np.round(np.angle(pilot_sum) / slip_step).astype(np.int64)
+                multiple = (multiple + order // 2) % order - order // 2
+                slip = (multiple != 0) & ((multiple == previous_multiple) | (pilot_count >= 2))
+                theta = theta + np.where(slip, multiple * slip_step, 0.0)
                 slips += slip
-                previous_sector = np.where(slip, 0, sector)
+                previous_multiple = np.where(slip, 0, multiple)
                 pilot_sum = np.zeros(batch, dtype=complex)
                 pilot_count = 0
 
