@@ -43,7 +43,7 @@ def layout(rng, preamble, payload, mod, pilot_len, spacing):
 
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
-              spacing=32, step_at=None, seed=3):
+              spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -55,7 +55,14 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     t = (np.arange(count) - eqv.LEAD) / 2.0
     phase = 1.0 + 2 * np.pi * residual * t
     if step_at is not None:
-        phase = phase + np.where(np.arange(count) >= eqv.LEAD + 2 * step_at - 1, np.pi / 4, 0.0)
+        phase = phase + np.where(np.arange(count) >= eqv.LEAD + 2 * step_at - 1, step, 0.0)
+
+    # the pilot blocks alone are turned, from the mid-point ahead of each pilot to its centre
+    if pilot_turn is not None:
+        for k in range(len(kinds)):
+            if kinds[k] == eqv.KIND_PILOT:
+                phase[eqv.LEAD + 2 * k - 1:eqv.LEAD + 2 * k + 1] += pilot_turn
+
     noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
     stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
     states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
@@ -67,8 +74,15 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     fine = residual / 2 * 65536
     found = abs(coarse + fine) <= CAPTURE_LIMIT
     classes = [IGNORE if kind == eqv.KIND_PREAMBLE else CARE for kind in kinds]
+    if pilot_turn is not None:
+        classes = [IGNORE if kind != eqv.KIND_DATA else CARE for kind in kinds]
+
+    # a step is a slip when it rounds to a non-zero multiple of 2 pi / M
+    order = {eqv.MOD_QPSK: 4, eqv.MOD_8PSK: 8}[mod]
+    multiple = int(np.round(step / (2 * np.pi / order))) if step_at is not None else 0
+    offset = multiple * 8 // order
     slips = 0
-    if step_at is not None:
+    if multiple != 0:
         slips = 1
         snap = None
         blocks = []
@@ -87,7 +101,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
             classes[k] = IGNORE
     with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
         f.write(f"{int(found)} {5 if not found else 0} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
-                f"{kinds.count(eqv.KIND_DATA)}\n")
+                f"{kinds.count(eqv.KIND_DATA)} {offset}\n")
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
 
@@ -102,6 +116,16 @@ def main():
     make_case(out_dir, "slip1", eqv.MOD_8PSK, 100, 0.0, pilot_len=1, spacing=16, step_at=64 + 100, seed=7)
     make_case(out_dir, "clean", eqv.MOD_8PSK, -300, 0.0003, esn0_db=18.0, payload=1024, pilot_len=1, spacing=16,
               seed=8)
+
+    # QPSK: a 3 pi / 16 turn rounds to the 1/8-cycle sector at pi / 4 but to no multiple of pi / 2
+    make_case(out_dir, "qturn1", eqv.MOD_QPSK, 100, 0.0, payload=512, pilot_len=1, spacing=16,
+              pilot_turn=3 * np.pi / 16, seed=9)
+    make_case(out_dir, "qturn2", eqv.MOD_QPSK, 100, 0.0, payload=512, pilot_len=2, spacing=32,
+              pilot_turn=3 * np.pi / 16, seed=10)
+    make_case(out_dir, "qslip2", eqv.MOD_QPSK, 100, 0.0, pilot_len=2, spacing=32, step_at=64 + 100,
+              step=np.pi / 2, seed=11)
+    make_case(out_dir, "qslip1", eqv.MOD_QPSK, 100, 0.0, pilot_len=1, spacing=16, step_at=64 + 100,
+              step=np.pi / 2, seed=12)
 
 
 if __name__ == "__main__":

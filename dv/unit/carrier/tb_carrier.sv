@@ -418,6 +418,7 @@ module tb_carrier;
     integer slips;
     integer nsym;
     integer ndata;
+    integer offset;
     integer kind;
     integer truth;
     integer cls;
@@ -442,8 +443,8 @@ module tb_carrier;
         $display("FAIL %s: cannot open expectations", test);
         $fatal(1);
       end
-      n = $fscanf(fd, "%d %d %h %d %d %d", found, reason, fine, slips, nsym, ndata);
-      if (n != 6) fail("expectation header");
+      n = $fscanf(fd, "%d %d %h %d %d %d %d", found, reason, fine, slips, nsym, ndata, offset);
+      if (n != 7) fail("expectation header");
       fine_diff = {{16{end_fine[15]}}, end_fine} - {{16{fine[15]}}, fine};
       wrong = 0;
       not_slipped = 0;
@@ -452,7 +453,7 @@ module tb_carrier;
         if (found != 0 && k < strobe_count) begin
           if (got_kind[k] != kind) wrong = wrong + 1;
           if (cls == 0 && got_pos[k] != truth) wrong = wrong + 1;
-          if (cls == 1 && got_pos[k] != (truth + 1) % 8) not_slipped = not_slipped + 1;
+          if (cls == 1 && got_pos[k] != (truth + offset) % 8) not_slipped = not_slipped + 1;
         end
       end
       $fclose(fd);
