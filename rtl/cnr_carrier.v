@@ -349,7 +349,9 @@ module cnr_carrier #(
   reg signed [ WIDE-1:0] diag_prod;
   reg signed [ERR_W-1:0] err_reg;
   reg        [      1:0] sector_mode;
-  wire       [      1:0] amb_mode = loop10_reg[M_SEEDED] ? sector_mode : 2'd2;
+  // the known preamble fixes the absolute phase, so the seed and the ambiguity check both use 1/8-cycle
+  // sectors whatever the modulation
+  wire       [      1:0] amb_mode = 2'd2;
   wire       [      2:0] block_position;
   wire       [      2:0] amb_position;
 
