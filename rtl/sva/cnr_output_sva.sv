@@ -10,20 +10,36 @@ module cnr_output_sva #(
     input wire clk,
     input wire rst_n,
 
-    input wire                        sym_valid,
-    input wire                        sym_strobe,
-    input wire [     `CNR_KIND_W-1:0] sym_kind,
-    input wire                        sym_last,
-    input wire                        sym_end,
-    input wire                        m_axis_soft_tvalid,
-    input wire                        m_axis_soft_tready,
-    input wire [`CNR_SOFT_DATA_W-1:0] m_axis_soft_tdata,
-    input wire [`CNR_SOFT_USER_W-1:0] m_axis_soft_tuser,
-    input wire                        m_axis_soft_tlast,
-    input wire                        m_axis_desc_tvalid,
-    input wire                        m_axis_desc_tready,
-    input wire [     `CNR_DESC_W-1:0] m_axis_desc_tdata,
-    input wire                        rel_ready,
+    input wire                           sym_valid,
+    input wire                           sym_strobe,
+    input wire [        `CNR_KIND_W-1:0] sym_kind,
+    input wire                           sym_last,
+    input wire                           sym_end,
+    input wire                           m_axis_soft_tvalid,
+    input wire                           m_axis_soft_tready,
+    input wire [   `CNR_SOFT_DATA_W-1:0] m_axis_soft_tdata,
+    input wire [   `CNR_SOFT_USER_W-1:0] m_axis_soft_tuser,
+    input wire                           m_axis_soft_tlast,
+    input wire                           m_axis_desc_tvalid,
+    input wire                           m_axis_desc_tready,
+    input wire [        `CNR_DESC_W-1:0] m_axis_desc_tdata,
+    input wire                           rel_ready,
+    input wire                           ret_valid,
+    input wire                           ret_tlast,
+    input wire [         `CNR_OUT_W-1:0] ret_outcome,
+    input wire [         `CNR_RSN_W-1:0] ret_reason,
+    input wire                           ret_tlock,
+    input wire                           ret_clock,
+    input wire                           ret_frozen,
+    input wire [        `CNR_SLIP_W-1:0] ret_slips,
+    input wire [       `CNR_PHASE_W-1:0] ret_fine_freq,
+    input wire [    `CNR_FRAME_LO_W-1:0] ret_arrival_lo,
+    input wire [`CNR_ARRIVAL_FRAC_W-1:0] ret_arrival_frac,
+    input wire [       `CNR_COUNT_W-1:0] ret_count,
+    input wire                           ret_overflow,
+    input wire [       `CNR_COUNT_W-1:0] ret_erasures,
+    input wire                           ret_gap,
+    input wire                           ret_trunc,
 
     input wire                               s1_valid,
     input wire                               s1_launch,
@@ -58,6 +74,13 @@ module cnr_output_sva #(
   // nothing offered or taken in reset
   assert property (@(posedge clk) !rst_n |-> !m_axis_soft_tvalid && !m_axis_desc_tvalid && !rel_ready)
   else $error("port active in reset");
+
+  // a tlast report names the burst only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && ret_tlast |-> ret_outcome == `CNR_OUT_FOUND && ret_reason == `CNR_RSN_NONE &&
+      {ret_tlock, ret_clock, ret_frozen, ret_slips, ret_fine_freq, ret_arrival_lo, ret_arrival_frac, ret_count,
+       ret_overflow, ret_erasures, ret_gap, ret_trunc} == '0)
+  else $error("tlast report with non-zero status fields");
 
   // symbol record contract
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,6 +139,22 @@ bind cnr_output cnr_output_sva #(
     .m_axis_desc_tready(m_axis_desc_tready),
     .m_axis_desc_tdata (m_axis_desc_tdata),
     .rel_ready         (rel_ready),
+    .ret_valid         (ret_valid),
+    .ret_tlast         (ret_tlast),
+    .ret_outcome       (ret_outcome),
+    .ret_reason        (ret_reason),
+    .ret_tlock         (ret_tlock),
+    .ret_clock         (ret_clock),
+    .ret_frozen        (ret_frozen),
+    .ret_slips         (ret_slips),
+    .ret_fine_freq     (ret_fine_freq),
+    .ret_arrival_lo    (ret_arrival_lo),
+    .ret_arrival_frac  (ret_arrival_frac),
+    .ret_count         (ret_count),
+    .ret_overflow      (ret_overflow),
+    .ret_erasures      (ret_erasures),
+    .ret_gap           (ret_gap),
+    .ret_trunc         (ret_trunc),
     .s1_valid          (s1_valid_reg),
     .s1_launch         (s1_launch_reg),
     .s1_end            (s1_end_reg),

@@ -19,14 +19,17 @@ module cnr_timing_sva #(
     input wire                   tm_sym,
     input wire                   tm_sym_sel,
     input wire [`CNR_KIND_W-1:0] tm_kind,
+    input wire                   tm_known,
     input wire                   tm_pre_end,
     input wire                   tm_last,
     input wire [ `CNR_BST_W-1:0] tm_state,
     input wire                   tm_launch,
     input wire                   tm_abort,
+    input wire                   tm_gap,
     input wire                   tm_end,
     input wire [ `CNR_OUT_W-1:0] tm_outcome,
-    input wire [ `CNR_RSN_W-1:0] tm_reason
+    input wire [ `CNR_RSN_W-1:0] tm_reason,
+    input wire                   tm_tlock
 );
 
   localparam integer INDEX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
@@ -55,6 +58,12 @@ module cnr_timing_sva #(
       if (tm_launch) open[tm_index] <= 1'b1;
     end
   end
+
+  a_idle_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tm_valid |-> {tm_count, tm_sym, tm_sym_sel, tm_kind, tm_known, tm_pre_end, tm_last, tm_state, tm_launch,
+                     tm_abort, tm_gap, tm_end, tm_outcome, tm_reason, tm_tlock} == '0)
+  else $error("control fields not zero between records");
 
   a_launch_on_sample :
   assert property (@(posedge clk) disable iff (!rst_n) rp_valid && rp_launch |-> rp_sample_valid)
@@ -115,12 +124,15 @@ bind cnr_timing cnr_timing_sva #(
     .tm_sym         (tm_sym),
     .tm_sym_sel     (tm_sym_sel),
     .tm_kind        (tm_kind),
+    .tm_known       (tm_known),
     .tm_pre_end     (tm_pre_end),
     .tm_last        (tm_last),
     .tm_state       (tm_state),
     .tm_launch      (tm_launch),
     .tm_abort       (tm_abort),
+    .tm_gap         (tm_gap),
     .tm_end         (tm_end),
     .tm_outcome     (tm_outcome),
-    .tm_reason      (tm_reason)
+    .tm_reason      (tm_reason),
+    .tm_tlock       (tm_tlock)
 );

@@ -272,6 +272,7 @@ module tb_output;
   int trunc_bursts;
   int abort_beats;
   int bursts_checked;
+  int tlast_reports;
 
   task automatic fail(string message);
     if (errors < 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
@@ -641,6 +642,11 @@ module tb_output;
           if (!bursts[id].status_seen || bursts[id].status_cycle >= cycle)
             fail("tlast report before status");
           if (bursts[id].tlast_cycle >= cycle) fail("tlast report before the beat was taken");
+          if (ret_outcome != 0 || ret_reason != 0 || ret_tlock || ret_clock || ret_frozen ||
+              ret_slips != 0 || ret_fine_freq != 0 || ret_arrival_lo != 0 || ret_arrival_frac != 0 ||
+              ret_count != 0 || ret_overflow || ret_erasures != 0 || ret_gap || ret_trunc)
+            fail($sformatf("tlast report for carrier %0d with non-zero status fields", c));
+          tlast_reports++;
           in_flight[c]--;
         end
       end
@@ -986,6 +992,7 @@ module tb_output;
 
     // what each test must have exercised
     if (bursts_checked == 0 && test_name != "desc_packing") fail("no burst checked");
+    if (tlast_reports == 0 && test_name != "desc_packing") fail("no tlast report checked");
     if (test_name == "soft_free" && erasure_beats_total != 0) fail("erasures without backpressure");
     if (test_name == "soft_overflow" && overflow_bursts == 0) fail("no burst overflowed");
     if (test_name == "flush_mid_payload" && abort_beats == 0) fail("no abort beat");

@@ -492,6 +492,7 @@ module tb_timing;
         fail($sformatf("carrier %0d: no-signal burst ended %0d/%0d", c, tm_outcome, tm_reason));
       if (track[c].symbols != TIMEOUT)
         fail($sformatf("carrier %0d: timeout after %0d symbols", c, track[c].symbols));
+      if (tm_tlock) fail($sformatf("carrier %0d: timing lock on a burst missed for timing", c));
       missed_count++;
     end else if (b.kind == 2) begin
       bit in_payload = track[c].symbols >= b.length;
@@ -655,6 +656,19 @@ module tb_timing;
     end
   end
 
+  // control fields of the cycles between records
+  int idle_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && !tm_valid) begin
+      idle_checked++;
+      if (tm_count != 2'd0 || tm_sym || tm_sym_sel || tm_kind != 2'd0 || tm_known || tm_pre_end || tm_last ||
+          tm_state != 3'd0 || tm_launch || tm_abort || tm_gap || tm_end || tm_outcome != 2'd0 ||
+          tm_reason != 4'd0 || tm_tlock)
+        fail("control fields not zero between records");
+    end
+  end
+
   /* verilator lint_on BLKSEQ */
 
   task automatic run_stream();
@@ -749,8 +763,33 @@ module tb_timing;
         pre_wr_data = preamble[c][32*w+:32];
       end
     end
+
+    // table writes that must have no effect: words at or past MAX_PREAMBLE/32, carriers at or past
+    // NUM_CARRIERS, and data offered with the enable low, which stays on the port for the whole run
+    for (int c = 0; c < NC; c++) begin
+      for (int w = MAXPRE / 32; w < 8; w++) begin
+        @(negedge clk);
+        pre_wr_carrier = `CNR_CAR_W'(c);
+        pre_wr_word = 3'(w);
+        pre_wr_data = ~preamble[c][32*(w%(MAXPRE/32))+:32];
+      end
+      for (int w = 0; w < MAXPRE / 32; w++) begin
+        @(negedge clk);
+        pre_wr_carrier = `CNR_CAR_W'(NC + c);
+        pre_wr_word = 3'(w);
+        pre_wr_data = ~preamble[c][32*w+:32];
+      end
+    end
     @(negedge clk);
     pre_wr_en = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < MAXPRE / 32; w++) begin
+        @(negedge clk);
+        pre_wr_carrier = `CNR_CAR_W'(c);
+        pre_wr_word = 3'(w);
+        pre_wr_data = ~preamble[c][32*w+:32];
+      end
+    end
     if (case_name == "clean") run_interp();
     run_stream();
 
@@ -763,6 +802,7 @@ module tb_timing;
       if (k > burst_next[bursts[k].carrier])
         fail($sformatf("carrier %0d qidx %0d never launched", bursts[k].carrier, bursts[k].qidx));
     end
+    if (idle_checked == 0) fail("no cycle between records checked");
     if (case_name == "drift" && (span1 == 0 || span3 == 0))
       fail($sformatf("no symbol spanning 1 and 3 samples (%0d, %0d)", span1, span3));
     if (checked_arrival > 0) begin
