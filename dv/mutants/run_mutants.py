@@ -80,11 +80,19 @@ def main():
             return row, "killed", "killed"
         if code != 0:
             return row, "broken", "no kill (failed without a test verdict, see log)"
+        proof = pathlib.Path(__file__).resolve().parent / "equiv" / (ident + ".eqy")
+        if proof.exists():
+            result = subprocess.run([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
+                                     str(pathlib.Path(args.build) / "equiv")],
+                                    capture_output=True, text=True)
+            (work / "equiv.log").write_text(result.stdout + result.stderr)
+            if result.returncode == 0:
+                return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident
         if ident in waived:
             return row, "waived", "survived, waived: " + waived[ident]
         return row, "survived", "SURVIVED"
 
-    survivors, broken, killed = [], [], []
+    survivors, broken, killed, proved = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, verdict in pool.map(run, selected):
             ident, unit, kind, name, number, test = row[0], row[1], row[2], row[3], row[4], row[8]
@@ -93,10 +101,13 @@ def main():
                 killed.append(ident)
             elif status == "survived":
                 survivors.append(ident)
+            elif status == "proved":
+                proved.append(ident)
             elif status in ("broken", "gone"):
                 broken.append(ident)
 
-    print("mutants: %d killed, %d survived, %d without a verdict" % (len(killed), len(survivors), len(broken)))
+    print("mutants: %d killed, %d proved equivalent, %d survived, %d without a verdict"
+          % (len(killed), len(proved), len(survivors), len(broken)))
     return 1 if survivors or broken else 0
 
 

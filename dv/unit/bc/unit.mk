@@ -14,8 +14,8 @@ test-bc:
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -I$(RTL_DIR) \
 		--top-module tb_bc -Mdir $(BC_BUILD)/obj -o tb_bc $(BC_RTL) dv/unit/bc/tb_bc.sv \
 		> $(BC_BUILD)/build.log 2>&1 || (cat $(BC_BUILD)/build.log; exit 1)
-	$(BC_BUILD)/obj/tb_bc +verilator+rand+reset+2 +verilator+seed+7 | tee $(BC_BUILD)/run.log
-	! grep -q "^FAIL" $(BC_BUILD)/run.log
+	$(BC_BUILD)/obj/tb_bc +verilator+rand+reset+2 +verilator+seed+7 > $(BC_BUILD)/run.log 2>&1; \
+	  status=$$?; cat $(BC_BUILD)/run.log; test $$status -eq 0 && ! grep -q "^FAIL" $(BC_BUILD)/run.log
 
 formal-bc:
 	mkdir -p $(BC_FORMAL)
