@@ -71,23 +71,24 @@ of the output ring) and is not used here. Hold is not timed before layout.
 Results
 -------
 
-The whole block, ``make synth`` (units kept in place), 32 carriers:
+The whole block, ``make synth`` (units kept in place), 32 carriers. The first run was made on the RTL before
+the burst control and arrival changes below, the second on the current RTL:
 
-==================== ===========================
-item                 value
-==================== ===========================
-cells                438,649
-registers            104,994
-area                 149,939 um2 (macros included)
-worst slack          +2 ps (met)
-worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to ``div_rem_reg[5]``
-==================== ===========================
+==================== =========================================== ============================================
+item                 first run                                   current RTL
+==================== =========================================== ============================================
+cells                438,649                                     442,802
+registers            104,994                                     106,645
+area                 149,939 um2 (macros included)               150,690 um2 (macros included)
+worst slack          +2 ps (met)                                 -19 ps (missed)
+worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_timing/u_diff.s4_weight_reg`` to
+                     ``div_rem_reg[5]``                          ``s5_prod_reg`` (differentiator product)
+==================== =========================================== ============================================
 
-A second run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
-The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) gave 437,186 cells,
+The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
+The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
-``u_burst_ctrl.u_intake.i2_lead_low_reg``. Between the two runs only the build order differs. Both paths
-are within 5% of the period and are listed as failing below.
+``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the first RTL.
 
 Macros of the 32-carrier build:
 
@@ -122,7 +123,12 @@ output           23,484   5,751      +1        ``u_arb.beat_carrier_reg`` to the
 Failing paths
 -------------
 
-Both paths below miss the clock in at least one run. Neither lies on a per-carrier read-modify-write loop.
+The paths below missed the clock in at least one run. None lies on a per-carrier read-modify-write loop.
+
+Differentiator product in timing
+  From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg``, -19 ps in the whole-block run of the current RTL.
+  This is the stage of the arrival estimator's 8-tap differentiator that multiplies a sample by its weight.
+  It is not yet pipelined further.
 The output unit also has a path with under 1 ps to spare, from the
 arbiter's registered carrier to the read address of the end-record macros, which layout is likely to lose.
 
