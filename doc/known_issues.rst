@@ -1,0 +1,87 @@
+Known issues
+============
+
+Every failing test, missed target and missing feature is listed here with its reason. A failing test named in
+``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported, but does not fail the
+run. The figures name the make target that measured them.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Target
+     - Status
+   * - Detection of 32-symbol preambles at 3 dB (``make test-model-detect-32``)
+     - 70.0 % of bursts found in the reference model against 99 %. Most misses fail the carrier lock or the
+       capture check at the end of a 32-symbol preamble. 64- and 128-symbol preambles reach 99.7 % and 100 %.
+   * - Capture limit at 3 dB (``make test-model-capture``)
+     - At L = 64 and 3 dB, 0.5 % of bursts at +2.5 % and 2.5 % at -2.5 % are found instead of missed, because
+       the fine frequency estimate from the loop's phase has 0.09 to 0.12 % RMS error there. At 10 dB every
+       burst at 2.5 % is missed and every burst at 2.0 % found.
+   * - Implementation loss of 8PSK without pilots (``make test-model-loss-8psk``)
+     - SER 1.01e-2 at theory + 0.5 dB against 1e-2 in the reference model (with 1-symbol pilots every 16
+       symbols: 9.8e-3, met). QPSK meets the target with and without pilots.
+   * - 600 MHz at the slow corner (``make synth``)
+     - The current RTL misses by 19 ps by the layout estimate of synthesis, on the product stage of the timing
+       unit's differentiator (``u_timing/u_diff``). The first run, before the arrival estimator changes, met the
+       clock with 2 ps to spare. Two attempts were made. Layout has not been run.
+   * - Line coverage of the RTL (``make coverage``)
+     - 87.2 % of lines and 95.5 % of branches from the unit benches alone, against 90 %. The top-level tests
+       that fail end with a fatal error, after which the simulator writes no coverage data, so they add none.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reason
+   * - ``test-top-frequency_top``
+     - At 3 dB and +2 % the RTL's fine frequency is 637 against the model's 697 (2^-16 cycles per sample,
+       tolerance 8), and 20 soft values differ from the model by more than 1 LSB. The two fine-frequency
+       estimators take different inputs: the RTL fits the loop phase plus the rotated centre sample, the model
+       the loop phase plus the detector error.
+   * - ``test-top-isolation_top``
+     - Five soft values on carriers 17 and 22 differ from the model by 2 LSB. Carrier 13's outputs are
+       bit-identical alone and with 31 busy neighbours, which is what the test compares.
+   * - ``test-top-back_to_back_top``
+     - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
+       at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
+       (tolerance 8), and one of its soft values differs by 2 LSB.
+
+Missing features and weaknesses
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Status
+   * - Top-level RTL runs of the targets
+     - The arrival time over 2,000 bursts, detection per preamble length, the false-alarm count and the
+       implementation loss are measured in the reference model. In the RTL, the timing unit bench measures the
+       arrival time with its own stimulus and the acquisition unit bench counts false detections. No
+       top-level RTL run of these targets exists yet.
+   * - Window-to-descriptor proof (``make formal-bc``)
+     - Bounded model checking reaches depth 16, 13 cycles after reset at 4 carriers, which covers intake,
+       validation and early flushes but no launched burst. The unbounded proof did not finish within 20
+       minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
+       every simulation of burst control.
+   * - Place and route
+     - ``make pnr`` and the netlist checks of a release are not built.
+   * - Simulator runs of the tests
+     - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
+       of CI.
+   * - Late window at the open search head
+     - A window that ends late while it is the carrier's open search head still passes the evaluation head,
+       which then reads a first-sample word that was not written for that window. No test shows a wrong
+       descriptor from it.
+   * - Soft buffer size
+     - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
+       ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
