@@ -9,8 +9,8 @@ PYTHON ?= python3
 SHIPPED := 32 16 64
 LINT_VARIANTS := -GMAX_PREAMBLE=64 -GMAX_PREAMBLE=256 -GFF_TAPS=4
 
-.PHONY: all lint test elab formal mutants clean
-all: lint test elab
+.PHONY: all lint test elab formal signoff mutants clean
+all: lint test elab signoff
 
 lint:
 	@set -e; for n in $(SHIPPED); do \
@@ -28,6 +28,9 @@ test:
 
 formal:
 	@$(PYTHON) dv/run_tests.py --list dv/formal.txt --known dv/known_failures.txt --logs $(BUILD)/logs
+
+signoff:
+	@$(PYTHON) dv/run_tests.py --list dv/signoff.txt --known dv/known_failures.txt --logs $(BUILD)/logs
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
