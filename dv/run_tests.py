@@ -64,17 +64,18 @@ def main():
         if rc == 0:
             passed.append(target)
             note = " (listed as a known issue, now passes)" if target in known else ""
-            print("PASS %-28s %6.1f s%s" % (target, seconds, note))
+            print("PASS %-28s %6.1f s%s" % (target, seconds, note), flush=True)
         else:
             failed.append(target)
             if target in known:
-                print("FAIL %-28s %6.1f s known issue: %s" % (target, seconds, known[target]))
+                print("FAIL %-28s %6.1f s known issue: %s" % (target, seconds, known[target]), flush=True)
             else:
                 unexpected.append(target)
                 print("FAIL %-28s %6.1f s exit %s, log %s" % (target, seconds, rc, log))
                 tail = log.read_text().splitlines()[-15:]
                 for line in tail:
                     print("     | " + line)
+                sys.stdout.flush()
 
     if unexpected:
         print("failures not listed as known issues: " + " ".join(unexpected))
