@@ -129,8 +129,9 @@ Differentiator product in timing
   From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg``, -19 ps in the whole-block run of the current RTL.
   This is the stage of the arrival estimator's 8-tap differentiator that multiplies a sample by its weight.
   It is not yet pipelined further.
-The output unit also has a path with under 1 ps to spare, from the
-arbiter's registered carrier to the read address of the end-record macros, which layout is likely to lose.
+
+The output unit also has a path with under 1 ps to spare in the unit run, from the arbiter's registered
+carrier to the read address of the end-record macros, which layout is likely to lose.
 
 Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
