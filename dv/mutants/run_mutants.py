@@ -15,6 +15,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent / "equiv"))
+from prove import apply_row  # noqa: E402
+
 # a verdict of a test; a bench's report of a failed build is none
 KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b)|Assertion failed|watchdog", re.MULTILINE)
 
@@ -47,24 +50,12 @@ def main():
         return 1
 
     def run(row):
-        ident, unit, kind, name, number, operator, old, new, test = row
+        ident, test = row[0], row[8]
         work = pathlib.Path(args.build) / ident
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree("rtl", work / "rtl")
-        path = work / "rtl" / name
-        lines = path.read_text().splitlines(keepends=True)
-        index = int(number) - 1
-        if index >= len(lines) or lines[index].strip() != old:
-            # the line may have moved, within its file or to another file of the RTL
-            matches = [(p, i) for p in sorted((work / "rtl").glob("cnr_*.v"))
-                       for i, text in enumerate(p.read_text().splitlines()) if text.strip() == old]
-            if len(matches) != 1:
-                return row, "gone", "line gone"
-            path, index = matches[0]
-            lines = path.read_text().splitlines(keepends=True)
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + new + "\n"
-        path.write_text("".join(lines))
+        if not apply_row(row, work / "rtl"):
+            return row, "gone", "line gone"
         try:
             result = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + str(work / "rtl"),
                                      "BUILD=" + str(work / "build")],
