@@ -4,12 +4,20 @@
 A target passes when make exits 0. A target listed in the known-failures file
 still runs; its failure is reported but does not fail the run. A missing
 target, a crash or a time-out is a failure.
+
+Targets run in parallel. Top-level tests share one bench build per parameter
+set, so they run one after another in a single chain, beside the other targets.
 """
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
+
+SERIAL_PREFIXES = ("test-top-",)
 
 
 def read_list(path):
@@ -33,12 +41,39 @@ def read_known(path):
     return known
 
 
+def chains(targets):
+    serial = {prefix: [] for prefix in SERIAL_PREFIXES}
+    groups = []
+    for target in targets:
+        prefix = next((p for p in SERIAL_PREFIXES if target.startswith(p)), None)
+        if prefix is None:
+            groups.append([target])
+        else:
+            if not serial[prefix]:
+                groups.append(serial[prefix])
+            serial[prefix].append(target)
+    return groups
+
+
+def run_target(target, logs, timeout):
+    log = logs / (target + ".log")
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            rc = subprocess.run(["make", "--no-print-directory", target], stdout=out,
+                                stderr=subprocess.STDOUT, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        rc = "timeout"
+    return rc, time.time() - start, log
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", os.cpu_count() or 2)))
     args = parser.parse_args()
 
     targets = read_list(args.list)
@@ -49,34 +84,34 @@ def main():
         print("no tests listed in " + args.list)
         return 1
 
-    passed, failed, unexpected = [], [], []
-    for target in targets:
-        log = logs / (target + ".log")
-        start = time.time()
-        try:
-            with open(log, "w") as out:
-                rc = subprocess.run(["make", "--no-print-directory", target],
-                                    stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            rc = "timeout"
-        seconds = time.time() - start
-        if rc == 0:
-            passed.append(target)
-            note = " (listed as a known issue, now passes)" if target in known else ""
-            print("PASS %-28s %6.1f s%s" % (target, seconds, note), flush=True)
-        else:
-            failed.append(target)
-            if target in known:
+    results = {}
+    lock = threading.Lock()
+
+    def report(target, rc, seconds, log):
+        with lock:
+            results[target] = rc
+            if rc == 0:
+                note = " (listed as a known issue, now passes)" if target in known else ""
+                print("PASS %-28s %6.1f s%s" % (target, seconds, note), flush=True)
+            elif target in known:
                 print("FAIL %-28s %6.1f s known issue: %s" % (target, seconds, known[target]), flush=True)
             else:
-                unexpected.append(target)
                 print("FAIL %-28s %6.1f s exit %s, log %s" % (target, seconds, rc, log))
-                tail = log.read_text().splitlines()[-15:]
-                for line in tail:
+                for line in log.read_text(errors="replace").splitlines()[-15:]:
                     print("     | " + line)
                 sys.stdout.flush()
 
+    def run_chain(chain):
+        for target in chain:
+            report(target, *run_target(target, logs, args.timeout))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for future in [pool.submit(run_chain, chain) for chain in chains(targets)]:
+            future.result()
+
+    passed = [t for t in targets if results.get(t) == 0]
+    failed = [t for t in targets if results.get(t) != 0]
+    unexpected = [t for t in failed if t not in known]
     if unexpected:
         print("failures not listed as known issues: " + " ".join(unexpected))
     elif failed:
