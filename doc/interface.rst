@@ -130,6 +130,10 @@ A window ends aborted with reason LATE (12) in three cases: its start has alread
 search reaches it, its first candidate has passed before the carrier's previous window finishes, or its search
 result arrives after the replay has reached the burst's launch sample.
 
+A window that ends LATE because its start has passed is never searched. The carrier's candidate evaluation
+passes it in one visit after the window before it has finished, and a window whose first candidate falls on
+that visit also ends LATE.
+
 Burst processing
 ----------------
 

@@ -81,10 +81,6 @@ Missing features and weaknesses
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
-   * - Late window at the open search head
-     - A window that ends late while it is the carrier's open search head still passes the evaluation head,
-       which then reads a first-sample word that was not written for that window. No test shows a wrong
-       descriptor from it.
    * - Soft buffer size
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.

@@ -22,27 +22,62 @@ module cnr_bc_queue #(
     input  wire [                CIDX_W-1:0] vrd_carrier,
     input  wire [                   QBITS:0] vrd_ptr,
     input  wire                              vrd_ok,
-    output wire                              window_push,
-    output wire [          CIDX_W+QBITS-1:0] push_addr,
+    input  wire [          `CNR_FRAME_W-1:0] vrd_start_int,
+    input  wire [            `CNR_WIN_W-1:0] vrd_window,
+    input  wire [            `CNR_SEG_W-1:0] vrd_segments,
+
+    // burst parameters for the launch
+    input wire                     ln_valid,
+    input wire [       CIDX_W-1:0] ln_carrier,
+    input wire [        QBITS-1:0] ln_qidx,
+    input wire [   `CNR_MOD_W-1:0] ln_mod,
+    input wire [   `CNR_SEG_W-1:0] ln_segments,
+    input wire [   `CNR_PAY_W-1:0] ln_payload,
+    input wire [  `CNR_PLEN_W-1:0] ln_pilot_len,
+    input wire [`CNR_PSPACE_W-1:0] ln_pilot_space,
+    input wire [             15:0] ln_span,
 
     // heads of the matched-filter record's carrier
-    input  wire [      CIDX_W-1:0] mf_cidx,
-    output wire                    head_open_has,
-    output wire [       QBITS-1:0] head_open_pos,
-    output wire                    head_eval_has,
-    output wire                    head_demod_has,
-    output wire                    head_demod_found,
-    output wire                    head_demod_done,
-    output wire [       QBITS-1:0] head_demod_qidx,
-    output wire [CIDX_W+QBITS-1:0] mf_open_addr,
-    output wire [CIDX_W+QBITS-1:0] mf_eval_addr,
-    output wire [CIDX_W+QBITS-1:0] mf_demod_addr,
+    input  wire                mf_valid,
+    input  wire [  CIDX_W-1:0] mf_cidx,
+    output wire                head_open_has,
+    output wire [   QBITS-1:0] head_open_pos,
+    output wire                head_eval_has,
+    output wire                head_demod_has,
+    output wire                head_demod_found,
+    output wire                head_demod_done,
+    output wire [   QBITS-1:0] head_demod_qidx,
+
+    // head words, one cycle after the record
+    output wire [        QBITS-1:0] open_qidx,
+    output wire [ `CNR_FRAME_W-1:0] open_start,
+    output wire [        QBITS-1:0] eval_qidx,
+    output wire [   `CNR_WIN_W-1:0] eval_window,
+    output wire [   `CNR_SEG_W-1:0] eval_segments,
+    output wire [  `CNR_SNUM_W-1:0] eval_first,
+    output wire                     eval_first_late,
+    output wire [  `CNR_SNUM_W-1:0] demod_first,
+    output wire [   `CNR_MOD_W-1:0] demod_mod,
+    output wire [   `CNR_SEG_W-1:0] demod_segments,
+    output wire [   `CNR_PAY_W-1:0] demod_payload,
+    output wire [  `CNR_PLEN_W-1:0] demod_pilot_len,
+    output wire [`CNR_PSPACE_W-1:0] demod_pilot_space,
+    output wire [             15:0] demod_span,
+    output wire [  `CNR_CAND_W-1:0] demod_index,
+    output wire [  `CNR_FRAC_W-1:0] demod_frac,
+    output wire [ `CNR_PHASE_W-1:0] demod_freq,
+    output wire [  `CNR_GAIN_W-1:0] demod_gain,
 
     // search updates
-    input wire [CIDX_W-1:0] upd_carrier,
-    input wire              open_advance,
-    input wire              eval_advance,
-    input wire              demod_advance,
+    input wire [     CIDX_W-1:0] upd_carrier,
+    input wire                   open_advance,
+    input wire                   eval_advance,
+    input wire                   demod_advance,
+    input wire                   first_write,
+    input wire [      QBITS-1:0] first_pos,
+    input wire [      QBITS-1:0] first_qidx,
+    input wire [`CNR_SNUM_W-1:0] first_sample,
+    input wire                   first_late,
     input wire              open_late,
     input wire [ QBITS-1:0] open_late_qidx,
     input wire              eval_done,
@@ -57,6 +92,10 @@ module cnr_bc_queue #(
     input  wire                    res_valid,
     input  wire [CIDX_W+QBITS-1:0] res_addr,
     input  wire                    res_found,
+    input  wire [ `CNR_CAND_W-1:0] res_index,
+    input  wire [ `CNR_FRAC_W-1:0] res_frac,
+    input  wire [`CNR_PHASE_W-1:0] res_freq,
+    input  wire [ `CNR_GAIN_W-1:0] res_gain,
     output wire                    res_hit,
     input  wire                    ret_valid,
     input  wire                    ret_tlast,
@@ -98,6 +137,11 @@ module cnr_bc_queue #(
   localparam [1:0] POST_LAUNCHED = 2'd1;
   localparam [1:0] POST_TAIL = 2'd2;
   localparam [1:0] POST_RETIRED = 2'd3;
+
+  // first-sample word of a list position
+  localparam integer F_SAMPLE = 0;
+  localparam integer F_LATE = F_SAMPLE + `CNR_SNUM_W;
+  localparam integer FIRST_W = F_LATE + 1;
 
   integer c;
   genvar g;
@@ -149,8 +193,8 @@ module cnr_bc_queue #(
   wire vrd_flushed = (vrd_offset < flush_count_reg[vrd_carrier]) || flush_mask[vrd_carrier];
   wire [ADDR_W-1:0] vrd_addr = {vrd_carrier, vrd_ptr[QBITS-1:0]};
 
-  assign window_push = vrd_valid && vrd_ok && !vrd_flushed;
-  assign push_addr   = {vrd_carrier, window_tail_reg[vrd_carrier][QBITS-1:0]};
+  wire window_push = vrd_valid && vrd_ok && !vrd_flushed;
+  wire [ADDR_W-1:0] push_addr = {vrd_carrier, window_tail_reg[vrd_carrier][QBITS-1:0]};
 
   // heads of the record's carrier
   wire [PTR_W-1:0] mf_open_ptr = open_ptr_reg[mf_cidx];
@@ -159,12 +203,12 @@ module cnr_bc_queue #(
   wire mf_demod_pending = pending(
       mf_demod_ptr[QBITS-1:0], verdict_ptr_reg[mf_cidx], intake_ptr[mf_cidx]
   );
+  wire [ADDR_W-1:0] mf_open_addr = {mf_cidx, mf_open_ptr[QBITS-1:0]};
+  wire [ADDR_W-1:0] mf_eval_addr = {mf_cidx, mf_eval_ptr[QBITS-1:0]};
+  wire [ADDR_W-1:0] mf_demod_addr = {mf_cidx, mf_demod_ptr[QBITS-1:0]};
   wire [2:0] mf_demod_pre = pre_reg[mf_demod_addr];
   wire [1:0] mf_demod_post = post_reg[mf_demod_addr];
 
-  assign mf_open_addr = {mf_cidx, mf_open_ptr[QBITS-1:0]};
-  assign mf_eval_addr = {mf_cidx, mf_eval_ptr[QBITS-1:0]};
-  assign mf_demod_addr = {mf_cidx, mf_demod_ptr[QBITS-1:0]};
   assign head_open_has = (mf_open_ptr != window_tail_reg[mf_cidx]);
   assign head_open_pos = mf_open_ptr[QBITS-1:0];
   assign head_eval_has = (mf_eval_ptr != mf_open_ptr);
@@ -268,6 +312,106 @@ module cnr_bc_queue #(
       end
     end
   end
+
+  // window list, written at the verdict
+  cnr_ram_1r1w #(
+      .WIDTH (QBITS + `CNR_FRAME_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_open_ram (
+      .clk    (clk),
+      .rd_en  (mf_valid),
+      .rd_addr(mf_open_addr),
+      .rd_data({open_qidx, open_start}),
+      .wr_en  (window_push),
+      .wr_addr(push_addr),
+      .wr_data({vrd_ptr[QBITS-1:0], vrd_start_int})
+  );
+
+  cnr_ram_1r1w #(
+      .WIDTH (QBITS + `CNR_WIN_W + `CNR_SEG_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_eval_ram (
+      .clk    (clk),
+      .rd_en  (mf_valid),
+      .rd_addr(mf_eval_addr),
+      .rd_data({eval_qidx, eval_window, eval_segments}),
+      .wr_en  (window_push),
+      .wr_addr(push_addr),
+      .wr_data({vrd_ptr[QBITS-1:0], vrd_window, vrd_segments})
+  );
+
+  // first sample of each window, by list position and by entry
+  // a window that ends late at the open head writes its word with the late mark, because the
+  // evaluation head passes every position and must not take a stale word for a start
+  wire [FIRST_W-1:0] first_word;
+  wire [FIRST_W-1:0] eval_word;
+
+  assign first_word[F_SAMPLE+:`CNR_SNUM_W] = first_sample;
+  assign first_word[F_LATE] = first_late;
+  assign eval_first = eval_word[F_SAMPLE+:`CNR_SNUM_W];
+  assign eval_first_late = eval_word[F_LATE];
+
+  cnr_ram_1r1w #(
+      .WIDTH (FIRST_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_first_ram (
+      .clk    (clk),
+      .rd_en  (mf_valid),
+      .rd_addr(mf_eval_addr),
+      .rd_data(eval_word),
+      .wr_en  (first_write),
+      .wr_addr({upd_carrier, first_pos}),
+      .wr_data(first_word)
+  );
+
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_SNUM_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_first_entry_ram (
+      .clk    (clk),
+      .rd_en  (mf_valid),
+      .rd_addr(mf_demod_addr),
+      .rd_data(demod_first),
+      .wr_en  (first_write),
+      .wr_addr({upd_carrier, first_qidx}),
+      .wr_data(first_sample)
+  );
+
+  // burst parameters for the launch
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_MOD_W + `CNR_SEG_W + `CNR_PAY_W + `CNR_PLEN_W + `CNR_PSPACE_W + 16),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_launch_ram (
+      .clk(clk),
+      .rd_en(mf_valid),
+      .rd_addr(mf_demod_addr),
+      .rd_data({
+        demod_mod, demod_segments, demod_payload, demod_pilot_len, demod_pilot_space, demod_span
+      }),
+      .wr_en(ln_valid),
+      .wr_addr({ln_carrier, ln_qidx}),
+      .wr_data({ln_mod, ln_segments, ln_payload, ln_pilot_len, ln_pilot_space, ln_span})
+  );
+
+  // acquisition results
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_CAND_W + `CNR_FRAC_W + `CNR_PHASE_W + `CNR_GAIN_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_estimate_ram (
+      .clk    (clk),
+      .rd_en  (mf_valid),
+      .rd_addr(mf_demod_addr),
+      .rd_data({demod_index, demod_frac, demod_freq, demod_gain}),
+      .wr_en  (res_hit),
+      .wr_addr(res_addr),
+      .wr_data({res_index, res_frac, res_freq, res_gain})
+  );
 
   // entry words, later writers win as an entry moves on
   wire [ADDR_W-1:0] upd_demod_addr = {upd_carrier, demod_ptr_reg[upd_carrier][QBITS-1:0]};

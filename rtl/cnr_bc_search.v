@@ -36,6 +36,7 @@ module cnr_bc_search #(
     input wire [   `CNR_WIN_W-1:0] eval_window,
     input wire [   `CNR_SEG_W-1:0] eval_segments,
     input wire [  `CNR_SNUM_W-1:0] eval_first,
+    input wire                     eval_first_late,
     input wire [  `CNR_SNUM_W-1:0] demod_first,
     input wire [   `CNR_MOD_W-1:0] demod_mod,
     input wire [   `CNR_SEG_W-1:0] demod_segments,
@@ -62,6 +63,7 @@ module cnr_bc_search #(
     output wire [      QBITS-1:0] first_pos,
     output wire [      QBITS-1:0] first_qidx,
     output wire [`CNR_SNUM_W-1:0] first_sample,
+    output wire                   first_late,
     output wire                   open_late,
     output wire [      QBITS-1:0] open_late_qidx,
     output wire                   eval_done,
@@ -100,7 +102,16 @@ module cnr_bc_search #(
 
   localparam integer HALF_W = `CNR_FRAME_W / 2;
   localparam integer SNUM_W = `CNR_SNUM_W;
-  localparam integer CTX_W = 3 + 2 * SNUM_W + 1;
+
+  // search context fields
+  localparam integer S_OVL_END = 0;
+  localparam integer S_OVL_VALID = S_OVL_END + SNUM_W;
+  localparam integer S_GAP_SNUM = S_OVL_VALID + 1;
+  localparam integer S_GAP_ANY = S_GAP_SNUM + SNUM_W;
+  localparam integer S_STARTED = S_GAP_ANY + 1;
+  localparam integer S_ARMED = S_STARTED + 1;
+  localparam integer CTX_W = S_ARMED + 1;
+
   localparam [SNUM_W-1:0] DELAY = SEARCH_DELAY[SNUM_W-1:0];
   localparam [SNUM_W-1:0] DEPTH = REPLAY_DEPTH[SNUM_W-1:0];
   localparam [SNUM_W-1:0] LEAD = `CNR_LAUNCH_LEAD;
@@ -178,12 +189,12 @@ module cnr_bc_search #(
 
   wire [CIDX_W-1:0] p1_cidx = p1_carrier_reg[CIDX_W-1:0];
   wire [CTX_W-1:0] p1_ctx = stale_reg[p1_cidx] ? {CTX_W{1'b0}} : ctx_read;
-  wire p1_armed = p1_ctx[CTX_W-1];
-  wire p1_started = p1_ctx[CTX_W-2];
-  wire p1_gap_any = p1_ctx[CTX_W-3];
-  wire [SNUM_W-1:0] p1_gap_snum = p1_ctx[SNUM_W+SNUM_W:SNUM_W+1];
-  wire p1_ovl_valid = p1_ctx[SNUM_W];
-  wire [SNUM_W-1:0] p1_ovl_end = p1_ctx[SNUM_W-1:0];
+  wire p1_armed = p1_ctx[S_ARMED];
+  wire p1_started = p1_ctx[S_STARTED];
+  wire p1_gap_any = p1_ctx[S_GAP_ANY];
+  wire [SNUM_W-1:0] p1_gap_snum = p1_ctx[S_GAP_SNUM+:SNUM_W];
+  wire p1_ovl_valid = p1_ctx[S_OVL_VALID];
+  wire [SNUM_W-1:0] p1_ovl_end = p1_ctx[S_OVL_END+:SNUM_W];
 
   // stage 1 arithmetic
   wire [HALF_W:0] p1_open_low = {1'b0, p1_frame_reg[HALF_W-1:0]} - {1'b0, open_start[HALF_W-1:0]};
@@ -206,6 +217,7 @@ module cnr_bc_search #(
   reg p2_open_has_reg;
   reg [QBITS-1:0] p2_open_pos_reg;
   reg p2_eval_has_reg;
+  reg p2_eval_marked_reg;
   reg p2_demod_has_reg;
   reg p2_demod_found_reg;
   reg p2_demod_done_reg;
@@ -259,6 +271,7 @@ module cnr_bc_search #(
       p2_open_has_reg <= p1_open_has_reg;
       p2_open_pos_reg <= p1_open_pos_reg;
       p2_eval_has_reg <= p1_eval_has_reg;
+      p2_eval_marked_reg <= eval_first_late;
       p2_demod_has_reg <= p1_demod_has_reg;
       p2_demod_found_reg <= p1_demod_found_reg;
       p2_demod_done_reg <= p1_demod_done_reg;
@@ -312,7 +325,9 @@ module cnr_bc_search #(
   wire [7:0] p2_last_index = {p2_window_reg, 1'b0} - 1'b1;
   wire p2_index_neg = p2_index_reg[SNUM_W-1];
   wire p2_index_zero = (p2_index_reg == {SNUM_W{1'b0}});
-  wire p2_on_sample = p2_go && p2_eval_has_reg && p2_sample_valid_reg && !p2_index_neg;
+  wire p2_eval_pass = p2_go && p2_eval_has_reg && p2_eval_marked_reg;
+  wire p2_on_sample = p2_go && p2_eval_has_reg && !p2_eval_marked_reg && p2_sample_valid_reg &&
+      !p2_index_neg;
   wire p2_candidate = p2_on_sample && (p2_started_reg || p2_index_zero);
   wire p2_eval_late = p2_on_sample && !p2_started_reg && !p2_index_zero;
   wire p2_last = p2_candidate && (p2_index_reg[SNUM_W-1:8] == {(SNUM_W - 8) {1'b0}}) &&
@@ -344,23 +359,22 @@ module cnr_bc_search #(
                                                                 !p2_passed_neg_reg));
   wire [SNUM_W-1:0] p2_ovl_end_next = p2_launch ? p2_end_new_reg : p2_ovl_end_reg;
 
-  assign ctx_write = {
-    p2_armed_next,
-    p2_started_next,
-    p2_gap_any_next,
-    p2_gap_snum_next,
-    p2_ovl_valid_next,
-    p2_ovl_end_next
-  };
+  assign ctx_write[S_ARMED] = p2_armed_next;
+  assign ctx_write[S_STARTED] = p2_started_next;
+  assign ctx_write[S_GAP_ANY] = p2_gap_any_next;
+  assign ctx_write[S_GAP_SNUM+:SNUM_W] = p2_gap_snum_next;
+  assign ctx_write[S_OVL_VALID] = p2_ovl_valid_next;
+  assign ctx_write[S_OVL_END+:SNUM_W] = p2_ovl_end_next;
 
   assign upd_carrier = p2_cidx;
   assign open_advance = p2_open_now || p2_open_late;
-  assign eval_advance = p2_last || p2_eval_late;
+  assign eval_advance = p2_last || p2_eval_late || p2_eval_pass;
   assign demod_advance = p2_launch || p2_overlap || p2_passed || p2_skip;
-  assign first_write = p2_open_now;
+  assign first_write = p2_open_now || p2_open_late;
   assign first_pos = p2_open_pos_reg;
   assign first_qidx = p2_open_qidx_reg;
   assign first_sample = p2_snum_reg;
+  assign first_late = p2_open_late;
   assign open_late = p2_open_late;
   assign open_late_qidx = p2_open_qidx_reg;
   assign eval_done = p2_last;

@@ -124,7 +124,6 @@ module cnr_burst_ctrl #(
   localparam integer QBITS = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
   localparam integer PTR_W = QBITS + 1;
   localparam integer ADDR_W = CIDX_W + QBITS;
-  localparam integer ENTRIES = NUM_CARRIERS * QUEUE_DEPTH;
   localparam integer FOOT_HALF = 5;
   localparam integer GAP_HOLD_W = 11;
 
@@ -227,9 +226,7 @@ module cnr_burst_ctrl #(
       .rng_tag          (rng_tag)
   );
 
-  wire window_push;
   wire [ADDR_W-1:0] vrd_addr = {vrd_carrier, vrd_ptr[QBITS-1:0]};
-  wire [ADDR_W-1:0] push_addr;
 
   // heads of the matched-filter record's carrier
   wire [CIDX_W-1:0] mf_cidx = mf_carrier[CIDX_W-1:0];
@@ -240,9 +237,6 @@ module cnr_burst_ctrl #(
   wire head_demod_found;
   wire head_demod_done;
   wire [QBITS-1:0] head_demod_qidx;
-  wire [ADDR_W-1:0] mf_open_addr;
-  wire [ADDR_W-1:0] mf_eval_addr;
-  wire [ADDR_W-1:0] mf_demod_addr;
 
   // window list words
   wire [QBITS-1:0] open_qidx;
@@ -251,6 +245,7 @@ module cnr_burst_ctrl #(
   wire [`CNR_WIN_W-1:0] eval_window;
   wire [`CNR_SEG_W-1:0] eval_segments;
   wire [`CNR_SNUM_W-1:0] eval_first;
+  wire eval_first_late;
   wire [`CNR_SNUM_W-1:0] demod_first;
   wire [`CNR_MOD_W-1:0] demod_mod;
   wire [`CNR_SEG_W-1:0] demod_segments;
@@ -272,6 +267,7 @@ module cnr_burst_ctrl #(
   wire [QBITS-1:0] first_pos;
   wire [QBITS-1:0] first_qidx;
   wire [`CNR_SNUM_W-1:0] first_sample;
+  wire first_late;
   wire open_late;
   wire [QBITS-1:0] open_late_qidx;
   wire eval_done;
@@ -319,6 +315,7 @@ module cnr_burst_ctrl #(
       .eval_window      (eval_window),
       .eval_segments    (eval_segments),
       .eval_first       (eval_first),
+      .eval_first_late  (eval_first_late),
       .demod_first      (demod_first),
       .demod_mod        (demod_mod),
       .demod_segments   (demod_segments),
@@ -341,6 +338,7 @@ module cnr_burst_ctrl #(
       .first_pos        (first_pos),
       .first_qidx       (first_qidx),
       .first_sample     (first_sample),
+      .first_late       (first_late),
       .open_late        (open_late),
       .open_late_qidx   (open_late_qidx),
       .eval_done        (eval_done),
@@ -405,8 +403,19 @@ module cnr_burst_ctrl #(
       .vrd_carrier        (vrd_carrier),
       .vrd_ptr            (vrd_ptr),
       .vrd_ok             (vrd_ok),
-      .window_push        (window_push),
-      .push_addr          (push_addr),
+      .vrd_start_int      (vrd_start_int),
+      .vrd_window         (vrd_window),
+      .vrd_segments       (vrd_segments),
+      .ln_valid           (ln_valid),
+      .ln_carrier         (ln_carrier),
+      .ln_qidx            (ln_qidx),
+      .ln_mod             (ln_mod),
+      .ln_segments        (ln_segments),
+      .ln_payload         (ln_payload),
+      .ln_pilot_len       (ln_pilot_len),
+      .ln_pilot_space     (ln_pilot_space),
+      .ln_span            (ln_span),
+      .mf_valid           (mf_valid),
       .mf_cidx            (mf_cidx),
       .head_open_has      (head_open_has),
       .head_open_pos      (head_open_pos),
@@ -415,13 +424,33 @@ module cnr_burst_ctrl #(
       .head_demod_found   (head_demod_found),
       .head_demod_done    (head_demod_done),
       .head_demod_qidx    (head_demod_qidx),
-      .mf_open_addr       (mf_open_addr),
-      .mf_eval_addr       (mf_eval_addr),
-      .mf_demod_addr      (mf_demod_addr),
+      .open_qidx          (open_qidx),
+      .open_start         (open_start),
+      .eval_qidx          (eval_qidx),
+      .eval_window        (eval_window),
+      .eval_segments      (eval_segments),
+      .eval_first         (eval_first),
+      .eval_first_late    (eval_first_late),
+      .demod_first        (demod_first),
+      .demod_mod          (demod_mod),
+      .demod_segments     (demod_segments),
+      .demod_payload      (demod_payload),
+      .demod_pilot_len    (demod_pilot_len),
+      .demod_pilot_space  (demod_pilot_space),
+      .demod_span         (demod_span),
+      .demod_index        (demod_index),
+      .demod_frac         (demod_frac),
+      .demod_freq         (demod_freq),
+      .demod_gain         (demod_gain),
       .upd_carrier        (upd_carrier),
       .open_advance       (open_advance),
       .eval_advance       (eval_advance),
       .demod_advance      (demod_advance),
+      .first_write        (first_write),
+      .first_pos          (first_pos),
+      .first_qidx         (first_qidx),
+      .first_sample       (first_sample),
+      .first_late         (first_late),
       .open_late          (open_late),
       .open_late_qidx     (open_late_qidx),
       .eval_done          (eval_done),
@@ -434,6 +463,10 @@ module cnr_burst_ctrl #(
       .res_valid          (res_valid),
       .res_addr           (res_addr),
       .res_found          (res_found),
+      .res_index          (res_index),
+      .res_frac           (res_frac),
+      .res_freq           (res_freq),
+      .res_gain           (res_gain),
       .res_hit            (res_hit),
       .ret_valid          (ret_valid),
       .ret_tlast          (ret_tlast),
@@ -452,96 +485,6 @@ module cnr_burst_ctrl #(
       .head_acq_ok        (head_acq_ok),
       .head_gap           (head_gap),
       .report_qidx_flat   (report_qidx_flat)
-  );
-
-  // window list, written at the verdict
-  cnr_ram_1r1w #(
-      .WIDTH (QBITS + `CNR_FRAME_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_open_ram (
-      .clk    (clk),
-      .rd_en  (mf_valid),
-      .rd_addr(mf_open_addr),
-      .rd_data({open_qidx, open_start}),
-      .wr_en  (window_push),
-      .wr_addr(push_addr),
-      .wr_data({vrd_ptr[QBITS-1:0], vrd_start_int})
-  );
-
-  cnr_ram_1r1w #(
-      .WIDTH (QBITS + `CNR_WIN_W + `CNR_SEG_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_eval_ram (
-      .clk    (clk),
-      .rd_en  (mf_valid),
-      .rd_addr(mf_eval_addr),
-      .rd_data({eval_qidx, eval_window, eval_segments}),
-      .wr_en  (window_push),
-      .wr_addr(push_addr),
-      .wr_data({vrd_ptr[QBITS-1:0], vrd_window, vrd_segments})
-  );
-
-  // first sample of each window, by list position and by entry
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_SNUM_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_first_ram (
-      .clk    (clk),
-      .rd_en  (mf_valid),
-      .rd_addr(mf_eval_addr),
-      .rd_data(eval_first),
-      .wr_en  (first_write),
-      .wr_addr({upd_carrier, first_pos}),
-      .wr_data(first_sample)
-  );
-
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_SNUM_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_first_entry_ram (
-      .clk    (clk),
-      .rd_en  (mf_valid),
-      .rd_addr(mf_demod_addr),
-      .rd_data(demod_first),
-      .wr_en  (first_write),
-      .wr_addr({upd_carrier, first_qidx}),
-      .wr_data(first_sample)
-  );
-
-  // burst parameters for the launch
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_MOD_W + `CNR_SEG_W + `CNR_PAY_W + `CNR_PLEN_W + `CNR_PSPACE_W + 16),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_launch_ram (
-      .clk(clk),
-      .rd_en(mf_valid),
-      .rd_addr(mf_demod_addr),
-      .rd_data({
-        demod_mod, demod_segments, demod_payload, demod_pilot_len, demod_pilot_space, demod_span
-      }),
-      .wr_en(ln_valid),
-      .wr_addr({ln_carrier, ln_qidx}),
-      .wr_data({ln_mod, ln_segments, ln_payload, ln_pilot_len, ln_pilot_space, ln_span})
-  );
-
-  // acquisition results
-  cnr_ram_1r1w #(
-      .WIDTH (`CNR_CAND_W + `CNR_FRAC_W + `CNR_PHASE_W + `CNR_GAIN_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ADDR_W)
-  ) u_estimate_ram (
-      .clk    (clk),
-      .rd_en  (mf_valid),
-      .rd_addr(mf_demod_addr),
-      .rd_data({demod_index, demod_frac, demod_freq, demod_gain}),
-      .wr_en  (res_hit),
-      .wr_addr(res_addr),
-      .wr_data({res_index, res_frac, res_freq, res_gain})
   );
 
   cnr_bc_release #(

@@ -5,6 +5,7 @@ cnr_mf_sva.sv
 cnr_replay_sva.sv
 cnr_acq_sva.sv
 cnr_burst_ctrl_sva.sv
+cnr_bc_queue_sva.sv
 cnr_eq_sva.sv
 cnr_carrier_sva.sv
 cnr_output_sva.sv

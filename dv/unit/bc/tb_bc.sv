@@ -1065,6 +1065,34 @@ module tb_bc;
     finish_test();
     total_errors += errors;
 
+    // a window that ends late at the open search head, after a reset that leaves the first-sample
+    // words of the list positions from before it; sample numbers restart at 0 after each reset
+    // as the ingest's do, so the stale word of position 1 lies ahead of the samples that follow
+    begin_test("late_open_head");
+    reset_all();
+    snum[5] = 0;
+    wait_frames(2);
+    send_simple(5, 300, 2, 10, 0, 0, id);
+    send_simple(5, 400, 2, 10, 0, 0, id);
+    drain(2000);
+    reset_all();
+    snum[5] = 0;
+    wait_frames(2);
+    test_base = longint'(frame_index);
+    send_simple(5, 40, 2, 10, 0, 0, id);
+    send_simple(5, 44, 2, 10, 1, 0, id);
+    send_simple(5, 100, 2, 10, 1, 1, id);
+    while (longint'(mf_frame) < test_base + 36) @(posedge clk);
+    idle[5] = 1;
+    while (longint'(mf_frame) < test_base + 50) @(posedge clk);
+    idle[5] = 0;
+    drain(3000);
+    for (int i = test_first; i < wins.size(); i++)
+    if (wins[i].tag == tag_next - 2 && wins[i].exp_reason != `CNR_RSN_LATE)
+      fail("window behind the idle span is not late at the open head");
+    finish_test();
+    total_errors += errors;
+
     if (total_errors == 0 && checks > 0 && descriptors > 0) begin
       $display("bench done: %0d checks, %0d descriptors", checks, descriptors);
       $finish;

@@ -1,11 +1,12 @@
 BC_RTL := $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_fifo.v \
 	$(RTL_DIR)/cnr_bc_intake.v $(RTL_DIR)/cnr_bc_queue.v $(RTL_DIR)/cnr_bc_search.v $(RTL_DIR)/cnr_bc_release.v \
-	$(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv
+	$(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv $(RTL_DIR)/sva/cnr_bc_queue_sva.sv
 BC_BUILD := $(BUILD)/unit/bc
 BC_FORMAL := $(BUILD)/formal/bc
 BC_FORMAL_RTL := $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_fifo.v \
 	$(RTL_DIR)/cnr_bc_intake.v $(RTL_DIR)/cnr_bc_queue.v $(RTL_DIR)/cnr_bc_search.v \
-	$(RTL_DIR)/cnr_bc_release.v $(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv
+	$(RTL_DIR)/cnr_bc_release.v $(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv \
+	$(RTL_DIR)/sva/cnr_bc_queue_sva.sv
 
 .PHONY: test-bc formal-bc
 
