@@ -94,29 +94,6 @@ module cnr_regs #(
   localparam [3:0] WORD_LIMIT = PRE_WORDS[3:0];
   localparam [6:0] ETA_LIMIT = ETA_ENTRIES[6:0];
 
-  // reset values of the loop parameters, in the register encodings
-  localparam [`CNR_SHIFT_W-1:0] RESET_DC_SHIFT = 4'd12;
-  localparam [`CNR_SHIFT_W-1:0] RESET_HIST_SHIFT = 4'd5;
-  localparam [15:0] RESET_MIN_LEAD = 16'd16;
-  localparam [`CNR_PHASE_W-1:0] RESET_CAPTURE = 16'd737;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KP_ACQ = 16'd1311;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KI_ACQ = 16'd1594;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KP_TRK = 16'd328;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_TM_KI_TRK = 16'd210;
-  localparam [15:0] RESET_TM_LOCK = 16'd32768;
-  localparam [`CNR_TIMEOUT_W-1:0] RESET_TM_TIMEOUT = 12'd48;
-  localparam [`CNR_SHIFT_W-1:0] RESET_LMS_MU_TRAIN = 4'd7;
-  localparam [`CNR_SHIFT_W-1:0] RESET_LMS_MU_DD = 4'd8;
-  localparam [15:0] RESET_TRAIN_THR = 16'd16384;
-  localparam [15:0] RESET_FREEZE_HI = 16'd19661;
-  localparam [15:0] RESET_FREEZE_LO = 16'd16384;
-  localparam [`CNR_TIMEOUT_W-1:0] RESET_TRAIN_TIMEOUT = 12'd128;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KP_ACQ = 16'd417;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KI_ACQ = 16'd1335;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KP_TRK = 16'd313;
-  localparam [`CNR_GAIN_CFG_W-1:0] RESET_CR_KI_TRK = 16'd801;
-  localparam [15:0] RESET_CR_LOCK = 16'd26214;
-
   localparam [`CNR_ETA_W*ETA_MAX_ENTRIES-1:0] ETA_TABLE = `CNR_ETA_RESET;
 
   // addresses
@@ -128,25 +105,6 @@ module cnr_regs #(
   localparam [15:0] ADDR_COUNT_HI = 16'h0014;
   localparam [15:0] ADDR_LOAD_LO = 16'h0018;
   localparam [15:0] ADDR_LOAD_HI = 16'h001C;
-  localparam [15:0] ADDR_SHIFTS = 16'h0020;
-  localparam [15:0] ADDR_MIN_LEAD = 16'h0024;
-  localparam [15:0] ADDR_CAPTURE = 16'h0028;
-  localparam [15:0] ADDR_TM_KP_ACQ = 16'h0030;
-  localparam [15:0] ADDR_TM_KI_ACQ = 16'h0034;
-  localparam [15:0] ADDR_TM_KP_TRK = 16'h0038;
-  localparam [15:0] ADDR_TM_KI_TRK = 16'h003C;
-  localparam [15:0] ADDR_TM_LOCK = 16'h0040;
-  localparam [15:0] ADDR_TM_TIMEOUT = 16'h0044;
-  localparam [15:0] ADDR_LMS_MU = 16'h0048;
-  localparam [15:0] ADDR_TRAIN_THR = 16'h004C;
-  localparam [15:0] ADDR_FREEZE_HI = 16'h0050;
-  localparam [15:0] ADDR_FREEZE_LO = 16'h0054;
-  localparam [15:0] ADDR_TRAIN_TIMEOUT = 16'h0058;
-  localparam [15:0] ADDR_CR_KP_ACQ = 16'h0060;
-  localparam [15:0] ADDR_CR_KI_ACQ = 16'h0064;
-  localparam [15:0] ADDR_CR_KP_TRK = 16'h0068;
-  localparam [15:0] ADDR_CR_KI_TRK = 16'h006C;
-  localparam [15:0] ADDR_CR_LOCK = 16'h0070;
   localparam [15:0] ADDR_STAT_DROPS = 16'h0080;
   localparam [15:0] ADDR_STAT_COMMANDS = 16'h0084;
   localparam [15:0] ADDR_STAT_FOUND = 16'h0088;
@@ -198,33 +156,15 @@ module cnr_regs #(
   reg     [                             15:0] count_hi_reg;
   reg     [                             31:0] load_lo_reg;
   reg     [                             15:0] load_hi_reg;
-  reg     [                 `CNR_SHIFT_W-1:0] dc_shift_reg;
-  reg     [                 `CNR_SHIFT_W-1:0] hist_shift_reg;
-  reg     [                             15:0] min_lead_reg;
-  reg     [                 `CNR_PHASE_W-1:0] capture_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] tm_kp_acq_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] tm_ki_acq_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] tm_kp_trk_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] tm_ki_trk_reg;
-  reg     [                             15:0] tm_lock_reg;
-  reg     [               `CNR_TIMEOUT_W-1:0] tm_timeout_reg;
-  reg     [                 `CNR_SHIFT_W-1:0] mu_train_reg;
-  reg     [                 `CNR_SHIFT_W-1:0] mu_dd_reg;
-  reg     [                             15:0] train_thr_reg;
-  reg     [                             15:0] freeze_hi_reg;
-  reg     [                             15:0] freeze_lo_reg;
-  reg     [               `CNR_TIMEOUT_W-1:0] train_timeout_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] cr_kp_acq_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] cr_ki_acq_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] cr_kp_trk_reg;
-  reg     [              `CNR_GAIN_CFG_W-1:0] cr_ki_trk_reg;
-  reg     [                             15:0] cr_lock_reg;
   reg     [       `CNR_ETA_W*ETA_ENTRIES-1:0] eta_reg;
   reg     [                 NUM_CARRIERS-1:0] enable_reg;
   reg     [               2*NUM_CARRIERS-1:0] rolloff_reg;
   reg     [`CNR_PILOT_PAT_W*NUM_CARRIERS-1:0] pilot_pat_reg;
   reg     [                  PRE_ENTRIES-1:0] pre_written_reg;
   reg     [                             31:0] stat_reg           [0:NUM_STATS-1];
+  wire                                        loop_wr_hit;
+  wire                                        loop_rd_hit;
+  wire    [                             31:0] loop_rd_value;
 
   // request pulses
   reg                                         counter_load_reg;
@@ -312,11 +252,7 @@ module cnr_regs #(
       case (wr_addr_reg)
         ADDR_CONTROL:
         wr_ok = !(wr_data_reg[1] && !wr_data_reg[2] && ({1'b0, wr_data_reg[13:8]} >= CAR_LIMIT));
-        ADDR_LOAD_LO, ADDR_LOAD_HI, ADDR_SHIFTS, ADDR_MIN_LEAD, ADDR_CAPTURE: wr_ok = 1'b1;
-        ADDR_TM_KP_ACQ, ADDR_TM_KI_ACQ, ADDR_TM_KP_TRK, ADDR_TM_KI_TRK: wr_ok = 1'b1;
-        ADDR_TM_LOCK, ADDR_TM_TIMEOUT, ADDR_LMS_MU: wr_ok = 1'b1;
-        ADDR_TRAIN_THR, ADDR_FREEZE_HI, ADDR_FREEZE_LO, ADDR_TRAIN_TIMEOUT: wr_ok = 1'b1;
-        ADDR_CR_KP_ACQ, ADDR_CR_KI_ACQ, ADDR_CR_KP_TRK, ADDR_CR_KI_TRK, ADDR_CR_LOCK: wr_ok = 1'b1;
+        ADDR_LOAD_LO, ADDR_LOAD_HI: wr_ok = 1'b1;
         ADDR_STAT_DROPS: stat_clear[STAT_DROPS] = 1'b1;
         ADDR_STAT_COMMANDS: stat_clear[STAT_COMMANDS] = 1'b1;
         ADDR_STAT_FOUND: stat_clear[STAT_FOUND] = 1'b1;
@@ -325,7 +261,7 @@ module cnr_regs #(
         ADDR_STAT_OVERFLOWS: stat_clear[STAT_OVERFLOWS] = 1'b1;
         default: wr_ok = 1'b0;
       endcase
-      if (stat_clear != {NUM_STATS{1'b0}}) begin
+      if (stat_clear != {NUM_STATS{1'b0}} || loop_wr_hit) begin
         wr_ok = 1'b1;
       end
     end
@@ -353,27 +289,6 @@ module cnr_regs #(
       pre_wr_en_reg <= 1'b0;
       load_lo_reg <= 32'd0;
       load_hi_reg <= 16'd0;
-      dc_shift_reg <= RESET_DC_SHIFT;
-      hist_shift_reg <= RESET_HIST_SHIFT;
-      min_lead_reg <= RESET_MIN_LEAD;
-      capture_reg <= RESET_CAPTURE;
-      tm_kp_acq_reg <= RESET_TM_KP_ACQ;
-      tm_ki_acq_reg <= RESET_TM_KI_ACQ;
-      tm_kp_trk_reg <= RESET_TM_KP_TRK;
-      tm_ki_trk_reg <= RESET_TM_KI_TRK;
-      tm_lock_reg <= RESET_TM_LOCK;
-      tm_timeout_reg <= RESET_TM_TIMEOUT;
-      mu_train_reg <= RESET_LMS_MU_TRAIN;
-      mu_dd_reg <= RESET_LMS_MU_DD;
-      train_thr_reg <= RESET_TRAIN_THR;
-      freeze_hi_reg <= RESET_FREEZE_HI;
-      freeze_lo_reg <= RESET_FREEZE_LO;
-      train_timeout_reg <= RESET_TRAIN_TIMEOUT;
-      cr_kp_acq_reg <= RESET_CR_KP_ACQ;
-      cr_ki_acq_reg <= RESET_CR_KI_ACQ;
-      cr_kp_trk_reg <= RESET_CR_KP_TRK;
-      cr_ki_trk_reg <= RESET_CR_KI_TRK;
-      cr_lock_reg <= RESET_CR_LOCK;
       eta_reg <= ETA_TABLE[`CNR_ETA_W*ETA_ENTRIES-1:0];
       enable_reg <= {NUM_CARRIERS{1'b1}};
       rolloff_reg <= {NUM_CARRIERS{2'd2}};
@@ -408,31 +323,6 @@ module cnr_regs #(
             counter_load_reg <= 1'b1;
           end
           ADDR_LOAD_HI: load_hi_reg <= wr_data_reg[15:0];
-          ADDR_SHIFTS: begin
-            dc_shift_reg   <= wr_data_reg[3:0];
-            hist_shift_reg <= wr_data_reg[11:8];
-          end
-          ADDR_MIN_LEAD: min_lead_reg <= wr_data_reg[15:0];
-          ADDR_CAPTURE: capture_reg <= wr_data_reg[15:0];
-          ADDR_TM_KP_ACQ: tm_kp_acq_reg <= wr_data_reg[15:0];
-          ADDR_TM_KI_ACQ: tm_ki_acq_reg <= wr_data_reg[15:0];
-          ADDR_TM_KP_TRK: tm_kp_trk_reg <= wr_data_reg[15:0];
-          ADDR_TM_KI_TRK: tm_ki_trk_reg <= wr_data_reg[15:0];
-          ADDR_TM_LOCK: tm_lock_reg <= wr_data_reg[15:0];
-          ADDR_TM_TIMEOUT: tm_timeout_reg <= wr_data_reg[11:0];
-          ADDR_LMS_MU: begin
-            mu_train_reg <= wr_data_reg[3:0];
-            mu_dd_reg <= wr_data_reg[11:8];
-          end
-          ADDR_TRAIN_THR: train_thr_reg <= wr_data_reg[15:0];
-          ADDR_FREEZE_HI: freeze_hi_reg <= wr_data_reg[15:0];
-          ADDR_FREEZE_LO: freeze_lo_reg <= wr_data_reg[15:0];
-          ADDR_TRAIN_TIMEOUT: train_timeout_reg <= wr_data_reg[11:0];
-          ADDR_CR_KP_ACQ: cr_kp_acq_reg <= wr_data_reg[15:0];
-          ADDR_CR_KI_ACQ: cr_ki_acq_reg <= wr_data_reg[15:0];
-          ADDR_CR_KP_TRK: cr_kp_trk_reg <= wr_data_reg[15:0];
-          ADDR_CR_KI_TRK: cr_ki_trk_reg <= wr_data_reg[15:0];
-          ADDR_CR_LOCK: cr_lock_reg <= wr_data_reg[15:0];
           default: ;
         endcase
 
@@ -550,25 +440,6 @@ module cnr_regs #(
         ADDR_COUNT_HI: rd_value = {16'd0, count_hi_reg};
         ADDR_LOAD_LO: rd_value = load_lo_reg;
         ADDR_LOAD_HI: rd_value = {16'd0, load_hi_reg};
-        ADDR_SHIFTS: rd_value = {20'd0, hist_shift_reg, 4'd0, dc_shift_reg};
-        ADDR_MIN_LEAD: rd_value = {16'd0, min_lead_reg};
-        ADDR_CAPTURE: rd_value = {16'd0, capture_reg};
-        ADDR_TM_KP_ACQ: rd_value = {16'd0, tm_kp_acq_reg};
-        ADDR_TM_KI_ACQ: rd_value = {16'd0, tm_ki_acq_reg};
-        ADDR_TM_KP_TRK: rd_value = {16'd0, tm_kp_trk_reg};
-        ADDR_TM_KI_TRK: rd_value = {16'd0, tm_ki_trk_reg};
-        ADDR_TM_LOCK: rd_value = {16'd0, tm_lock_reg};
-        ADDR_TM_TIMEOUT: rd_value = {20'd0, tm_timeout_reg};
-        ADDR_LMS_MU: rd_value = {20'd0, mu_dd_reg, 4'd0, mu_train_reg};
-        ADDR_TRAIN_THR: rd_value = {16'd0, train_thr_reg};
-        ADDR_FREEZE_HI: rd_value = {16'd0, freeze_hi_reg};
-        ADDR_FREEZE_LO: rd_value = {16'd0, freeze_lo_reg};
-        ADDR_TRAIN_TIMEOUT: rd_value = {20'd0, train_timeout_reg};
-        ADDR_CR_KP_ACQ: rd_value = {16'd0, cr_kp_acq_reg};
-        ADDR_CR_KI_ACQ: rd_value = {16'd0, cr_ki_acq_reg};
-        ADDR_CR_KP_TRK: rd_value = {16'd0, cr_kp_trk_reg};
-        ADDR_CR_KI_TRK: rd_value = {16'd0, cr_ki_trk_reg};
-        ADDR_CR_LOCK: rd_value = {16'd0, cr_lock_reg};
         ADDR_STAT_DROPS: rd_value = stat_reg[STAT_DROPS];
         ADDR_STAT_COMMANDS: rd_value = stat_reg[STAT_COMMANDS];
         ADDR_STAT_FOUND: rd_value = stat_reg[STAT_FOUND];
@@ -577,6 +448,10 @@ module cnr_regs #(
         ADDR_STAT_OVERFLOWS: rd_value = stat_reg[STAT_OVERFLOWS];
         default: rd_ok = 1'b0;
       endcase
+      if (loop_rd_hit) begin
+        rd_ok = 1'b1;
+        rd_value = loop_rd_value;
+      end
     end else begin
       rd_ok = 1'b0;
     end
@@ -615,6 +490,40 @@ module cnr_regs #(
     end
   end
 
+  // loop parameters, thresholds and shifts
+  cnr_regs_loop u_loop (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_en            (wr_pend_reg && wr_ok),
+      .wr_addr          (wr_addr_reg),
+      .wr_data          (wr_data_reg[15:0]),
+      .rd_addr          (rd_addr_reg),
+      .wr_hit           (loop_wr_hit),
+      .rd_hit           (loop_rd_hit),
+      .rd_value         (loop_rd_value),
+      .cfg_dc_shift     (cfg_dc_shift),
+      .cfg_hist_shift   (cfg_hist_shift),
+      .cfg_min_lead     (cfg_min_lead),
+      .cfg_capture_limit(cfg_capture_limit),
+      .cfg_tm_kp_acq    (cfg_tm_kp_acq),
+      .cfg_tm_ki_acq    (cfg_tm_ki_acq),
+      .cfg_tm_kp_trk    (cfg_tm_kp_trk),
+      .cfg_tm_ki_trk    (cfg_tm_ki_trk),
+      .cfg_tm_lock_thr  (cfg_tm_lock_thr),
+      .cfg_tm_timeout   (cfg_tm_timeout),
+      .cfg_lms_mu_train (cfg_lms_mu_train),
+      .cfg_lms_mu_dd    (cfg_lms_mu_dd),
+      .cfg_train_thr    (cfg_train_thr),
+      .cfg_freeze_hi    (cfg_freeze_hi),
+      .cfg_freeze_lo    (cfg_freeze_lo),
+      .cfg_train_timeout(cfg_train_timeout),
+      .cfg_cr_kp_acq    (cfg_cr_kp_acq),
+      .cfg_cr_ki_acq    (cfg_cr_ki_acq),
+      .cfg_cr_kp_trk    (cfg_cr_kp_trk),
+      .cfg_cr_ki_trk    (cfg_cr_ki_trk),
+      .cfg_cr_lock_thr  (cfg_cr_lock_thr)
+  );
+
   // preamble copy for read back
   assign pre_rd_addr = rd_carrier * PRE_WORDS[PRE_ADDR_W-1:0] + {{(PRE_ADDR_W - WORD_W) {1'b0}}, rd_word};
   assign pre_wr_addr = wr_carrier * PRE_WORDS[PRE_ADDR_W-1:0] + {{(PRE_ADDR_W - WORD_W) {1'b0}}, wr_word};
@@ -649,26 +558,5 @@ module cnr_regs #(
   assign cfg_rolloff = rolloff_reg;
   assign cfg_pilot_pat = pilot_pat_reg;
   assign cfg_eta = eta_reg;
-  assign cfg_dc_shift = dc_shift_reg;
-  assign cfg_hist_shift = hist_shift_reg;
-  assign cfg_min_lead = min_lead_reg;
-  assign cfg_tm_kp_acq = tm_kp_acq_reg;
-  assign cfg_tm_ki_acq = tm_ki_acq_reg;
-  assign cfg_tm_kp_trk = tm_kp_trk_reg;
-  assign cfg_tm_ki_trk = tm_ki_trk_reg;
-  assign cfg_tm_lock_thr = tm_lock_reg;
-  assign cfg_tm_timeout = tm_timeout_reg;
-  assign cfg_lms_mu_train = mu_train_reg;
-  assign cfg_lms_mu_dd = mu_dd_reg;
-  assign cfg_train_thr = train_thr_reg;
-  assign cfg_freeze_hi = freeze_hi_reg;
-  assign cfg_freeze_lo = freeze_lo_reg;
-  assign cfg_train_timeout = train_timeout_reg;
-  assign cfg_cr_kp_acq = cr_kp_acq_reg;
-  assign cfg_cr_ki_acq = cr_ki_acq_reg;
-  assign cfg_cr_kp_trk = cr_kp_trk_reg;
-  assign cfg_cr_ki_trk = cr_ki_trk_reg;
-  assign cfg_cr_lock_thr = cr_lock_reg;
-  assign cfg_capture_limit = capture_reg;
 
 endmodule

@@ -4,6 +4,7 @@ cnr_ram_1r1w.v
 cnr_ram_sp.v
 cnr_context_ram.v
 cnr_fifo.v
+cnr_regs_loop.v
 cnr_regs.v
 cnr_ingest.v
 cnr_mf.v
