@@ -85,7 +85,7 @@ Missing features and weaknesses
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
    * - Reads past the end of an array
-     - The synthesis read check (``make elab``) warns of four indexed reads whose index can pass the end of
-       the array: two gain tables in ``cnr_acq_est.v`` and the early context word and window padding in
-       ``cnr_eq.v``. Simulation would give X there and a netlist any value. No test has shown a wrong result
-       from them, and they are not yet clamped or sized to a power of two.
+     - The synthesis read check (``make elab``) warns of two indexed reads whose index can pass the end of
+       the array: the early context word and window padding in ``cnr_eq.v``. Simulation would give X there
+       and a netlist any value. No test has shown a wrong result from them, and they are not yet clamped or
+       sized to a power of two.

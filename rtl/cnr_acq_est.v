@@ -53,7 +53,9 @@ module cnr_acq_est #(
   localparam [`CNR_FRAC_W:0] HALF_WIDE = HALF_SAMPLE[`CNR_FRAC_W:0];
   localparam integer TOP = S_W + (S_W % 2);
   localparam integer HALF_W = 4;
-  localparam integer RSQRT_ENTRIES = 96;
+  localparam integer RSQRT_ENTRIES = 128;
+  localparam integer SCALE_ENTRIES = 1 << `CNR_SEG_W;
+  localparam integer SCALE_FILLED = 33;
   localparam integer TABLE_W = 16;
   localparam integer SIDE_W = `CNR_CAR_W + `CNR_QIDX_W + 1 + `CNR_CAND_W + 2 * S_W + T_W;
 
@@ -63,7 +65,8 @@ module cnr_acq_est #(
     end
   endgenerate
 
-  // round(2^15 / sqrt(m)) at the centre of each 1/32 step of m in [1, 4)
+  // round(2^15 / sqrt(m)) at the centre of each 1/32 step of m in [1, 5)
+  // the normalised mantissa keeps the index below 96, the rest fills the table to the index range
   function [RSQRT_ENTRIES*TABLE_W-1:0] rsqrt_table;
     input integer entries;
     integer entry;
@@ -88,14 +91,15 @@ module cnr_acq_est #(
   endfunction
 
   // round(1024 sqrt(56 K)), since S - E is 56 K |a|^2 on average
-  function [33*TABLE_W-1:0] scale_table;
+  // validation keeps K at or below 32, so the entries above stay zero
+  function [SCALE_ENTRIES*TABLE_W-1:0] scale_table;
     input integer entries;
     integer segments;
     integer bit_index;
     reg [63:0] root;
     reg [63:0] trial;
     begin
-      scale_table = {33 * TABLE_W{1'b0}};
+      scale_table = {SCALE_ENTRIES * TABLE_W{1'b0}};
       for (segments = 1; segments < entries; segments = segments + 1) begin
         root = 64'd0;
         for (bit_index = TABLE_W; bit_index >= 0; bit_index = bit_index - 1) begin
@@ -110,7 +114,7 @@ module cnr_acq_est #(
   endfunction
 
   localparam [RSQRT_ENTRIES*TABLE_W-1:0] RSQRT = rsqrt_table(RSQRT_ENTRIES);
-  localparam [33*TABLE_W-1:0] SCALE = scale_table(33);
+  localparam [SCALE_ENTRIES*TABLE_W-1:0] SCALE = scale_table(SCALE_FILLED);
 
   // valid and side fields
   reg         [                LATENCY-1:0] valid_pipe_reg;

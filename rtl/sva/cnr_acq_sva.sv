@@ -16,6 +16,8 @@ module cnr_acq_sva #(
     input wire                     srch_last,
     input wire [   `CNR_SEG_W-1:0] srch_segments,
     input wire [  `CNR_CAND_W-1:0] srch_index,
+    input wire                     est_valid,
+    input wire [   `CNR_SEG_W-1:0] est_segments,
     input wire                     res_valid,
     input wire [   `CNR_CAR_W-1:0] res_carrier,
     input wire [  `CNR_QIDX_W-1:0] res_qidx,
@@ -103,6 +105,12 @@ module cnr_acq_sva #(
       open_window[srch_carrier[CAR_W-1:0]] && srch_index == next_index[srch_carrier[CAR_W-1:0]])
   else $error("candidate %0d of carrier %0d out of order", srch_index, srch_carrier);
 
+  // the estimator's scale table is filled only for the segment counts that validation lets through
+  a_est_segments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_valid |-> est_segments >= `CNR_SEG_W'(4) && est_segments <= `CNR_SEG_W'(MAX_PREAMBLE / 8))
+  else $error("estimator takes %0d segments", est_segments);
+
   a_res_known :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !$isunknown(
       {
@@ -161,6 +169,8 @@ bind cnr_acq cnr_acq_sva #(
     .srch_last      (srch_last),
     .srch_segments  (srch_segments),
     .srch_index     (srch_index),
+    .est_valid      (end_valid),
+    .est_segments   (end_segments),
     .res_valid      (res_valid),
     .res_carrier    (res_carrier),
     .res_qidx       (res_qidx),
