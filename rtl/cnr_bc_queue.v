@@ -77,7 +77,6 @@ module cnr_bc_queue #(
     input wire [      QBITS-1:0] first_pos,
     input wire [      QBITS-1:0] first_qidx,
     input wire [`CNR_SNUM_W-1:0] first_sample,
-    input wire                   first_late,
     input wire              open_late,
     input wire [ QBITS-1:0] open_late_qidx,
     input wire              eval_done,
@@ -349,7 +348,7 @@ module cnr_bc_queue #(
   wire [FIRST_W-1:0] eval_word;
 
   assign first_word[F_SAMPLE+:`CNR_SNUM_W] = first_sample;
-  assign first_word[F_LATE] = first_late;
+  assign first_word[F_LATE] = open_late;
   assign eval_first = eval_word[F_SAMPLE+:`CNR_SNUM_W];
   assign eval_first_late = eval_word[F_LATE];
 

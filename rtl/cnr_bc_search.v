@@ -63,7 +63,6 @@ module cnr_bc_search #(
     output wire [      QBITS-1:0] first_pos,
     output wire [      QBITS-1:0] first_qidx,
     output wire [`CNR_SNUM_W-1:0] first_sample,
-    output wire                   first_late,
     output wire                   open_late,
     output wire [      QBITS-1:0] open_late_qidx,
     output wire                   eval_done,
@@ -374,7 +373,6 @@ module cnr_bc_search #(
   assign first_pos = p2_open_pos_reg;
   assign first_qidx = p2_open_qidx_reg;
   assign first_sample = p2_snum_reg;
-  assign first_late = p2_open_late;
   assign open_late = p2_open_late;
   assign open_late_qidx = p2_open_qidx_reg;
   assign eval_done = p2_last;

@@ -267,7 +267,6 @@ module cnr_burst_ctrl #(
   wire [QBITS-1:0] first_pos;
   wire [QBITS-1:0] first_qidx;
   wire [`CNR_SNUM_W-1:0] first_sample;
-  wire first_late;
   wire open_late;
   wire [QBITS-1:0] open_late_qidx;
   wire eval_done;
@@ -338,7 +337,6 @@ module cnr_burst_ctrl #(
       .first_pos        (first_pos),
       .first_qidx       (first_qidx),
       .first_sample     (first_sample),
-      .first_late       (first_late),
       .open_late        (open_late),
       .open_late_qidx   (open_late_qidx),
       .eval_done        (eval_done),
@@ -450,7 +448,6 @@ module cnr_burst_ctrl #(
       .first_pos          (first_pos),
       .first_qidx         (first_qidx),
       .first_sample       (first_sample),
-      .first_late         (first_late),
       .open_late          (open_late),
       .open_late_qidx     (open_late_qidx),
       .eval_done          (eval_done),
