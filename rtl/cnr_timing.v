@@ -406,7 +406,7 @@ module cnr_timing #(
     s2_ev_mu_reg <= c1_ev_mu;
   end
 
-  // derivative for the preamble strobe of the previous sample
+  // derivative for the preamble strobe of the previous sample, stage 12
   wire signed [DER_W-1:0] der_i;
   wire signed [DER_W-1:0] der_q;
 
@@ -947,31 +947,27 @@ module cnr_timing #(
       .out_pass    (lock_pass13)
   );
 
-  // stage 11: derivative sums of the previous sample's preamble strobe
-  reg signed  [D_W-1:0] s12_d_i_reg;
-  reg signed  [D_W-1:0] s12_d_q_reg;
+  // stage 12: derivative sums of the previous sample's preamble strobe
   reg signed  [D_W-1:0] s13_d_i_reg;
   reg signed  [D_W-1:0] s13_d_q_reg;
-  wire signed [D_W-1:0] d11_i;
-  wire signed [D_W-1:0] d11_q;
+  wire signed [D_W-1:0] d12_i;
+  wire signed [D_W-1:0] d12_q;
   wire signed [D_W-1:0] der_i_wide;
   wire signed [D_W-1:0] der_q_wide;
 
-  assign d11_i = arr_pipe[11][D_W+ACC_W+RPOS_W+MU_W+4*LO_W+EVENT_W+:D_W];
-  assign d11_q = arr_pipe[11][ACC_W+RPOS_W+MU_W+4*LO_W+EVENT_W+:D_W];
+  assign d12_i = arr_pipe[12][D_W+ACC_W+RPOS_W+MU_W+4*LO_W+EVENT_W+:D_W];
+  assign d12_q = arr_pipe[12][ACC_W+RPOS_W+MU_W+4*LO_W+EVENT_W+:D_W];
   assign der_i_wide = {{(D_W - DER_W) {der_i[DER_W-1]}}, der_i};
   assign der_q_wide = {{(D_W - DER_W) {der_q[DER_W-1]}}, der_q};
 
   always @(posedge clk) begin
-    if (flag_pipe[11][F_EV_CONSUME]) begin
-      s12_d_i_reg <= flag_pipe[11][F_EV_BIT] ? d11_i - der_i_wide : d11_i + der_i_wide;
-      s12_d_q_reg <= flag_pipe[11][F_EV_BIT] ? d11_q - der_q_wide : d11_q + der_q_wide;
+    if (flag_pipe[12][F_EV_CONSUME]) begin
+      s13_d_i_reg <= flag_pipe[12][F_EV_BIT] ? d12_i - der_i_wide : d12_i + der_i_wide;
+      s13_d_q_reg <= flag_pipe[12][F_EV_BIT] ? d12_q - der_q_wide : d12_q + der_q_wide;
     end else begin
-      s12_d_i_reg <= d11_i;
-      s12_d_q_reg <= d11_q;
+      s13_d_i_reg <= d12_i;
+      s13_d_q_reg <= d12_q;
     end
-    s13_d_i_reg <= s12_d_i_reg;
-    s13_d_q_reg <= s12_d_q_reg;
   end
 
   // stage 13: context write-back

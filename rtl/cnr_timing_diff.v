@@ -20,6 +20,8 @@ module cnr_timing_diff #(
   localparam integer TERM_W = 32;
   localparam integer WEIGHT_ACC_W = 34;
   localparam integer PROD_W = 2 * SW;
+  localparam integer HALF_W = SW / 2;
+  localparam integer PART_W = SW + HALF_W + 1;
   localparam integer SUM_W = PROD_W + 3;
   localparam signed [WEIGHT_ACC_W-1:0] WEIGHT_ROUND = 1 <<< (MU_W - 1);
   localparam signed [SUM_W-1:0] OUT_ROUND = 1 <<< (DIFF_FRAC - 1);
@@ -44,11 +46,13 @@ module cnr_timing_diff #(
   reg signed [WEIGHT_ACC_W-1:0] s4_weight_acc[0:DIFF_TAPS-1];
   reg signed [SW-1:0] s4_weight_reg[0:DIFF_TAPS-1];
 
-  // stage 5: products, stages 6 to 8: adder tree
-  reg signed [PROD_W-1:0] s5_prod_reg[0:2*DIFF_TAPS-1];
-  reg signed [SUM_W-1:0] s6_sum_reg[0:7];
-  reg signed [SUM_W-1:0] s7_sum_reg[0:3];
-  reg signed [SUM_W-1:0] s8_sum_reg[0:1];
+  // stage 5: partial products, stage 6: products, stages 7 to 9: adder tree
+  reg signed [PART_W-1:0] s5_high_reg[0:2*DIFF_TAPS-1];
+  reg signed [PART_W-1:0] s5_low_reg[0:2*DIFF_TAPS-1];
+  reg signed [PROD_W-1:0] s6_prod_reg[0:2*DIFF_TAPS-1];
+  reg signed [SUM_W-1:0] s7_sum_reg[0:7];
+  reg signed [SUM_W-1:0] s8_sum_reg[0:3];
+  reg signed [SUM_W-1:0] s9_sum_reg[0:1];
 
   // window delayed to the product stage
   reg [8*2*SW-1:0] window_reg[1:4];
@@ -84,18 +88,25 @@ module cnr_timing_diff #(
       s4_weight_reg[j] <= saturate_weight(s4_weight_acc[j]);
     end
 
+    // a full 16x16 product misses the clock here, so each weight is split into a signed high byte and an
+    // unsigned low byte and the two partial products are added in the next stage
     for (j = 0; j < 2 * DIFF_TAPS; j = j + 1) begin
-      s5_prod_reg[j] <= $signed(window_reg[4][j*SW+:SW]) * s4_weight_reg[j/2];
+      s5_high_reg[j] <= $signed(window_reg[4][j*SW+:SW]) * $signed(s4_weight_reg[j/2][SW-1:HALF_W]);
+      s5_low_reg[j]  <= $signed(window_reg[4][j*SW+:SW]) * $signed({1'b0, s4_weight_reg[j/2][HALF_W-1:0]});
+    end
+
+    for (j = 0; j < 2 * DIFF_TAPS; j = j + 1) begin
+      s6_prod_reg[j] <= (part_widen(s5_high_reg[j]) <<< HALF_W) + part_widen(s5_low_reg[j]);
     end
 
     for (j = 0; j < 8; j = j + 1) begin
-      s6_sum_reg[j] <= widen(s5_prod_reg[j]) + widen(s5_prod_reg[j+8]);
+      s7_sum_reg[j] <= widen(s6_prod_reg[j]) + widen(s6_prod_reg[j+8]);
     end
     for (j = 0; j < 4; j = j + 1) begin
-      s7_sum_reg[j] <= s6_sum_reg[j] + s6_sum_reg[j+4];
+      s8_sum_reg[j] <= s7_sum_reg[j] + s7_sum_reg[j+4];
     end
     for (j = 0; j < 2; j = j + 1) begin
-      s8_sum_reg[j] <= s7_sum_reg[j] + s7_sum_reg[j+2];
+      s9_sum_reg[j] <= s8_sum_reg[j] + s8_sum_reg[j+2];
     end
 
     out_i <= out_full_i[DIFF_FRAC+OUT_W-1:DIFF_FRAC];
@@ -122,8 +133,8 @@ module cnr_timing_diff #(
     window_reg[4] <= window_reg[3];
   end
 
-  assign out_full_i = s8_sum_reg[0] + OUT_ROUND;
-  assign out_full_q = s8_sum_reg[1] + OUT_ROUND;
+  assign out_full_i = s9_sum_reg[0] + OUT_ROUND;
+  assign out_full_q = s9_sum_reg[1] + OUT_ROUND;
 
   function automatic signed [SW-1:0] saturate_weight(input signed [WEIGHT_ACC_W-1:0] value);
     begin
@@ -131,6 +142,12 @@ module cnr_timing_diff #(
       else if (value < $signed({{(WEIGHT_ACC_W - SW) {1'b1}}, MIN_WEIGHT}))
         saturate_weight = MIN_WEIGHT;
       else saturate_weight = value[SW-1:0];
+    end
+  endfunction
+
+  function automatic signed [PROD_W-1:0] part_widen(input signed [PART_W-1:0] value);
+    begin
+      part_widen = {{(PROD_W - PART_W) {value[PART_W-1]}}, value};
     end
   endfunction
 

@@ -7,6 +7,8 @@ module tb_timing;
   localparam int MAXPRE = 128;
   localparam int SW = `CNR_SAMPLE_W;
   localparam int TIMEOUT = 48;
+  localparam int FARROW_LATENCY = 5;
+  localparam int DIFF_LATENCY = 10;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -102,7 +104,7 @@ module tb_timing;
       expect_f.push_back({dw[0][15:0], dw[1][15:0], dw[2][15:0], dw[3][15:0]});
       @(posedge clk);
       #0.1;
-      if (expect_f.size() > 4) begin
+      if (expect_f.size() >= FARROW_LATENCY) begin
         logic [63:0] e;
         e = expect_f.pop_front();
         count++;
@@ -159,7 +161,7 @@ module tb_timing;
       expect_d.push_back({dw[17][20:0], dw[18][20:0]});
       @(posedge clk);
       #0.1;
-      if (expect_d.size() > 8) begin
+      if (expect_d.size() >= DIFF_LATENCY) begin
         logic [41:0] e;
         e = expect_d.pop_front();
         count++;
