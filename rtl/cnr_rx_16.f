@@ -29,6 +29,9 @@ cnr_timing_nco.v
 cnr_timing_arrival.v
 cnr_timing_seq.v
 cnr_timing_lock.v
+cnr_timing_line.v
+cnr_timing_loop.v
+cnr_timing_estimator.v
 cnr_timing.v
 cnr_eq_slicer.v
 cnr_eq_ffsum.v

@@ -1,17 +1,29 @@
 `include "cnr_defs.vh"
 
 module cnr_timing_seq #(
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer CAR_W = 5,
+    parameter integer WORD_BITS = 2,
     parameter integer MU_W = 15,
     parameter integer KPRE_W = 9,
-    parameter integer SYMS_W = `CNR_TIMEOUT_W,
-    parameter integer SEQ_W = 1 + 2 + KPRE_W + 1 + `CNR_PLEN_W + `CNR_PAY_W + `CNR_PSPACE_W + SYMS_W +
-        `CNR_SEG_W + `CNR_PAY_W + `CNR_PLEN_W + `CNR_PSPACE_W + `CNR_MOD_W +
-    `CNR_QIDX_W
+    parameter integer SYMS_W = `CNR_TIMEOUT_W
 ) (
     input wire clk,
+    input wire rst_n,
 
-    // carrier state and strobes of the visit
-    input wire [           SEQ_W-1:0] in_seq,
+    // visit, stage 0
+    input wire                  in_valid,
+    input wire [CAR_W-1:0] in_carrier,
+
+    // context write, stage 4
+    input wire                  wr_en,
+    input wire [CAR_W-1:0] wr_carrier,
+
+    // burst fields of the visit, stage 1
+    output wire [ WORD_BITS-1:0] s1_word_index,
+    output wire [`CNR_SEG_W-1:0] s1_segments,
+
+    // carrier state and strobes of the visit, stage 3
     input wire                        in_lock,
     input wire [                 1:0] nco_count,
     input wire                        nco_first_sym,
@@ -54,14 +66,61 @@ module cnr_timing_seq #(
     output wire [`CNR_QIDX_W-1:0] burst_qidx,
     output wire [ `CNR_MOD_W-1:0] burst_mod,
     output wire [ `CNR_PAY_W-1:0] burst_payload,
-    output wire [ `CNR_SEG_W-1:0] burst_segments,
-
-    // carrier state after the visit, one stage later
-    output reg [SEQ_W-1:0] out_seq
+    output wire [ `CNR_SEG_W-1:0] burst_segments
 );
 
+  localparam integer LEAD_W = 2;
+
+  // context fields
+  localparam integer SEQ_QIDX = 0;
+  localparam integer SEQ_MOD = SEQ_QIDX + `CNR_QIDX_W;
+  localparam integer SEQ_PILOT_SPACE = SEQ_MOD + `CNR_MOD_W;
+  localparam integer SEQ_PILOT_LEN = SEQ_PILOT_SPACE + `CNR_PSPACE_W;
+  localparam integer SEQ_PAYLOAD = SEQ_PILOT_LEN + `CNR_PLEN_W;
+  localparam integer SEQ_SEGMENTS = SEQ_PAYLOAD + `CNR_PAY_W;
+  localparam integer SEQ_SYM_COUNT = SEQ_SEGMENTS + `CNR_SEG_W;
+  localparam integer SEQ_BLOCK_LEFT = SEQ_SYM_COUNT + SYMS_W;
+  localparam integer SEQ_DATA_LEFT = SEQ_BLOCK_LEFT + `CNR_PSPACE_W;
+  localparam integer SEQ_PILOT_INDEX = SEQ_DATA_LEFT + `CNR_PAY_W;
+  localparam integer SEQ_IN_PILOT = SEQ_PILOT_INDEX + `CNR_PLEN_W;
+  localparam integer SEQ_KPRE = SEQ_IN_PILOT + 1;
+  localparam integer SEQ_LEAD = SEQ_KPRE + KPRE_W;
+  localparam integer SEQ_ACTIVE = SEQ_LEAD + LEAD_W;
+  localparam integer SEQ_W = SEQ_ACTIVE + 1;
+
+  wire [SEQ_W-1:0] seq_rd;
+  reg  [SEQ_W-1:0] seq_next;
+  reg  [SEQ_W-1:0] seq_wr_reg;
+
+  cnr_context_ram #(
+      .WIDTH       (SEQ_W),
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CAR_W)
+  ) u_seq_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (in_valid),
+      .rd_carrier(in_carrier),
+      .rd_data   (seq_rd),
+      .wr_en     (wr_en),
+      .wr_carrier(wr_carrier),
+      .wr_data   (seq_wr_reg)
+  );
+
+  // the preamble word of the next symbol is read at stage 1
+  assign s1_word_index = seq_rd[SEQ_KPRE+5+:WORD_BITS];
+  assign s1_segments = seq_rd[SEQ_SEGMENTS+:`CNR_SEG_W];
+
+  reg [SEQ_W-1:0] s2_seq_reg;
+  reg [SEQ_W-1:0] s3_seq_reg;
+
+  always @(posedge clk) begin
+    s2_seq_reg <= seq_rd;
+    s3_seq_reg <= s2_seq_reg;
+  end
+
   wire s3_active;
-  wire [1:0] s3_lead;
+  wire [LEAD_W-1:0] s3_lead;
   wire [KPRE_W-1:0] s3_kpre;
   wire s3_in_pilot;
   wire [`CNR_PLEN_W-1:0] s3_pilot_index;
@@ -75,8 +134,20 @@ module cnr_timing_seq #(
   wire [`CNR_MOD_W-1:0] s3_mod;
   wire [`CNR_QIDX_W-1:0] s3_qidx;
 
-  assign {s3_active, s3_lead, s3_kpre, s3_in_pilot, s3_pilot_index, s3_data_left, s3_block_left, s3_sym_count,
-          s3_segments, s3_payload, s3_pilot_len, s3_pilot_space, s3_mod, s3_qidx} = in_seq;
+  assign s3_active = s3_seq_reg[SEQ_ACTIVE];
+  assign s3_lead = s3_seq_reg[SEQ_LEAD+:LEAD_W];
+  assign s3_kpre = s3_seq_reg[SEQ_KPRE+:KPRE_W];
+  assign s3_in_pilot = s3_seq_reg[SEQ_IN_PILOT];
+  assign s3_pilot_index = s3_seq_reg[SEQ_PILOT_INDEX+:`CNR_PLEN_W];
+  assign s3_data_left = s3_seq_reg[SEQ_DATA_LEFT+:`CNR_PAY_W];
+  assign s3_block_left = s3_seq_reg[SEQ_BLOCK_LEFT+:`CNR_PSPACE_W];
+  assign s3_sym_count = s3_seq_reg[SEQ_SYM_COUNT+:SYMS_W];
+  assign s3_segments = s3_seq_reg[SEQ_SEGMENTS+:`CNR_SEG_W];
+  assign s3_payload = s3_seq_reg[SEQ_PAYLOAD+:`CNR_PAY_W];
+  assign s3_pilot_len = s3_seq_reg[SEQ_PILOT_LEN+:`CNR_PLEN_W];
+  assign s3_pilot_space = s3_seq_reg[SEQ_PILOT_SPACE+:`CNR_PSPACE_W];
+  assign s3_mod = s3_seq_reg[SEQ_MOD+:`CNR_MOD_W];
+  assign s3_qidx = s3_seq_reg[SEQ_QIDX+:`CNR_QIDX_W];
 
   wire [KPRE_W-1:0] pre_length;
 
@@ -93,7 +164,7 @@ module cnr_timing_seq #(
   reg reached_payload;
 
   reg next_active;
-  reg [1:0] next_lead;
+  reg [LEAD_W-1:0] next_lead;
   reg [KPRE_W-1:0] next_kpre;
   reg next_in_pilot;
   reg [`CNR_PLEN_W-1:0] next_pilot_index;
@@ -219,44 +290,37 @@ module cnr_timing_seq #(
   end
 
 
-  always @(posedge clk) begin
+  // context after the visit, written at stage 4
+  always @(*) begin
+    seq_next = {SEQ_W{1'b0}};
+    seq_next[SEQ_ACTIVE] = next_active;
+    seq_next[SEQ_LEAD+:LEAD_W] = next_lead;
+    seq_next[SEQ_KPRE+:KPRE_W] = next_kpre;
+    seq_next[SEQ_IN_PILOT] = next_in_pilot;
+    seq_next[SEQ_PILOT_INDEX+:`CNR_PLEN_W] = next_pilot_index;
+    seq_next[SEQ_DATA_LEFT+:`CNR_PAY_W] = next_data_left;
+    seq_next[SEQ_BLOCK_LEFT+:`CNR_PSPACE_W] = next_block_left;
+    seq_next[SEQ_SYM_COUNT+:SYMS_W] = next_sym_count;
     if (launch) begin
-      out_seq <= {
-        next_active,
-        next_lead,
-        next_kpre,
-        next_in_pilot,
-        next_pilot_index,
-        next_data_left,
-        next_block_left,
-        next_sym_count,
-        launch_segments,
-        launch_payload,
-        launch_pilot_len,
-        launch_pilot_space,
-        launch_mod,
-        launch_qidx
-      };
+      seq_next[SEQ_SEGMENTS+:`CNR_SEG_W] = launch_segments;
+      seq_next[SEQ_PAYLOAD+:`CNR_PAY_W] = launch_payload;
+      seq_next[SEQ_PILOT_LEN+:`CNR_PLEN_W] = launch_pilot_len;
+      seq_next[SEQ_PILOT_SPACE+:`CNR_PSPACE_W] = launch_pilot_space;
+      seq_next[SEQ_MOD+:`CNR_MOD_W] = launch_mod;
+      seq_next[SEQ_QIDX+:`CNR_QIDX_W] = launch_qidx;
     end else begin
-      out_seq <= {
-        next_active,
-        next_lead,
-        next_kpre,
-        next_in_pilot,
-        next_pilot_index,
-        next_data_left,
-        next_block_left,
-        next_sym_count,
-        s3_segments,
-        s3_payload,
-        s3_pilot_len,
-        s3_pilot_space,
-        s3_mod,
-        s3_qidx
-      };
+      seq_next[SEQ_SEGMENTS+:`CNR_SEG_W] = s3_segments;
+      seq_next[SEQ_PAYLOAD+:`CNR_PAY_W] = s3_payload;
+      seq_next[SEQ_PILOT_LEN+:`CNR_PLEN_W] = s3_pilot_len;
+      seq_next[SEQ_PILOT_SPACE+:`CNR_PSPACE_W] = s3_pilot_space;
+      seq_next[SEQ_MOD+:`CNR_MOD_W] = s3_mod;
+      seq_next[SEQ_QIDX+:`CNR_QIDX_W] = s3_qidx;
     end
   end
 
+  always @(posedge clk) begin
+    seq_wr_reg <= seq_next;
+  end
 
   assign burst_qidx = s3_qidx;
   assign burst_mod = s3_mod;

@@ -84,19 +84,19 @@ module cnr_tb_probe (
 
   // timing loop at its context write, stage 13. The detector error leaves stage 11 two
   // cycles earlier, and the step is the interpolant period less one sample in 2^-28 sample.
-  localparam int TimingFlagSym = 8;
-  localparam int TimingFlagPreSym = 6;
   logic signed [`CNR_SAMPLE_W-1:0] ted_error_pipe[2];
 
   always @(posedge clk) begin
-    ted_error_pipe[0] <= cnr_tb.dut.u_timing.s11_error_reg;
+    ted_error_pipe[0] <= cnr_tb.dut.u_timing.u_loop.s11_error_reg;
     ted_error_pipe[1] <= ted_error_pipe[0];
-    if (rst_n && cnr_tb.dut.u_timing.valid_pipe[13] && cnr_tb.dut.u_timing.f13[TimingFlagSym]) begin
+    if (rst_n && cnr_tb.dut.u_timing.valid_pipe[13] &&
+        cnr_tb.dut.u_timing.flag_pipe[13][cnr_tb.dut.u_timing.F_SYM]) begin
       $fdisplay(fd, "tm %0d %0d %0d %0.5f %0.6f %0d %0d", sample_count,
-                cnr_tb.dut.u_timing.carrier_pipe[13], cnr_tb.dut.u_timing.f13[TimingFlagPreSym],
-                $itor(cnr_tb.dut.u_timing.mu_sym_pipe[13]) / 32768.0, 2.0 * (1.0 + $itor
-                (cnr_tb.dut.u_timing.step_next) / 268435456.0), ted_error_pipe[1],
-                cnr_tb.dut.u_timing.lock_next);
+                cnr_tb.dut.u_timing.carrier_pipe[13],
+                cnr_tb.dut.u_timing.flag_pipe[13][cnr_tb.dut.u_timing.F_PRE_SYM],
+                $itor(cnr_tb.dut.u_timing.u_estimator.mu_sym_pipe[13]) / 32768.0, 2.0 * (1.0 + $itor
+                (cnr_tb.dut.u_timing.u_loop.step_next) / 268435456.0), ted_error_pipe[1],
+                cnr_tb.dut.u_timing.u_loop.lock_next);
     end
   end
 

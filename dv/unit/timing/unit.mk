@@ -1,7 +1,8 @@
 TIMING_DIR := dv/unit/timing
 TIMING_OUT := $(BUILD)/unit/timing
 TIMING_RTL := $(addprefix $(RTL_DIR)/,cnr_context_ram.v cnr_ram_1r1w.v cnr_farrow.v cnr_timing_diff.v \
-  cnr_timing_nco.v cnr_timing_arrival.v cnr_timing_seq.v cnr_timing_lock.v cnr_timing.v sva/cnr_timing_nco_sva.sv sva/cnr_timing_sva.sv)
+  cnr_timing_nco.v cnr_timing_arrival.v cnr_timing_seq.v cnr_timing_lock.v cnr_timing_line.v \
+  cnr_timing_loop.v cnr_timing_estimator.v cnr_timing.v sva/cnr_timing_nco_sva.sv sva/cnr_timing_sva.sv)
 TIMING_CASES := clean pilots drift control arrival
 FORMAL_NCO_OUT := $(abspath $(BUILD))/formal/nco
 SBY ?= sby
