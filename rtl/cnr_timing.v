@@ -393,9 +393,9 @@ module cnr_timing #(
   localparam integer LABEL_W = L_COUNT + 2;
 
   reg [LABEL_W-1:0] label3;
-  reg [FLAG_W-1:0] flags3;
-  reg [LABEL_W-1:0] label_pipe[4:8];
-  reg [FLAG_W-1:0] flag_pipe[4:13];
+  reg [ FLAG_W-1:0] flags3;
+  reg [LABEL_W-1:0] label_pipe[ 4:8];
+  reg [ FLAG_W-1:0] flag_pipe [4:13];
 
   always @(*) begin
     label3 = {LABEL_W{1'b0}};

@@ -54,6 +54,19 @@ module cnr_timing_diff #(
   reg signed [SUM_W-1:0] s8_sum_reg[0:3];
   reg signed [SUM_W-1:0] s9_sum_reg[0:1];
 
+  // a full 16x16 product misses the clock, so each weight is split into a signed high byte and an
+  // unsigned low byte, and the two partial products are added in the next stage
+  wire signed [HALF_W-1:0] weight_high[0:DIFF_TAPS-1];
+  wire signed [HALF_W:0] weight_low[0:DIFF_TAPS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < DIFF_TAPS; g = g + 1) begin : g_weight
+      assign weight_high[g] = s4_weight_reg[g][SW-1:HALF_W];
+      assign weight_low[g]  = {1'b0, s4_weight_reg[g][HALF_W-1:0]};
+    end
+  endgenerate
+
   // window delayed to the product stage
   reg [8*2*SW-1:0] window_reg[1:4];
 
@@ -88,11 +101,9 @@ module cnr_timing_diff #(
       s4_weight_reg[j] <= saturate_weight(s4_weight_acc[j]);
     end
 
-    // a full 16x16 product misses the clock here, so each weight is split into a signed high byte and an
-    // unsigned low byte and the two partial products are added in the next stage
     for (j = 0; j < 2 * DIFF_TAPS; j = j + 1) begin
-      s5_high_reg[j] <= $signed(window_reg[4][j*SW+:SW]) * $signed(s4_weight_reg[j/2][SW-1:HALF_W]);
-      s5_low_reg[j]  <= $signed(window_reg[4][j*SW+:SW]) * $signed({1'b0, s4_weight_reg[j/2][HALF_W-1:0]});
+      s5_high_reg[j] <= $signed(window_reg[4][j*SW+:SW]) * weight_high[j/2];
+      s5_low_reg[j]  <= $signed(window_reg[4][j*SW+:SW]) * weight_low[j/2];
     end
 
     for (j = 0; j < 2 * DIFF_TAPS; j = j + 1) begin

@@ -10,11 +10,11 @@ module cnr_timing_estimator #(
     input wire rst_n,
 
     // visit, stage 0
-    input wire                  in_valid,
+    input wire             in_valid,
     input wire [CAR_W-1:0] in_carrier,
 
     // context write, stage 13
-    input wire                  wr_en,
+    input wire             wr_en,
     input wire [CAR_W-1:0] wr_carrier,
 
     // preamble length and clock offset of the visit, stage 1
@@ -194,7 +194,7 @@ module cnr_timing_estimator #(
     ev_bit_pipe <= {ev_bit_pipe[11:4], arr_pipe[3][ARR_EV_BIT]};
     finish_pipe <= {finish_pipe[12:4], ev_consume3 && arr_pipe[3][ARR_EV_LAST]};
 
-    s4_mu_sym_reg  <= mu_sym3;
+    s4_mu_sym_reg <= mu_sym3;
     mu_sym_pipe[5] <= s4_mu_sym_reg;
     for (k = 6; k <= 13; k = k + 1) begin
       mu_sym_pipe[k] <= mu_sym_pipe[k-1];
@@ -312,7 +312,7 @@ module cnr_timing_estimator #(
   end
 
   // stage 8: coherent correlation over the preamble
-  reg signed [C_W-1:0] c_new_pipe[9:13][0:1];
+  reg signed  [C_W-1:0] c_new_pipe  [9:13][0:1];
   wire signed [C_W-1:0] c8_i;
   wire signed [C_W-1:0] c8_q;
   wire signed [C_W-1:0] ysym_wide_i;

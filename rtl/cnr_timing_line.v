@@ -17,19 +17,19 @@ module cnr_timing_line #(
 
     // visit, stage 0
     input wire                       in_valid,
-    input wire [CAR_W-1:0] in_carrier,
+    input wire [          CAR_W-1:0] in_carrier,
     input wire [  `CNR_SAMPLE_W-1:0] in_i,
     input wire [  `CNR_SAMPLE_W-1:0] in_q,
     input wire [`CNR_FRAME_LO_W-1:0] in_frame_lo,
 
     // visit and preamble word index, stage 1
-    input wire                  s1_valid,
-    input wire [CAR_W-1:0] s1_carrier,
-    input wire                  s1_sample_valid,
-    input wire [ WORD_BITS-1:0] s1_word_index,
+    input wire                 s1_valid,
+    input wire [    CAR_W-1:0] s1_carrier,
+    input wire                 s1_sample_valid,
+    input wire [WORD_BITS-1:0] s1_word_index,
 
     // line write, stage 2
-    input wire                  wr_en,
+    input wire             wr_en,
     input wire [CAR_W-1:0] wr_carrier,
 
     // eight samples {q, i} oldest first and the frames of the newest four, stage 2

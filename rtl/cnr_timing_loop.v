@@ -18,11 +18,11 @@ module cnr_timing_loop #(
     input wire [               15:0] cfg_lock_thr,
 
     // visit, stage 0
-    input wire                  in_valid,
+    input wire             in_valid,
     input wire [CAR_W-1:0] in_carrier,
 
     // context write, stage 13
-    input wire                  wr_en,
+    input wire             wr_en,
     input wire [CAR_W-1:0] wr_carrier,
 
     // loop state read at stage 1, lock carried to stage 3
@@ -200,8 +200,8 @@ module cnr_timing_loop #(
     y1_pipe[9]  <= {in_y1_q, in_y1_i};
     for (k = 10; k <= 13; k = k + 1) begin
       sym_pipe[k] <= sym_pipe[k-1];
-      y0_pipe[k] <= y0_pipe[k-1];
-      y1_pipe[k] <= y1_pipe[k-1];
+      y0_pipe[k]  <= y0_pipe[k-1];
+      y1_pipe[k]  <= y1_pipe[k-1];
     end
   end
 
@@ -299,11 +299,11 @@ module cnr_timing_loop #(
   wire [2*SW-1:0] mid13;
   wire lock13;
 
-  assign step13 = loop_pipe[13][LOOP_STEP+:STEP_W];
+  assign step13  = loop_pipe[13][LOOP_STEP+:STEP_W];
   assign omega13 = loop_pipe[13][LOOP_OMEGA+:OMEGA_W];
-  assign prev13 = loop_pipe[13][LOOP_PREV+:2*SW];
-  assign mid13 = loop_pipe[13][LOOP_MID+:2*SW];
-  assign lock13 = loop_pipe[13][LOOP_LOCK];
+  assign prev13  = loop_pipe[13][LOOP_PREV+:2*SW];
+  assign mid13   = loop_pipe[13][LOOP_MID+:2*SW];
+  assign lock13  = loop_pipe[13][LOOP_LOCK];
 
   always @(*) begin
     step_next  = step13;

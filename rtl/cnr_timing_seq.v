@@ -12,11 +12,11 @@ module cnr_timing_seq #(
     input wire rst_n,
 
     // visit, stage 0
-    input wire                  in_valid,
+    input wire             in_valid,
     input wire [CAR_W-1:0] in_carrier,
 
     // context write, stage 4
-    input wire                  wr_en,
+    input wire             wr_en,
     input wire [CAR_W-1:0] wr_carrier,
 
     // burst fields of the visit, stage 1
@@ -109,7 +109,7 @@ module cnr_timing_seq #(
 
   // the preamble word of the next symbol is read at stage 1
   assign s1_word_index = seq_rd[SEQ_KPRE+5+:WORD_BITS];
-  assign s1_segments = seq_rd[SEQ_SEGMENTS+:`CNR_SEG_W];
+  assign s1_segments   = seq_rd[SEQ_SEGMENTS+:`CNR_SEG_W];
 
   reg [SEQ_W-1:0] s2_seq_reg;
   reg [SEQ_W-1:0] s3_seq_reg;
