@@ -64,6 +64,7 @@ module cnr_timing_estimator #(
   localparam integer DEV_W = 16;
   localparam integer KACC_W = 26;
   localparam integer KSUM_W = 13;
+  localparam integer LENGTH_OFFSET_W = `CNR_SEG_W + 1 + OFFSET_W;
 
   // context fields, with the preamble strobe whose derivative the next sample completes
   localparam integer ARR_EV_MU = 0;
@@ -115,20 +116,23 @@ module cnr_timing_estimator #(
 
   // stage 1 to 3: base of the arrival, extrapolated from the first strobe to symbol 0
   reg signed [ACC_W-1:0] s2_acc_reg;
-  reg signed [22:0] s2_length_omega_reg;
-  reg signed [DEV_W-1:0] s2_omega_short_reg;
+  reg signed [LENGTH_OFFSET_W-1:0] s2_length_offset_reg;
+  reg signed [OFFSET_W-1:0] s2_offset_reg;
   reg signed [ACC_W-1:0] s3_final_acc_reg;
   reg [MU_W-1:0] s2_ev_mu_reg;
-  wire signed [DEV_W-1:0] c1_omega_short;
+  wire signed [ACC_W-1:0] length_offset_term;
+  wire signed [ACC_W-1:0] offset_term;
 
-  assign c1_omega_short = in_offset;
+  assign length_offset_term = {
+    {(ACC_W - LENGTH_OFFSET_W) {s2_length_offset_reg[LENGTH_OFFSET_W-1]}}, s2_length_offset_reg
+  } <<< 3;
+  assign offset_term = {{(ACC_W - OFFSET_W) {s2_offset_reg[OFFSET_W-1]}}, s2_offset_reg};
 
   always @(posedge clk) begin
     s2_acc_reg <= arr_rd[ARR_ACC+:ACC_W];
-    s2_length_omega_reg <= $signed({1'b0, in_segments}) * c1_omega_short;
-    s2_omega_short_reg <= c1_omega_short;
-    s3_final_acc_reg <= s2_acc_reg - ({{(ACC_W - 23) {s2_length_omega_reg[22]}}, s2_length_omega_reg} <<< 3) +
-        {{(ACC_W - DEV_W) {s2_omega_short_reg[DEV_W-1]}}, s2_omega_short_reg};
+    s2_length_offset_reg <= $signed({1'b0, in_segments}) * in_offset;
+    s2_offset_reg <= in_offset;
+    s3_final_acc_reg <= s2_acc_reg - length_offset_term + offset_term;
     s2_ev_mu_reg <= arr_rd[ARR_EV_MU+:MU_W];
   end
 

@@ -103,8 +103,9 @@ module cnr_timing_loop #(
       .wr_data   (loop_wr)
   );
 
-  // clock offset per interpolant in Q.20 for the extrapolation to symbol 0
   assign out_step   = loop_rd[LOOP_STEP+:STEP_W];
+
+  // clock offset per interpolant in Q.20 for the extrapolation to symbol 0
   assign out_offset = loop_rd[LOOP_OMEGA+OMEGA_W-OFFSET_W+:OFFSET_W];
 
   reg s2_lock_reg;
