@@ -24,10 +24,6 @@ Missed targets
    * - Implementation loss of 8PSK without pilots (``make test-model-loss-8psk``)
      - SER 1.01e-2 at theory + 0.5 dB against 1e-2 in the reference model (with 1-symbol pilots every 16
        symbols: 9.8e-3, met). QPSK meets the target with and without pilots.
-   * - 600 MHz at the slow corner (``make synth``)
-     - The current RTL misses by 19 ps by the layout estimate of synthesis, on the product stage of the timing
-       unit's differentiator (``u_timing/u_diff``). The first run, before the arrival estimator changes, met the
-       clock with 2 ps to spare. Two attempts were made. Layout has not been run.
    * - Cover points (``make coverage``)
      - Line coverage of the RTL is 91.9 % and branch coverage 98.3 %, which meet 90 %. Five of the twelve
        cover points are never hit: a descriptor with the truncated bit, one with a slip count, a descriptor in
@@ -76,6 +72,11 @@ Missing features and weaknesses
        validation and early flushes but no launched burst. The unbounded proof did not finish within 20
        minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
        every simulation of burst control.
+   * - Clock margin (``make synth``, ``make synth-units``)
+     - The whole block meets 600 MHz at the slow corner with 63 ps to spare by the layout estimate of
+       synthesis, on the timing unit's Gardner error times Ki. Units synthesized alone have less: the timing
+       unit 4 ps, the output unit 1 ps, and the acquisition unit misses by 9 ps in its frequency estimator.
+       Layout has not been run, so no routed slack exists.
    * - Place and route
      - ``make pnr`` and the netlist checks of a release are not built.
    * - Simulator runs of the tests

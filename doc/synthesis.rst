@@ -77,18 +77,18 @@ the burst control and arrival changes below, the second on the current RTL:
 ==================== =========================================== ============================================
 item                 first run                                   current RTL
 ==================== =========================================== ============================================
-cells                438,649                                     442,802
-registers            104,994                                     106,645
-area                 149,939 um2 (macros included)               150,690 um2 (macros included)
-worst slack          +2 ps (met)                                 -19 ps (missed)
-worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_timing/u_diff.s4_weight_reg`` to
-                     ``div_rem_reg[5]``                          ``s5_prod_reg`` (differentiator product)
+cells                438,649                                     446,397
+registers            104,994                                     107,423
+area                 149,939 um2 (macros included)               151,181 um2 (macros included)
+worst slack          +2 ps (met)                                 +63 ps (met)
+worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_timing/u_loop.s11_error_reg`` to
+                     ``div_rem_reg[5]``                          ``s12_ki_term_reg`` (error times Ki)
 ==================== =========================================== ============================================
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
-``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the first RTL.
+``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the current RTL.
 
 Macros of the 32-carrier build:
 
@@ -98,8 +98,8 @@ macro                count   arrays
 fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
 fakeregfile_128x64   72      burst control window lists (9 arrays of 512 words, 48 macros), output ring
                              (2048 x 35, 16 macros) and end records (1024 x 25, 8 macros)
-fakeregfile_32x46    126     matched-filter delay lines (12), acquisition history (67) and statistics
-                             (5), timing contexts (17), equalizer contexts (19), carrier loop context (6)
+fakeregfile_32x46    127     matched-filter delay lines (12), acquisition history (67) and statistics
+                             (5), timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
 ==================== ======= ========================================================================
 
@@ -111,12 +111,12 @@ unit             cells    registers  slack     worst path
 regs             20,429   5,493      +66       ``wr_addr_reg`` to the preamble table flops ``u_pre_ram``
 ingest           11,111   3,313      +25       ``beat_valid_reg`` to ``r1_count_reg[47]``
 mf               12,000   3,052      +17       ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
-acq              94,912   24,237     +9        ``u_est.u_freq.y_reg[242]`` to ``y_reg[269]``
-burst_ctrl       56,161   8,617      +7        ``report_ptr_reg`` to ``u_release.out_status_outcome_reg``
+acq              95,833   24,464     -9        ``u_est.u_freq.y_reg[269]`` to ``y_reg[296]``
+burst_ctrl       54,711   9,313      +8        port ``flush_carrier`` to ``u_queue.pre_reg``
 replay           14,457   3,437      +13       ``u_derotator.y_i_reg`` to ``e7_ii_reg``
-timing           97,465   28,279     -91       ``u_arrival.div_rem_reg[10]`` to ``div_rem_reg[11]``
-eq               83,160   15,389     +14       ``window_pipe[12]`` to ``gf_ii_reg[3]``
-carrier          25,769   7,424      +24       ``loop_pipe[11]`` to ``kp_err_reg``
+timing           101,999  29,787     +4        ``u_seq`` context bypass to ``u_estimator.s2_length_offset_reg``
+eq               84,774   15,395     +7        ``u_lms.eb_re_reg`` to ``gf_ri_reg``
+carrier          25,666   7,413      +6        ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
 output           23,484   5,751      +1        ``u_arb.beat_carrier_reg`` to the read address of ``u_arb.u_ends``
 ================ ======== ========== ========= ==============================================================
 
@@ -126,12 +126,22 @@ Failing paths
 The paths below missed the clock in at least one run. None lies on a per-carrier read-modify-write loop.
 
 Differentiator product in timing
-  From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg``, -19 ps in the whole-block run of the current RTL.
-  This is the stage of the arrival estimator's 8-tap differentiator that multiplies a sample by its weight.
-  It is not yet pipelined further.
+  From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg``, -19 ps in a whole-block run of the RTL before
+  the change below. This is the stage of the arrival estimator's 8-tap differentiator that multiplies a
+  sample by its weight. Each weight is now split into a signed high byte and an unsigned low byte, and the
+  two partial products are formed in one stage and added in the next. The differentiator therefore delivers
+  at stage 12 instead of 11, where the derivative sums are now taken, and the loop still writes its context
+  at stage 13. The whole-block run of the current RTL met the clock with +63 ps by the layout estimate, and
+  the differentiator (now ``u_timing/u_estimator.u_diff``) is not among its worst paths.
 
 The output unit also has a path with under 1 ps to spare in the unit run, from the arbiter's registered
-carrier to the read address of the end-record macros, which layout is likely to lose.
+carrier to the read address of the end-record macros, which layout is likely to lose. The timing unit alone
+has 4 ps to spare, on the product of preamble length and clock offset that the arrival estimator forms at
+stage 1 straight from the sequencer context's read bypass.
+
+Frequency estimator in acquisition
+  From ``u_acq/u_est.u_freq.y_reg[269]`` to ``y_reg[296]``, -9 ps in the unit run of the current RTL. The
+  whole-block run meets the clock, and this path is not among its worst paths.
 
 Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
@@ -147,8 +157,8 @@ Arrival divider in timing
   the whole-block run. Each step of the restoring divider in ``cnr_timing_arrival`` (generate block
   ``g_div``) is a 33-bit trial subtraction whose sign then selects 32 remainder bits, a fan-out of over 50.
   The divider has since been made non-restoring. Each step adds or subtracts the divisor by the sign of the
-  registered remainder, and the quotient is corrected once after the last step. It has not been
-  resynthesized.
+  registered remainder, and the quotient is corrected once after the last step. No divider step is among
+  the worst paths that the layout estimate reports for the current RTL, alone or in the whole block.
 
 What was not run
 ----------------
