@@ -174,6 +174,20 @@ def estimator_gain(symbols, alpha, method):
     return gain
 
 
+def fine_fit(measured, lock_symbol):
+    """Least-squares slope, in rad per symbol, of the measured preamble phases from
+    each row's lock symbol on, and the number of points in the fit."""
+    symbols = np.arange(measured.shape[-1])
+    fit = symbols[None, :] >= lock_symbol[:, None]
+    points = np.sum(fit, axis=-1)
+    mean_k = np.sum(fit * symbols, axis=-1) / np.maximum(points, 1)
+    centred = np.where(fit, symbols[None, :] - mean_k[:, None], 0.0)
+    denominator = np.sum(centred ** 2, axis=-1)
+    slope = np.where(denominator > 0,
+                     np.sum(centred * measured, axis=-1) / np.maximum(denominator, 1e-30), 0.0)
+    return slope, points
+
+
 def demodulate(y, start, frame, settings, coarse=None, trace=False):
     """Replay-lane demodulation of a batch.
 
@@ -298,7 +312,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     sector_step = np.pi / 4
     order = ORDER[frame.modulation]
     slip_step = 2 * np.pi / order
-    traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": []} if trace else None
+    traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
+              "detector": [], "centre": []} if trace else None
 
     data_index = 0
     for k in range(nsym):
@@ -359,6 +374,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
         # the seed replaces the phase, and the first update still applies on top
         phase_error = np.imag(z * np.conj(decision))
         measured = theta + phase_error
+        if traces is not None:
+            centre_sample = x[:, oldest_centre] * rotation
+            traces["loop_phase"].append(theta.copy())
+            traces["detector"].append(phase_error)
+            traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
             theta = np.round(np.angle(z * np.conj(decision)) / sector_step) * sector_step
         lock_metric = lock_metric + smooth_lock * (phase_error ** 2 - lock_metric)
@@ -395,15 +415,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
 
         # end of the preamble: fine frequency and the handoff checks
         if k == preamble - 1:
-            symbols = np.arange(preamble)
-            fit = symbols[None, :] >= lock_symbol[:, None]
-            points_fit = np.sum(fit, axis=-1)
-            mean_k = np.sum(fit * symbols, axis=-1) / np.maximum(points_fit, 1)
-            centred = np.where(fit, symbols[None, :] - mean_k[:, None], 0.0)
-            denominator = np.sum(centred ** 2, axis=-1)
-            slope = np.where(denominator > 0,
-                             np.sum(centred * theta_history, axis=-1) / np.maximum(denominator, 1e-30),
-                             0.0)
+            slope, points_fit = fine_fit(theta_history, lock_symbol)
             fine = slope / (2 * np.pi)
             if settings.load_fine:
                 freq = slope.copy()
@@ -437,5 +449,5 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
         result.trace = {k: np.array(v).T for k, v in traces.items()}
         result.trace["taps"] = taps_trace
         result.trace.update(strobe=strobe, gardner=gardner, on_time=on_time, w=w, dfe=dfe,
-                            position=position, values=values)
+                            position=position, values=values, lock_symbol=lock_symbol)
     return result
