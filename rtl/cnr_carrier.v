@@ -33,8 +33,6 @@ module cnr_carrier #(
     input wire                           eqo_sym,
     input wire [      `CNR_SAMPLE_W-1:0] eqo_z_i,
     input wire [      `CNR_SAMPLE_W-1:0] eqo_z_q,
-    input wire [      `CNR_SAMPLE_W-1:0] eqo_x_i,
-    input wire [      `CNR_SAMPLE_W-1:0] eqo_x_q,
     input wire [                    2:0] eqo_decision,
     input wire [        `CNR_KIND_W-1:0] eqo_kind,
     input wire                           eqo_known,
@@ -116,7 +114,6 @@ module cnr_carrier #(
 
   // cos(pi/4) * 4096
   localparam signed [15:0] DIAG = 16'sd2896;
-  localparam signed [ERR_W-1:0] QUARTER_TURN = 17'sd6434;
 
   // loop context beside the phase
   `include "cnr_carrier_ctx.vh"
@@ -204,8 +201,6 @@ module cnr_carrier #(
   reg signed  [ERR_W-1:0] axis_err_reg;
   reg signed  [ERR_W-1:0] diag_err_reg;
   reg                     diagonal_reg;
-  reg signed  [ERR_W-1:0] fit_err_reg;
-  reg signed  [ERR_W-1:0] fit_err11_reg;
   reg         [PIL_W-1:0] block_re_reg;
   reg         [PIL_W-1:0] block_im_reg;
   reg         [AMB_W-1:0] amb_re_reg;
@@ -256,12 +251,6 @@ module cnr_carrier #(
       default: diag_err_reg <= zi + zr;
     endcase
     diagonal_reg <= eqo_decision[0];
-    // a sample more than a quarter turn off counts as a quarter turn, the sine would fold back
-    if (eqo_x_i[SW-1] ^ eqo_known) begin
-      fit_err_reg <= (eqo_x_q[SW-1] ^ eqo_known) ? -QUARTER_TURN : QUARTER_TURN;
-    end else begin
-      fit_err_reg <= eqo_known ? -{eqo_x_q[SW-1], eqo_x_q} : {eqo_x_q[SW-1], eqo_x_q};
-    end
     block_re_reg <= block_re;
     block_im_reg <= block_im;
     amb_re_reg   <= amb_re;
@@ -366,7 +355,6 @@ module cnr_carrier #(
 
   always @(posedge clk) begin
     err_reg <= diagonal_reg ? sat_error(diag_prod) : axis_err_reg;
-    fit_err11_reg <= fit_err_reg;
   end
 
   cnr_eq_slicer #(
@@ -421,7 +409,6 @@ module cnr_carrier #(
       .amb_re         (amb_re_reg),
       .amb_im         (amb_im_reg),
       .err            (err_reg),
-      .fit_err        (fit_err11_reg),
       .block_position (block_position),
       .amb_position   (amb_position),
       .sym11          (record_pipe[11][R_SYM]),

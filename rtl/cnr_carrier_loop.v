@@ -30,7 +30,6 @@ module cnr_carrier_loop #(
 
     // stage 11: detector
     input wire signed [      ERR_W-1:0] err,
-    input wire signed [      ERR_W-1:0] fit_err,
     input wire        [            2:0] block_position,
     input wire        [            2:0] amb_position,
     input wire                          sym11,
@@ -167,7 +166,7 @@ module cnr_carrier_loop #(
     kp_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_kp_trk : cfg_cr_kp_acq}) * err;
     ki_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_ki_trk : cfg_cr_ki_acq}) * err;
     err_sq_reg <= err * err;
-    err_cycles_reg <= fit_err * INV_TWO_PI;
+    err_cycles_reg <= err * INV_TWO_PI;
     slip_reg <= slip;
     seed_reg <= !loop11[M_SEEDED] && sym11 && kind11 == `CNR_KIND_PREAMBLE;
     block_position_reg <= block_position;
@@ -247,8 +246,8 @@ module cnr_carrier_loop #(
 
   // stage 13: snap, lock, fit sums
   wire [M_W-1:0] loop13 = loop_pipe[13];
-  wire fit13 = sym13 && loop13[M_GEAR] && kind13 == `CNR_KIND_PREAMBLE;
   wire lock_now = lock_metric_reg < cfg_cr_lock_thr;
+  wire fit13 = sym13 && (loop13[M_GEAR] || lock_now) && kind13 == `CNR_KIND_PREAMBLE;
   wire [SUM_W-1:0] phase_point_wide = {{(SUM_W - 16) {phase_point_reg[15]}}, phase_point_reg};
   wire [TRI_W-1:0] phase_point_tri = {{(TRI_W - 16) {phase_point_reg[15]}}, phase_point_reg};
   wire [TRI_W-1:0] fit_r_tri = {{(TRI_W - SUM_W) {loop13[M_R+SUM_W-1]}}, loop13[M_R+:SUM_W]};

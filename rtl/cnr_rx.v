@@ -240,8 +240,12 @@ module cnr_rx #(
   wire                       eqo_sym;
   wire [  `CNR_SAMPLE_W-1:0] eqo_z_i;
   wire [  `CNR_SAMPLE_W-1:0] eqo_z_q;
+  // the equalizer still forms the rotated centre sample, which no unit reads since the fine frequency
+  // is fitted to the detector error
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  `CNR_SAMPLE_W-1:0] eqo_x_i;
   wire [  `CNR_SAMPLE_W-1:0] eqo_x_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                2:0] eqo_decision;
   wire [     `CNR_KIND_W-1:0] eqo_kind;
   wire                       eqo_known;
@@ -804,8 +808,6 @@ module cnr_rx #(
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
-      .eqo_x_i          (eqo_x_i),
-      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),

@@ -58,8 +58,10 @@ module tb_carrier;
   wire                           eqo_sym;
   wire [      `CNR_SAMPLE_W-1:0] eqo_z_i;
   wire [      `CNR_SAMPLE_W-1:0] eqo_z_q;
-  wire [`CNR_SAMPLE_W-1:0] eqo_x_i;
-  wire [`CNR_SAMPLE_W-1:0] eqo_x_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      `CNR_SAMPLE_W-1:0] eqo_x_i;
+  wire [      `CNR_SAMPLE_W-1:0] eqo_x_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                    2:0] eqo_decision;
   wire [        `CNR_KIND_W-1:0] eqo_kind;
   wire                           eqo_known;
@@ -200,8 +202,6 @@ module tb_carrier;
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
-      .eqo_x_i          (eqo_x_i),
-      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),
