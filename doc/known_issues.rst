@@ -15,11 +15,13 @@ Missed targets
    * - Target
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make test-model-detect-32``)
-     - 70.0 % of bursts found in the reference model against 99 %. Most misses fail the carrier lock or the
-       capture check at the end of a 32-symbol preamble. 64- and 128-symbol preambles reach 99.7 % and 100 %.
+     - 76.0 % of bursts found in the reference model against 99 %. Of the 72 misses in 300 bursts, 23 fail the
+       carrier lock and 12 the capture check at the end of the 32-symbol preamble, and 19 have no peak. 64- and
+       128-symbol preambles both reach 99.7 %.
    * - Capture limit at 3 dB (``make test-model-capture``)
      - At L = 64 and 3 dB, 0.5 % of bursts at +2.5 % and 2.5 % at -2.5 % are found instead of missed, because
-       the fine frequency estimate from the loop's phase has 0.09 to 0.12 % RMS error there. At 10 dB every
+       the fine frequency estimate has 0.080 to 0.105 % RMS error there. It fits the loop phase plus the detector
+       error over the preamble symbols from the carrier lock on, not over the whole preamble. At 10 dB every
        burst at 2.5 % is missed and every burst at 2.0 % found.
    * - Implementation loss of 8PSK without pilots (``make test-model-loss-8psk``)
      - SER 1.01e-2 at theory + 0.5 dB against 1e-2 in the reference model (with 1-symbol pilots every 16

@@ -200,13 +200,13 @@ EQ_FREEZE_ON and resumes below EQ_FREEZE_OFF.
 The carrier loop uses e = Im(z d*) in radians and updates f += ki e, then
 theta += f + kp e, on every symbol. At preamble symbol 0, whose z is taken at
 theta = 0, theta is first set to the 1/8-cycle sector of z a and the update is
-then added. The lock metric ``M += 2^-3 (e^2 - M)`` starts at 65535 / 2^16 and
-latches lock the first time it falls below CARRIER_LOCK_THRESH, which switches
-the gains from the next symbol on. The fine frequency is the least-squares
-slope of the measured phase theta + e (theta before the symbol's update) over
-the preamble symbols from the lock symbol to the last. It replaces f for the
-first payload symbol, and coarse plus fine is reported. At the end of the
-preamble:
+then added. The lock metric ``M += 2^-3 (min(e^2, 65535 / 2^16) - M)`` starts
+at 65535 / 2^16, the largest value it holds, and latches lock the first time
+it falls below CARRIER_LOCK_THRESH, which switches the gains from the next
+symbol on. The fine frequency is the least-squares slope of the measured phase
+theta + e (theta before the symbol's update) over the preamble symbols from the
+lock symbol to the last. It replaces f for the first payload symbol, and coarse
+plus fine is reported. At the end of the preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
 2. the loop must be locked with at least 8 fit symbols (else missed, carrier);
@@ -441,7 +441,7 @@ of that target.
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0002 to +0.0011
    * - found >= 99 %
      - QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length
-     - L = 128: 100 %. L = 64: 99.7 % (one ambiguity). L = 32: 70.0 % (missed)
+     - L = 128: 99.7 % (one ambiguity). L = 64: 99.7 % (one ambiguity). L = 32: 76.0 % (missed)
    * - false detections <= 2 per 10^6 positions
      - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
@@ -453,10 +453,10 @@ of that target.
      - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
-     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.0 and 100 % found at 2.0 %, 0.5 and 2.5 % found at 2.5 % (missed). Frequency error 0.031 to 0.034 % RMS at 10 dB, 0.09 to 0.12 % at 3 dB
+     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 and 100 % found at 2.0 %, 0.5 and 2.5 % found at 2.5 % (missed). Frequency error 0.031 to 0.034 % RMS at 10 dB, 0.080 to 0.105 % at 3 dB
    * - capture limit, L = 32
      - 3 dB, 200 bursts per point
-     - 2.0 %: 50 to 53 % found. 2.5 %: 15 to 20 % found. Frequency error 1.2 to 2.1 % RMS
+     - 2.0 %: 58 to 60.5 % found. 2.5 %: 14 to 20 % found. Frequency error 0.56 to 1.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
      - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
@@ -470,10 +470,10 @@ of that target.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 70 % of bursts at 3 dB with +-2 % of
-  frequency offset. Most misses are carrier lock (fewer than 8 fit symbols or
-  no lock by the end of the preamble) and frequency, because the lock metric
-  starts near 1 rad^2 and is smoothed by 1/8.
+- A 32-symbol preamble is found in 76 % of bursts at 3 dB with +-2 % of
+  frequency offset. Of the 72 misses in 300 bursts, 23 fail the carrier lock
+  (fewer than 8 fit symbols or no lock by the end of the preamble), 19 have no
+  peak, 12 fail the capture check, 9 the training and 9 the ambiguity check.
 - The fine frequency is a fit over the locked part of the preamble only, so at
   3 dB it is two to ten times noisier than a fit over the whole preamble. At
   L = 64 and 2.5 % up to 2.5 % of bursts pass the capture check.

@@ -381,7 +381,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
             theta = np.round(np.angle(z * np.conj(decision)) / sector_step) * sector_step
-        lock_metric = lock_metric + smooth_lock * (phase_error ** 2 - lock_metric)
+        # the metric holds at most its start value, so a larger squared error counts as that value
+        squared = np.minimum(phase_error ** 2, settings.carrier_lock_start)
+        lock_metric = lock_metric + smooth_lock * (squared - lock_metric)
         kp = np.where(locked, settings.carrier_kp_trk, settings.carrier_kp_acq)
         ki = np.where(locked, settings.carrier_ki_trk, settings.carrier_ki_acq)
         freq = freq + ki * phase_error
