@@ -34,8 +34,10 @@ cnr_eq_ffsum.v
 cnr_eq_lms.v
 cnr_eq.v
 cnr_carrier_sincos.v
+cnr_carrier_detect.v
 cnr_carrier_loop.v
 cnr_carrier_fit.v
+cnr_carrier_status.v
 cnr_carrier.v
 cnr_output_arb.v
 cnr_output_desc.v

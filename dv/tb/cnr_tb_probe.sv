@@ -127,7 +127,7 @@ module cnr_tb_probe (
   logic signed [16:0] carrier_error_pipe[3];
 
   always @(posedge clk) begin
-    carrier_error_pipe[0] <= cnr_tb.dut.u_carrier.err_reg;
+    carrier_error_pipe[0] <= cnr_tb.dut.u_carrier.err;
     carrier_error_pipe[1] <= carrier_error_pipe[0];
     carrier_error_pipe[2] <= carrier_error_pipe[1];
     if (rst_n && cnr_tb.dut.u_carrier.loop_wr_en_reg) begin

@@ -1,0 +1,25 @@
+// record fields beside the loop, after SW of the including module
+localparam integer R_VALID = 0;
+localparam integer R_CAR = R_VALID + 1;
+localparam integer R_SYM = R_CAR + `CNR_CAR_W;
+localparam integer R_ZI = R_SYM + 1;
+localparam integer R_ZQ = R_ZI + SW;
+localparam integer R_KIND = R_ZQ + SW;
+localparam integer R_KNOWN = R_KIND + `CNR_KIND_W;
+localparam integer R_PRE = R_KNOWN + 1;
+localparam integer R_LAST = R_PRE + 1;
+localparam integer R_LAUNCH = R_LAST + 1;
+localparam integer R_ABORT = R_LAUNCH + 1;
+localparam integer R_QIDX = R_ABORT + 1;
+localparam integer R_MOD = R_QIDX + `CNR_QIDX_W;
+localparam integer R_PAY = R_MOD + `CNR_MOD_W;
+localparam integer R_GAP = R_PAY + `CNR_PAY_W;
+localparam integer R_END = R_GAP + 1;
+localparam integer R_EQIDX = R_END + 1;
+localparam integer R_OUTC = R_EQIDX + `CNR_QIDX_W;
+localparam integer R_RSN = R_OUTC + `CNR_OUT_W;
+localparam integer R_TLOCK = R_RSN + `CNR_RSN_W;
+localparam integer R_FROZEN = R_TLOCK + 1;
+localparam integer R_ARRLO = R_FROZEN + 1;
+localparam integer R_ARRFR = R_ARRLO + `CNR_FRAME_LO_W;
+localparam integer R_W = R_ARRFR + `CNR_ARRIVAL_FRAC_W;

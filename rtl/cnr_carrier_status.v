@@ -1,0 +1,268 @@
+`include "cnr_defs.vh"
+
+module cnr_carrier_status #(
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer CTX_AW       = 5,
+    parameter integer FREQ_W       = 24,
+    parameter integer REC_W        = 105
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // stage 9: in-band state
+    input wire [`CNR_BST_W-1:0] state,
+
+    // stage 11: fine frequency context read, to the loop at stage 12
+    input  wire              freq_rd_en,
+    input  wire [CTX_AW-1:0] freq_rd_ctx,
+    output wire [  FREQ_W:0] freq_load_rd,
+
+    // stage 13: loop results
+    input wire [     CTX_AW-1:0] ctx13,
+    input wire                   launch13,
+    input wire                   freq_used13,
+    input wire                   locked13,
+    input wire [`CNR_SLIP_W-1:0] slips13,
+    input wire [            2:0] amb_position13,
+
+    // stage 19: status context read
+    input wire status_rd_en,
+
+    // stage 20: fit results and record
+    input wire [`CNR_PHASE_W-1:0] fine,
+    input wire                    freq_pass,
+    input wire                    lock_pass,
+    input wire [       REC_W-1:0] rec20,
+
+    // symbol record to the output unit
+    output reg                           sym_valid,
+    output reg [         `CNR_CAR_W-1:0] sym_carrier,
+    output reg                           sym_strobe,
+    output reg [        `CNR_KIND_W-1:0] sym_kind,
+    output reg [      `CNR_SAMPLE_W-1:0] sym_i,
+    output reg [      `CNR_SAMPLE_W-1:0] sym_q,
+    output reg                           sym_last,
+    output reg                           sym_launch,
+    output reg                           sym_abort,
+    output reg [        `CNR_QIDX_W-1:0] sym_qidx,
+    output reg [         `CNR_PAY_W-1:0] sym_payload,
+    output reg                           sym_gap,
+    output reg                           sym_end,
+    output reg [        `CNR_QIDX_W-1:0] sym_end_qidx,
+    output reg [         `CNR_OUT_W-1:0] sym_outcome,
+    output reg [         `CNR_RSN_W-1:0] sym_reason,
+    output reg                           sym_tlock,
+    output reg                           sym_clock,
+    output reg                           sym_frozen,
+    output reg [        `CNR_SLIP_W-1:0] sym_slips,
+    output reg [       `CNR_PHASE_W-1:0] sym_fine_freq,
+    output reg [    `CNR_FRAME_LO_W-1:0] sym_arrival_lo,
+    output reg [`CNR_ARRIVAL_FRAC_W-1:0] sym_arrival_frac
+);
+
+  localparam integer SW = `CNR_SAMPLE_W;
+
+  `include "cnr_carrier_rec.vh"
+
+  // status context, written after the end-of-preamble checks
+  localparam integer S_DEAD = 0;
+  localparam integer S_QIDX = S_DEAD + 1;
+  localparam integer S_FINE = S_QIDX + `CNR_QIDX_W;
+  localparam integer S_W = S_FINE + `CNR_PHASE_W;
+
+  generate
+    if (REC_W != R_W) begin : g_bad_width
+      cnr_elab_error_carrier_status_width u_error ();
+    end
+  endgenerate
+
+  integer k;
+
+  // stages 13 to 19: loop results beside the fit
+  reg [FREQ_W:0] freq_load_reg;
+  reg [FREQ_W:0] freq_load_pipe[13:19];
+
+  always @(posedge clk) begin
+    freq_load_pipe[13] <= freq_load_rd;
+    for (k = 14; k <= 19; k = k + 1) begin
+      freq_load_pipe[k] <= freq_load_pipe[k-1];
+    end
+    freq_load_reg <= freq_load_pipe[19];
+  end
+
+  reg                   amb_pass_pipe  [14:20];
+  reg                   lock13_pipe    [14:20];
+  reg [`CNR_SLIP_W-1:0] slips_pipe     [14:20];
+  reg [     CTX_AW-1:0] status_ctx_pipe[14:20];
+  reg                   launch_pipe    [14:20];
+  reg                   freq_used_pipe [14:20];
+  reg [ `CNR_BST_W-1:0] state_pipe     [10:20];
+
+  always @(posedge clk) begin
+    amb_pass_pipe[14]   <= amb_position13 == 3'd0;
+    lock13_pipe[14]     <= locked13;
+    slips_pipe[14]      <= slips13;
+    status_ctx_pipe[14] <= ctx13;
+    launch_pipe[14]     <= launch13;
+    freq_used_pipe[14]  <= freq_used13;
+    for (k = 15; k <= 20; k = k + 1) begin
+      freq_used_pipe[k]  <= freq_used_pipe[k-1];
+      lock13_pipe[k]     <= lock13_pipe[k-1];
+      slips_pipe[k]      <= slips_pipe[k-1];
+      status_ctx_pipe[k] <= status_ctx_pipe[k-1];
+      launch_pipe[k]     <= launch_pipe[k-1];
+      amb_pass_pipe[k]   <= amb_pass_pipe[k-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    state_pipe[10] <= state;
+    for (k = 11; k <= 20; k = k + 1) begin
+      state_pipe[k] <= state_pipe[k-1];
+    end
+  end
+
+  // stage 20: end-of-preamble decision
+  wire [       S_W-1:0] status_rd;
+  reg                   status_wr_en_reg;
+  reg  [    CTX_AW-1:0] status_wr_ctx_reg;
+  reg  [       S_W-1:0] status_wr_reg;
+  reg  [       S_W-1:0] status_next;
+  reg                   fail;
+  reg  [`CNR_RSN_W-1:0] fail_reason;
+  reg                   strobe;
+  reg                   pass_end;
+  reg                   pass_abort;
+  reg  [      FREQ_W:0] freq_load_next;
+  reg  [      FREQ_W:0] freq_load_wr_reg;
+
+  always @(*) begin
+    status_next = status_rd;
+    fail        = 1'b0;
+    fail_reason = `CNR_RSN_CARRIER;
+    strobe      = rec20[R_SYM] && !status_rd[S_DEAD];
+    pass_end    = rec20[R_END] && !status_rd[S_DEAD];
+    pass_abort  = rec20[R_ABORT] && !status_rd[S_DEAD];
+
+    if (rec20[R_END] && status_rd[S_DEAD] && rec20[R_EQIDX+:`CNR_QIDX_W] == status_rd[S_QIDX+:`CNR_QIDX_W]) begin
+      status_next[S_DEAD] = 1'b0;
+    end
+    if (rec20[R_ABORT]) begin
+      status_next[S_DEAD] = 1'b0;
+    end
+
+    if (strobe && rec20[R_PRE]) begin
+      status_next[S_FINE+:`CNR_PHASE_W] = fine;
+      if (state_pipe[20] != `CNR_BST_TRACKING) begin
+        fail        = 1'b1;
+        fail_reason = (state_pipe[20] == `CNR_BST_TRAINING) ? `CNR_RSN_TRAINING : `CNR_RSN_TIMING;
+      end else if (!lock_pass) begin
+        fail = 1'b1;
+      end else if (!freq_pass) begin
+        fail        = 1'b1;
+        fail_reason = `CNR_RSN_FREQUENCY;
+      end else if (!amb_pass_pipe[20]) begin
+        fail        = 1'b1;
+        fail_reason = `CNR_RSN_AMBIGUITY;
+      end
+    end
+    if (fail) begin
+      status_next[S_DEAD] = 1'b1;
+      strobe              = 1'b0;
+    end
+
+    freq_load_next = {1'b0, freq_load_reg[FREQ_W-1:0]};
+
+    if (!freq_used_pipe[20]) begin
+      freq_load_next = freq_load_reg;
+    end
+
+    // cycles per sample * 2^16 to cycles per symbol * 2^24
+    if (strobe && rec20[R_PRE]) begin
+      if (fine[15] == fine[14]) begin
+        freq_load_next = {1'b1, fine[14:0], 9'd0};
+      end else begin
+        freq_load_next = {1'b1, fine[15], {(FREQ_W - 1) {!fine[15]}}};
+      end
+    end
+
+    if (fail) begin
+      freq_load_next = {(FREQ_W + 1) {1'b0}};
+    end
+
+    if (launch_pipe[20]) begin
+      status_next                      = {S_W{1'b0}};
+      freq_load_next                   = {(FREQ_W + 1) {1'b0}};
+      status_next[S_QIDX+:`CNR_QIDX_W] = rec20[R_QIDX+:`CNR_QIDX_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sym_valid        <= 1'b0;
+      status_wr_en_reg <= 1'b0;
+    end else begin
+      sym_valid        <= rec20[R_VALID];
+      status_wr_en_reg <= rec20[R_VALID];
+    end
+  end
+
+  always @(posedge clk) begin
+    status_wr_ctx_reg <= status_ctx_pipe[20];
+    status_wr_reg     <= status_next;
+    freq_load_wr_reg  <= freq_load_next;
+    sym_carrier       <= rec20[R_CAR+:`CNR_CAR_W];
+    sym_strobe        <= rec20[R_VALID] && strobe;
+    sym_kind          <= rec20[R_KIND+:`CNR_KIND_W];
+    sym_i             <= rec20[R_ZI+:SW];
+    sym_q             <= rec20[R_ZQ+:SW];
+    sym_last          <= rec20[R_VALID] && strobe && rec20[R_LAST];
+    sym_launch        <= rec20[R_VALID] && rec20[R_LAUNCH];
+    sym_abort         <= rec20[R_VALID] && pass_abort;
+    sym_qidx          <= rec20[R_QIDX+:`CNR_QIDX_W];
+    sym_payload       <= rec20[R_PAY+:`CNR_PAY_W];
+    sym_gap           <= rec20[R_GAP];
+    sym_end           <= rec20[R_VALID] && (pass_end || fail);
+    sym_end_qidx      <= fail ? status_rd[S_QIDX+:`CNR_QIDX_W] : rec20[R_EQIDX+:`CNR_QIDX_W];
+    sym_outcome       <= fail ? `CNR_OUT_MISSED : rec20[R_OUTC+:`CNR_OUT_W];
+    sym_reason        <= fail ? fail_reason : rec20[R_RSN+:`CNR_RSN_W];
+    sym_tlock         <= fail ? (state_pipe[20] != `CNR_BST_TIMING) : rec20[R_TLOCK];
+    sym_clock         <= lock13_pipe[20];
+    sym_frozen        <= rec20[R_FROZEN];
+    sym_slips         <= slips_pipe[20];
+    sym_fine_freq     <= status_next[S_FINE+:`CNR_PHASE_W];
+    sym_arrival_lo    <= rec20[R_ARRLO+:`CNR_FRAME_LO_W];
+    sym_arrival_frac  <= rec20[R_ARRFR+:`CNR_ARRIVAL_FRAC_W];
+  end
+
+  cnr_context_ram #(
+      .WIDTH       (FREQ_W + 1),
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CTX_AW)
+  ) u_freq_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (freq_rd_en),
+      .rd_carrier(freq_rd_ctx),
+      .rd_data   (freq_load_rd),
+      .wr_en     (status_wr_en_reg),
+      .wr_carrier(status_wr_ctx_reg),
+      .wr_data   (freq_load_wr_reg)
+  );
+
+  cnr_context_ram #(
+      .WIDTH       (S_W),
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CTX_AW)
+  ) u_status_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (status_rd_en),
+      .rd_carrier(status_ctx_pipe[19]),
+      .rd_data   (status_rd),
+      .wr_en     (status_wr_en_reg),
+      .wr_carrier(status_wr_ctx_reg),
+      .wr_data   (status_wr_reg)
+  );
+
+endmodule
