@@ -123,18 +123,19 @@ module cnr_carrier_status #(
   end
 
   // stage 20: end-of-preamble decision
-  wire [       S_W-1:0] status_rd;
-  reg                   status_wr_en_reg;
-  reg  [    CTX_AW-1:0] status_wr_ctx_reg;
-  reg  [       S_W-1:0] status_wr_reg;
-  reg  [       S_W-1:0] status_next;
-  reg                   fail;
-  reg  [`CNR_RSN_W-1:0] fail_reason;
-  reg                   strobe;
-  reg                   pass_end;
-  reg                   pass_abort;
-  reg  [      FREQ_W:0] freq_load_next;
-  reg  [      FREQ_W:0] freq_load_wr_reg;
+  wire [         S_W-1:0] status_rd;
+  reg                     status_wr_en_reg;
+  reg  [      CTX_AW-1:0] status_wr_ctx_reg;
+  reg  [         S_W-1:0] status_wr_reg;
+  reg  [         S_W-1:0] status_next;
+  reg                     fail;
+  reg  [  `CNR_RSN_W-1:0] fail_reason;
+  reg                     strobe;
+  reg                     pass_end;
+  reg                     pass_abort;
+  reg  [        FREQ_W:0] freq_load_next;
+  reg  [        FREQ_W:0] freq_load_wr_reg;
+  reg  [`CNR_PHASE_W-1:0] end_fine;
 
   always @(*) begin
     status_next = status_rd;
@@ -190,6 +191,10 @@ module cnr_carrier_status #(
       freq_load_next = {(FREQ_W + 1) {1'b0}};
     end
 
+    // a launch can share its record with the end of the burst before it, which reports the fine
+    // frequency held before the launch clears it
+    end_fine = status_next[S_FINE+:`CNR_PHASE_W];
+
     if (launch_pipe[20]) begin
       status_next                      = {S_W{1'b0}};
       freq_load_next                   = {(FREQ_W + 1) {1'b0}};
@@ -230,7 +235,7 @@ module cnr_carrier_status #(
     sym_clock         <= lock13_pipe[20];
     sym_frozen        <= rec20[R_FROZEN];
     sym_slips         <= slips_pipe[20];
-    sym_fine_freq     <= status_next[S_FINE+:`CNR_PHASE_W];
+    sym_fine_freq     <= end_fine;
     sym_arrival_lo    <= rec20[R_ARRLO+:`CNR_FRAME_LO_W];
     sym_arrival_frac  <= rec20[R_ARRFR+:`CNR_ARRIVAL_FRAC_W];
   end
