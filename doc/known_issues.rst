@@ -46,18 +46,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-frequency_top``
-     - At 3 dB and +2 % the RTL's fine frequency is 637 against the model's 697 (2^-16 cycles per sample,
-       tolerance 8), and 20 soft values differ from the model by more than 1 LSB. The two fine-frequency
-       estimators take different inputs: the RTL fits the loop phase plus the rotated centre sample, the model
-       the loop phase plus the detector error.
    * - ``test-top-isolation_top``
      - Five soft values on carriers 17 and 22 differ from the model by 2 LSB. Carrier 13's outputs are
        bit-identical alone and with 31 busy neighbours, which is what the test compares.
    * - ``test-top-back_to_back_top``
-     - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
-       at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
-       (tolerance 8), and one of its soft values differs by 2 LSB.
+     - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
+       One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
+       the bound: symbol 4092 is (16, 26) against the model's (17.270, 22.930), whose rounded value (17, 23)
+       allows 1 LSB, so its Q rail is 2 LSB beyond the bound.
 
 Missing features and weaknesses
 -------------------------------
@@ -90,6 +86,15 @@ Missing features and weaknesses
    * - Soft buffer size
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
+   * - Carrier lock at the end of the preamble
+     - The handoff check of the RTL takes the carrier lock as it stands at the last preamble symbol, the
+       reference model as latched at the first lock. At 3 dB the lock metric crosses CR_LOCK back and forth,
+       so a burst that locked once but not at its last preamble symbol is missed (CARRIER) by the RTL and
+       found by the model. No test holds such a burst, and the documents do not yet say which rule holds.
+   * - Carrier lock flag of a burst ended by the next launch
+     - When the next burst's launch shares the end record of the burst before it, the carrier loop clears its
+       context for the launch before the lock flag is taken, so by the RTL that burst's descriptor reports the
+       loop unlocked. The testbench does not compare the flag with the model.
    * - Reads past the end of an array
      - The synthesis read check (``make elab``) warns of four indexed reads whose index can pass the end of
        the array: two gain tables in ``cnr_acq_est.v`` and the early context word and window padding in
