@@ -126,6 +126,10 @@ module cnr_carrier_detect #(
   // the known preamble fixes the absolute phase, so the seed and the ambiguity check both use 1/8-cycle
   // sectors whatever the modulation
   wire       [     1:0] amb_mode = 2'd2;
+  // at the seed the sum holds one symbol, so its sector is taken from the low bits, because the top bits
+  // keep too few of them to place a symbol near a sector edge
+  wire       [  SW-1:0] amb_sector_re = loop_state[M_SEEDED] ? amb_re[AMB_W-1-:SW] : amb_re[SW:1];
+  wire       [  SW-1:0] amb_sector_im = loop_state[M_SEEDED] ? amb_im[AMB_W-1-:SW] : amb_im[SW:1];
 
   always @(*) begin
     diag_prod = ($signed(diag_err_reg) * DIAG + 40'sd2048) >>> 12;
@@ -155,8 +159,8 @@ module cnr_carrier_detect #(
   ) u_amb_sector (
       .clk     (clk),
       .mode    (amb_mode),
-      .in_i    (amb_re[AMB_W-1-:SW]),
-      .in_q    (amb_im[AMB_W-1-:SW]),
+      .in_i    (amb_sector_re),
+      .in_q    (amb_sector_im),
       .position(amb_position)
   );
 
