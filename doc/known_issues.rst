@@ -46,9 +46,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-isolation_top``
-     - Five soft values on carriers 17 and 22 differ from the model by 2 LSB. Carrier 13's outputs are
-       bit-identical alone and with 31 busy neighbours, which is what the test compares.
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
        One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
