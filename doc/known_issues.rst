@@ -15,11 +15,13 @@ Missed targets
    * - Target
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make test-model-detect-32``)
-     - 70.0 % of bursts found in the reference model against 99 %. Most misses fail the carrier lock or the
-       capture check at the end of a 32-symbol preamble. 64- and 128-symbol preambles reach 99.7 % and 100 %.
+     - 76.0 % of bursts found in the reference model against 99 %. Of the 72 misses in 300 bursts, 23 fail the
+       carrier lock and 12 the capture check at the end of the 32-symbol preamble, and 19 have no peak. 64- and
+       128-symbol preambles both reach 99.7 %.
    * - Capture limit at 3 dB (``make test-model-capture``)
      - At L = 64 and 3 dB, 0.5 % of bursts at +2.5 % and 2.5 % at -2.5 % are found instead of missed, because
-       the fine frequency estimate from the loop's phase has 0.09 to 0.12 % RMS error there. At 10 dB every
+       the fine frequency estimate has 0.080 to 0.105 % RMS error there. It fits the loop phase plus the detector
+       error over the preamble symbols from the carrier lock on, not over the whole preamble. At 10 dB every
        burst at 2.5 % is missed and every burst at 2.0 % found.
    * - Implementation loss of 8PSK without pilots (``make test-model-loss-8psk``)
      - SER 1.01e-2 at theory + 0.5 dB against 1e-2 in the reference model (with 1-symbol pilots every 16
@@ -40,18 +42,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-frequency_top``
-     - At 3 dB and +2 % the RTL's fine frequency is 637 against the model's 697 (2^-16 cycles per sample,
-       tolerance 8), and 20 soft values differ from the model by more than 1 LSB. The two fine-frequency
-       estimators take different inputs: the RTL fits the loop phase plus the rotated centre sample, the model
-       the loop phase plus the detector error.
-   * - ``test-top-isolation_top``
-     - Five soft values on carriers 17 and 22 differ from the model by 2 LSB. Carrier 13's outputs are
-       bit-identical alone and with 31 busy neighbours, which is what the test compares.
    * - ``test-top-back_to_back_top``
-     - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
-       at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
-       (tolerance 8), and one of its soft values differs by 2 LSB.
+     - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
+       One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
+       the bound: symbol 4092 is (16, 26) against the model's (17.270, 22.930), whose rounded value (17, 23)
+       allows 1 LSB, so its Q rail is 2 LSB beyond the bound.
 
 Missing features and weaknesses
 -------------------------------
@@ -85,6 +80,15 @@ Missing features and weaknesses
    * - Soft buffer size
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
+   * - Carrier lock at the end of the preamble
+     - The handoff check of the RTL takes the carrier lock as it stands at the last preamble symbol, the
+       reference model as latched at the first lock. At 3 dB the lock metric crosses CR_LOCK back and forth,
+       so a burst that locked once but not at its last preamble symbol is missed (CARRIER) by the RTL and
+       found by the model. No test holds such a burst, and the documents do not yet say which rule holds.
+   * - Carrier lock flag of a burst ended by the next launch
+     - When the next burst's launch shares the end record of the burst before it, the carrier loop clears its
+       context for the launch before the lock flag is taken, so by the RTL that burst's descriptor reports the
+       loop unlocked. The testbench does not compare the flag with the model.
    * - Reads past the end of an array
      - The synthesis read check (``make elab``) warns of two indexed reads whose index can pass the end of
        the array: the early context word and window padding in ``cnr_eq.v``. Simulation would give X there
