@@ -271,6 +271,8 @@ module cnr_eq #(
   end
 
   // symbol bookkeeping
+  reg [(FF_TAPS+1)*CW-1:0] line_words;
+  reg [(FF_TAPS+1)*CW-1:0] stream_words;
   reg [CW-1:0] stream[0:FF_TAPS];
   reg [CW-1:0] padded[0:FF_TAPS+2];
   reg [FF_TAPS*CW-1:0] window;
@@ -325,23 +327,18 @@ module cnr_eq #(
   wire training = s1_state_reg == `CNR_BST_TRAINING;
   wire timing_locked = s1_state_reg != `CNR_BST_IDLE && s1_state_reg != `CNR_BST_TIMING;
   wire [1:0] strobe_ahead = s1_count_reg - 2'd1 - {1'b0, s1_sel_reg};
-  wire [31:0] count_int = {30'd0, s1_count_reg};
-  wire [31:0] ahead_int = {30'd0, emit_ahead};
 
   // interpolants newest first, then the stored line
+  // a record never carries three interpolants (a_count_range), so count 3 takes the arm of count 0
   always @(*) begin
+    line_words = {{(2 * CW) {1'b0}}, early_rd[E_LINE+:LINE_N*CW]};
+    case (s1_count_reg)
+      2'd1: stream_words = {line_words[0+:FF_TAPS*CW], s1_new0_reg};
+      2'd2: stream_words = {line_words[0+:LINE_N*CW], s1_new0_reg, s1_new1_reg};
+      default: stream_words = line_words;
+    endcase
     for (j = 0; j <= FF_TAPS; j = j + 1) begin
-      if (s1_count_reg == 2'd2 && j == 0) begin
-        stream[j] = s1_new1_reg;
-      end else if (s1_count_reg == 2'd2 && j == 1) begin
-        stream[j] = s1_new0_reg;
-      end else if (s1_count_reg == 2'd1 && j == 0) begin
-        stream[j] = s1_new0_reg;
-      end else if (j - count_int < LINE_N) begin
-        stream[j] = early_rd[E_LINE+(j-count_int)*CW+:CW];
-      end else begin
-        stream[j] = {CW{1'b0}};
-      end
+      stream[j] = stream_words[j*CW+:CW];
     end
     for (j = 0; j < FF_TAPS + 3; j = j + 1) begin
       padded[j] = (j < 2) ? {CW{1'b0}} : stream[j-2];
@@ -500,7 +497,12 @@ module cnr_eq #(
   // window with the emitted symbol at the centre tap
   always @(*) begin
     for (j = 0; j < FF_TAPS; j = j + 1) begin
-      window[j*CW+:CW] = padded[j+ahead_int];
+      case (emit_ahead)
+        2'd0: window[j*CW+:CW] = padded[j];
+        2'd1: window[j*CW+:CW] = padded[j+1];
+        2'd2: window[j*CW+:CW] = padded[j+2];
+        default: window[j*CW+:CW] = padded[j+3];
+      endcase
     end
   end
 
