@@ -53,10 +53,11 @@ def half_stream(symbols, echo, alpha, noise_rms, rng, phase_steps=None):
     count = LEAD + 2 * len(symbols)
     t = (np.arange(count) - LEAD) / 2.0
     wave = np.zeros(count, dtype=complex)
+    echoes = np.broadcast_to(echo, len(symbols))
     for k, a in enumerate(symbols):
         wave += a * raised_cosine(t - k, alpha)
-        if echo:
-            wave += echo * a * raised_cosine(t - k - 0.5, alpha)
+        if echoes[k]:
+            wave += echoes[k] * a * raised_cosine(t - k - 0.5, alpha)
     if noise_rms:
         wave += noise_rms * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
     if phase_steps is not None:
@@ -152,7 +153,7 @@ def model(burst, taps, rot, mu_train, mu_dd, thr, hi, lo, dfe_init=(0.0, 0.0)):
         if locked:
             power = power + (abs(e) ** 2 - power) / 16.0
         if lms:
-            mu = 2.0 ** -(mu_dd if payload else mu_train)
+            mu = 2.0 ** -(mu_dd if kind == KIND_DATA else mu_train)
             centre = w[CENTRE].imag
             w = w + mu * e * np.conj(rot) * np.conj(window)
             w[CENTRE] = w[CENTRE].real + 1j * centre
@@ -236,6 +237,38 @@ def lms_case(out_dir, name, taps, rot_angle, noise_rms, noisy=None, seed=1):
     return out
 
 
+def pilot_case(out_dir, taps, seed=4):
+    """Pilot blocks of 2 after every 6 data symbols, and an echo that changes sign after the preamble.
+
+    Pilots are known symbols and take the training step, so the taps follow the new echo faster
+    than the decision-directed step alone would let them."""
+    rng = np.random.default_rng(seed)
+    preamble, blocks, spacing, pilot_len = 64, 60, 6, 2
+    known = list(rng.integers(0, 2, preamble))
+    truth = [4 if bit else 0 for bit in known]
+    kinds = [KIND_PREAMBLE] * preamble
+    for block in range(blocks):
+        for _ in range(spacing):
+            known.append(0)
+            truth.append(int(2 * rng.integers(0, 4) + 1))
+            kinds.append(KIND_DATA)
+        if block < blocks - 1:
+            for _ in range(pilot_len):
+                bit = int(rng.integers(0, 2))
+                known.append(bit)
+                truth.append(4 if bit else 0)
+                kinds.append(KIND_PILOT)
+    symbols = point(np.array(truth))
+    echo = np.where(np.arange(len(symbols)) < preamble, 1.0, -1.0) * 10 ** (-10 / 20)
+    stream = half_stream(symbols, echo, 0.25, 0.01, rng)
+    burst = Burst(stream, kinds, known, MOD_QPSK, [STATE_TRAINING] * len(kinds))
+    out, _, _ = model(burst, taps, 1.0, 5, 7, 0.35, 0.45, 0.30)
+    write_rows(os.path.join(out_dir, "pilots_stim.txt"), visits(burst))
+    write_expected(os.path.join(out_dir, "pilots_exp.txt"), burst, out, truth)
+    with open(os.path.join(out_dir, "pilots_rot.txt"), "w") as f:
+        f.write(f"{UNIT:x} 0\n")
+
+
 def back_to_back(out_dir, taps, seed=3):
     """Burst 2 launched on the record that carries the last symbol and the end of burst 1.
 
@@ -273,6 +306,7 @@ def main():
     lms_case(out_dir, "lms", taps, 0.3, 0.01)
     out = lms_case(out_dir, "freeze", taps, -0.7, 0.01, noisy=(200, 320, 1.0), seed=2)
     back_to_back(out_dir, taps)
+    pilot_case(out_dir, taps)
     frozen = [entry["frozen"] for entry in out]
     if not any(frozen) or frozen[-1]:
         raise SystemExit("freeze case does not freeze and recover in the model")

@@ -680,6 +680,7 @@ module tb_eq;
       "postcursor": test_postcursor();
       "lms": test_model("lms", 41, 1'b0);
       "freeze": test_model("freeze", 41, 1'b1);
+      "pilots": test_model("pilots", 41, 1'b0);
       "back_to_back": test_back_to_back();
       default: fail("unknown test");
     endcase
