@@ -84,12 +84,10 @@ module cnr_eq #(
   localparam integer TAP_W = 24;
   localparam integer CTAP_W = 2 * TAP_W;
   localparam integer CENTRE = 2;
-  localparam integer LINE_N = FF_TAPS - 1;
   localparam integer DFE_TAPS = 2;
 
   // pipeline stages, cycles after the timing record
   localparam integer READ_STAGE = 0;
-  localparam integer LINE_WRITE_STAGE = 2;
   localparam integer ROT_STAGE = 5;
   localparam integer OUT_STAGE = 9;
   localparam integer TAP_WRITE_STAGE = 14;
@@ -101,36 +99,13 @@ module cnr_eq #(
   localparam [15:0] POWER_ONE = 16'd16384;
 
   generate
-    if (TAP_WRITE_STAGE - READ_STAGE > `CNR_LOOP_SPAN || LINE_WRITE_STAGE - READ_STAGE > `CNR_LOOP_SPAN)
-    begin : g_bad_loop
+    if (TAP_WRITE_STAGE - READ_STAGE > `CNR_LOOP_SPAN) begin : g_bad_loop
       cnr_elab_error_eq_loop_span u_error ();
     end
     if (FF_TAPS < 4 || FF_TAPS > 8) begin : g_bad_taps
       cnr_elab_error_eq_ff_taps u_error ();
     end
   endgenerate
-
-  // early context: T/2 line and symbol bookkeeping
-  localparam integer E_LINE = 0;
-  localparam integer E_PEND = E_LINE + LINE_N * CW;
-  localparam integer E_PKIND = E_PEND + 1;
-  localparam integer E_PKNOWN = E_PKIND + `CNR_KIND_W;
-  localparam integer E_PLAST = E_PKNOWN + 1;
-  localparam integer E_PPRE = E_PLAST + 1;
-  localparam integer E_AHEAD = E_PPRE + 1;
-  localparam integer E_HOLD = E_AHEAD + 1;
-  localparam integer E_HQIDX = E_HOLD + 1;
-  localparam integer E_HTLOCK = E_HQIDX + `CNR_QIDX_W;
-  localparam integer E_HARRLO = E_HTLOCK + 1;
-  localparam integer E_HARRFR = E_HARRLO + `CNR_FRAME_LO_W;
-  localparam integer E_MOD = E_HARRFR + `CNR_ARRIVAL_FRAC_W;
-  localparam integer E_BQIDX = E_MOD + `CNR_MOD_W;
-  localparam integer E_DEAD = E_BQIDX + `CNR_QIDX_W;
-  localparam integer E_TCNT = E_DEAD + 1;
-  localparam integer E_LHELD = E_TCNT + `CNR_TIMEOUT_W;
-  localparam integer E_LGAP = E_LHELD + 1;
-  localparam integer E_AOWED = E_LGAP + 1;
-  localparam integer E_W = E_AOWED + 1;
 
   // late context: taps, decisions and error power
   localparam integer L_TAPS = 0;
@@ -200,372 +175,111 @@ module cnr_eq #(
     end
   endfunction
 
-  integer                           j;
-  integer                           k;
+  integer k;
 
-  // stage 1
-  reg                               s1_valid_reg;
-  reg     [             CTX_AW-1:0] s1_ctx_reg;
-  reg     [         `CNR_CAR_W-1:0] s1_carrier_reg;
-  reg     [                    1:0] s1_count_reg;
-  reg     [                 CW-1:0] s1_new0_reg;
-  reg     [                 CW-1:0] s1_new1_reg;
-  reg                               s1_sym_reg;
-  reg                               s1_sel_reg;
-  reg     [        `CNR_KIND_W-1:0] s1_kind_reg;
-  reg                               s1_known_reg;
-  reg                               s1_pre_end_reg;
-  reg                               s1_last_reg;
-  reg     [         `CNR_BST_W-1:0] s1_state_reg;
-  reg                               s1_launch_reg;
-  reg                               s1_abort_reg;
-  reg     [        `CNR_QIDX_W-1:0] s1_qidx_reg;
-  reg     [         `CNR_MOD_W-1:0] s1_mod_reg;
-  reg     [         `CNR_PAY_W-1:0] s1_payload_reg;
-  reg                               s1_gap_reg;
-  reg                               s1_end_reg;
-  reg     [        `CNR_QIDX_W-1:0] s1_end_qidx_reg;
-  reg     [         `CNR_OUT_W-1:0] s1_outcome_reg;
-  reg     [         `CNR_RSN_W-1:0] s1_reason_reg;
-  reg                               s1_tlock_reg;
-  reg     [    `CNR_FRAME_LO_W-1:0] s1_arr_lo_reg;
-  reg     [`CNR_ARRIVAL_FRAC_W-1:0] s1_arr_frac_reg;
+  wire [L_W-1:0] late_rd;
 
-  wire    [                E_W-1:0] early_rd;
-  wire    [                L_W-1:0] late_rd;
+  // stages 0 and 1: T/2 line and symbol bookkeeping
+  wire rec_valid;
+  wire [CTX_AW-1:0] rec_ctx;
+  wire [`CNR_CAR_W-1:0] rec_carrier;
+  wire [`CNR_QIDX_W-1:0] rec_qidx;
+  wire [`CNR_MOD_W-1:0] rec_mod;
+  wire [`CNR_PAY_W-1:0] rec_payload;
+  wire [`CNR_MOD_W-1:0] burst_mod_ctx;
+  wire [FF_TAPS*CW-1:0] window;
+  wire emit;
+  wire emit_sym;
+  wire [`CNR_KIND_W-1:0] emit_kind;
+  wire emit_known;
+  wire emit_last;
+  wire emit_pre_end;
+  wire [`CNR_BST_W-1:0] out_state;
+  wire launch_now;
+  wire out_abort;
+  wire out_gap;
+  wire out_end;
+  wire [`CNR_QIDX_W-1:0] out_end_qidx;
+  wire [`CNR_OUT_W-1:0] out_outcome;
+  wire [`CNR_RSN_W-1:0] out_reason;
+  wire out_tlock;
+  wire [`CNR_FRAME_LO_W-1:0] out_arr_lo;
+  wire [`CNR_ARRIVAL_FRAC_W-1:0] out_arr_frac;
+  wire training;
+  wire lms_on;
+  wire power_on;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-    end else begin
-      s1_valid_reg <= tm_valid;
-    end
-  end
+  cnr_eq_symbol #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .FF_TAPS     (FF_TAPS),
+      .CTX_AW      (CTX_AW)
+  ) u_symbol (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_train_timeout(cfg_train_timeout),
+      .tm_valid         (tm_valid),
+      .tm_carrier       (tm_carrier),
+      .tm_count         (tm_count),
+      .tm_i0            (tm_i0),
+      .tm_q0            (tm_q0),
+      .tm_i1            (tm_i1),
+      .tm_q1            (tm_q1),
+      .tm_sym           (tm_sym),
+      .tm_sym_sel       (tm_sym_sel),
+      .tm_kind          (tm_kind),
+      .tm_known         (tm_known),
+      .tm_pre_end       (tm_pre_end),
+      .tm_last          (tm_last),
+      .tm_state         (tm_state),
+      .tm_launch        (tm_launch),
+      .tm_abort         (tm_abort),
+      .tm_qidx          (tm_qidx),
+      .tm_mod           (tm_mod),
+      .tm_payload       (tm_payload),
+      .tm_gap           (tm_gap),
+      .tm_end           (tm_end),
+      .tm_end_qidx      (tm_end_qidx),
+      .tm_outcome       (tm_outcome),
+      .tm_reason        (tm_reason),
+      .tm_tlock         (tm_tlock),
+      .tm_arrival_lo    (tm_arrival_lo),
+      .tm_arrival_frac  (tm_arrival_frac),
+      .trained          (late_rd[L_TRND]),
+      .frozen           (late_rd[L_FRZ]),
+      .rec_valid        (rec_valid),
+      .rec_ctx          (rec_ctx),
+      .rec_carrier      (rec_carrier),
+      .rec_qidx         (rec_qidx),
+      .rec_mod          (rec_mod),
+      .rec_payload      (rec_payload),
+      .burst_mod_ctx    (burst_mod_ctx),
+      .window           (window),
+      .emit             (emit),
+      .emit_sym         (emit_sym),
+      .emit_kind        (emit_kind),
+      .emit_known       (emit_known),
+      .emit_last        (emit_last),
+      .emit_pre_end     (emit_pre_end),
+      .out_state        (out_state),
+      .launch_now       (launch_now),
+      .out_abort        (out_abort),
+      .out_gap          (out_gap),
+      .out_end          (out_end),
+      .out_end_qidx     (out_end_qidx),
+      .out_outcome      (out_outcome),
+      .out_reason       (out_reason),
+      .out_tlock        (out_tlock),
+      .out_arr_lo       (out_arr_lo),
+      .out_arr_frac     (out_arr_frac),
+      .training         (training),
+      .lms_on           (lms_on),
+      .power_on         (power_on)
+  );
 
-  always @(posedge clk) begin
-    s1_ctx_reg      <= tm_carrier[CTX_AW-1:0];
-    s1_carrier_reg  <= tm_carrier;
-    s1_count_reg    <= tm_count;
-    s1_new0_reg     <= {tm_q0, tm_i0};
-    s1_new1_reg     <= {tm_q1, tm_i1};
-    s1_sym_reg      <= tm_sym;
-    s1_sel_reg      <= tm_sym_sel;
-    s1_kind_reg     <= tm_kind;
-    s1_known_reg    <= tm_known;
-    s1_pre_end_reg  <= tm_pre_end;
-    s1_last_reg     <= tm_last;
-    s1_state_reg    <= tm_state;
-    s1_launch_reg   <= tm_launch;
-    s1_abort_reg    <= tm_abort;
-    s1_qidx_reg     <= tm_qidx;
-    s1_mod_reg      <= tm_mod;
-    s1_payload_reg  <= tm_payload;
-    s1_gap_reg      <= tm_gap;
-    s1_end_reg      <= tm_end;
-    s1_end_qidx_reg <= tm_end_qidx;
-    s1_outcome_reg  <= tm_outcome;
-    s1_reason_reg   <= tm_reason;
-    s1_tlock_reg    <= tm_tlock;
-    s1_arr_lo_reg   <= tm_arrival_lo;
-    s1_arr_frac_reg <= tm_arrival_frac;
-  end
-
-  // symbol bookkeeping
-  reg [(FF_TAPS+1)*CW-1:0] line_words;
-  reg [(FF_TAPS+1)*CW-1:0] stream_words;
-  reg [CW-1:0] stream[0:FF_TAPS];
-  reg [CW-1:0] padded[0:FF_TAPS+2];
-  reg [FF_TAPS*CW-1:0] window;
-  reg [E_W-1:0] early_wr;
-  reg emit;
-  reg emit_sym;
-  reg [1:0] emit_ahead;
-  reg [`CNR_KIND_W-1:0] emit_kind;
-  reg emit_known;
-  reg emit_last;
-  reg emit_pre_end;
-  reg out_end;
-  reg [`CNR_QIDX_W-1:0] out_end_qidx;
-  reg [`CNR_OUT_W-1:0] out_outcome;
-  reg [`CNR_RSN_W-1:0] out_reason;
-  reg out_tlock;
-  reg [`CNR_FRAME_LO_W-1:0] out_arr_lo;
-  reg [`CNR_ARRIVAL_FRAC_W-1:0] out_arr_frac;
-  reg out_abort;
-  reg [`CNR_BST_W-1:0] out_state;
-  reg pend_valid;
-  reg [`CNR_KIND_W-1:0] pend_kind;
-  reg pend_known;
-  reg pend_last;
-  reg pend_pre_end;
-  reg [1:0] pend_ahead;
-  reg hold;
-  reg dead;
-  reg [`CNR_QIDX_W-1:0] dead_qidx;
-  reg [`CNR_TIMEOUT_W-1:0] train_count;
-  reg [`CNR_MOD_W-1:0] burst_mod;
-  reg [`CNR_QIDX_W-1:0] burst_qidx;
-  reg swallow_end;
-  reg own_end;
-  reg [`CNR_RSN_W-1:0] own_reason;
-  reg lms_on;
-  reg power_on;
-  reg launch_now;
-  reg launch_held;
-  reg abort_now;
-  reg abort_owed;
-  reg out_gap;
-
-  wire trained = late_rd[L_TRND];
-  wire frozen = late_rd[L_FRZ];
-  wire ctx_pend = early_rd[E_PEND];
-  wire ctx_hold = early_rd[E_HOLD];
-  wire ctx_dead = early_rd[E_DEAD];
-  wire ctx_lheld = early_rd[E_LHELD];
-  wire [1:0] ctx_ahead = {1'b0, early_rd[E_AHEAD]};
-  wire [`CNR_TIMEOUT_W-1:0] ctx_train_count = early_rd[E_TCNT+:`CNR_TIMEOUT_W];
-  wire training = s1_state_reg == `CNR_BST_TRAINING;
-  wire timing_locked = s1_state_reg != `CNR_BST_IDLE && s1_state_reg != `CNR_BST_TIMING;
-  wire [1:0] strobe_ahead = s1_count_reg - 2'd1 - {1'b0, s1_sel_reg};
-
-  // interpolants newest first, then the stored line
-  // a record never carries three interpolants (a_count_range), so count 3 takes the arm of count 0
-  always @(*) begin
-    line_words = {{(2 * CW) {1'b0}}, early_rd[E_LINE+:LINE_N*CW]};
-    case (s1_count_reg)
-      2'd1: stream_words = {line_words[0+:FF_TAPS*CW], s1_new0_reg};
-      2'd2: stream_words = {line_words[0+:LINE_N*CW], s1_new0_reg, s1_new1_reg};
-      default: stream_words = line_words;
-    endcase
-    for (j = 0; j <= FF_TAPS; j = j + 1) begin
-      stream[j] = stream_words[j*CW+:CW];
-    end
-    for (j = 0; j < FF_TAPS + 3; j = j + 1) begin
-      padded[j] = (j < 2) ? {CW{1'b0}} : stream[j-2];
-    end
-  end
-
-  // the pending symbol sits at the centre tap once two interpolants follow it;
-  // a burst end flushes it earlier with zeros in place of the missing ones
-  always @(*) begin
-    emit         = 1'b0;
-    emit_ahead   = 2'd0;
-    emit_kind    = early_rd[E_PKIND+:`CNR_KIND_W];
-    emit_known   = early_rd[E_PKNOWN];
-    emit_last    = early_rd[E_PLAST];
-    emit_pre_end = early_rd[E_PPRE];
-    out_end      = 1'b0;
-    out_end_qidx = s1_end_qidx_reg;
-    out_outcome  = s1_outcome_reg;
-    out_reason   = s1_reason_reg;
-    out_tlock    = s1_tlock_reg;
-    out_arr_lo   = s1_arr_lo_reg;
-    out_arr_frac = s1_arr_frac_reg;
-    out_abort    = s1_abort_reg;
-    pend_valid   = ctx_pend && !ctx_dead;
-    pend_kind    = early_rd[E_PKIND+:`CNR_KIND_W];
-    pend_known   = early_rd[E_PKNOWN];
-    pend_last    = early_rd[E_PLAST];
-    pend_pre_end = early_rd[E_PPRE];
-    pend_ahead   = ctx_ahead;
-    hold         = 1'b0;
-    dead         = ctx_dead;
-    dead_qidx    = early_rd[E_BQIDX+:`CNR_QIDX_W];
-    train_count  = ctx_train_count;
-    burst_mod    = early_rd[E_MOD+:`CNR_MOD_W];
-    burst_qidx   = early_rd[E_BQIDX+:`CNR_QIDX_W];
-    swallow_end  = 1'b0;
-    own_end      = 1'b0;
-    own_reason   = `CNR_RSN_TRAINING;
-    out_state    = (training && trained) ? `CNR_BST_TRACKING : s1_state_reg;
-    launch_held  = 1'b0;
-    out_gap      = s1_gap_reg || (ctx_lheld && early_rd[E_LGAP]);
-
-    // a flush on the visit that completes a held launch belongs to the new burst, one visit later
-    abort_owed   = s1_abort_reg && ctx_hold && ctx_lheld;
-    abort_now    = (s1_abort_reg && !abort_owed) || early_rd[E_AOWED];
-
-    // held end of a found burst: flush its last symbol
-    if (ctx_hold) begin
-      emit         = 1'b1;
-      emit_ahead   = ctx_ahead + s1_count_reg;
-      out_end      = 1'b1;
-      out_end_qidx = early_rd[E_HQIDX+:`CNR_QIDX_W];
-      out_outcome  = `CNR_OUT_FOUND;
-      out_reason   = `CNR_RSN_NONE;
-      out_tlock    = early_rd[E_HTLOCK];
-      out_arr_lo   = early_rd[E_HARRLO+:`CNR_FRAME_LO_W];
-      out_arr_frac = early_rd[E_HARRFR+:`CNR_ARRIVAL_FRAC_W];
-      pend_valid   = 1'b0;
-    end else if (pend_valid && ctx_ahead + s1_count_reg >= 2'd2) begin
-      emit       = 1'b1;
-      emit_ahead = ctx_ahead + s1_count_reg;
-      pend_valid = 1'b0;
-    end else if (pend_valid) begin
-      pend_ahead = ctx_ahead + s1_count_reg;
-    end
-
-    // training timeout and handoff check at the end of the preamble
-    if (emit && !ctx_hold && training && !trained) begin
-      train_count = ctx_train_count + 1'b1;
-      if (train_count >= cfg_train_timeout) begin
-        own_end = 1'b1;
-      end
-    end
-    if (emit && !ctx_hold && emit_pre_end && out_state != `CNR_BST_TRACKING) begin
-      own_end = 1'b1;
-    end
-    if (!timing_locked) begin
-      own_reason = `CNR_RSN_TIMING;
-    end
-    if (own_end && !s1_end_reg && !abort_now) begin
-      out_end      = 1'b1;
-      out_end_qidx = burst_qidx;
-      out_outcome  = `CNR_OUT_MISSED;
-      out_reason   = own_reason;
-      out_tlock    = timing_locked;
-      dead         = 1'b1;
-      pend_valid   = 1'b0;
-    end
-    emit_sym = emit && !(own_end && !s1_end_reg);
-
-    // end from the timing unit, swallowed for a burst this unit already ended
-    if (s1_end_reg && dead) begin
-      swallow_end = 1'b1;
-      if (s1_end_qidx_reg == dead_qidx) begin
-        dead = 1'b0;
-      end
-    end
-
-    // the symbol of a launch record still belongs to the ending burst
-    if (s1_sym_reg && !dead) begin
-      pend_valid   = 1'b1;
-      pend_kind    = s1_kind_reg;
-      pend_known   = s1_known_reg;
-      pend_last    = s1_last_reg;
-      pend_pre_end = s1_pre_end_reg;
-      pend_ahead   = strobe_ahead;
-    end
-    if (s1_end_reg && !swallow_end) begin
-      if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid && !emit) begin
-        emit         = 1'b1;
-        emit_sym     = 1'b1;
-        emit_ahead   = pend_ahead;
-        emit_kind    = pend_kind;
-        emit_known   = pend_known;
-        emit_last    = pend_last;
-        emit_pre_end = pend_pre_end;
-        pend_valid   = 1'b0;
-        out_end      = 1'b1;
-      end else if (s1_outcome_reg == `CNR_OUT_FOUND && pend_valid) begin
-        hold = 1'b1;
-      end else begin
-        pend_valid = 1'b0;
-        out_end    = 1'b1;
-      end
-    end
-
-    // the launch waits for a held last symbol, so it leaves after that symbol's end
-    launch_held = s1_launch_reg && hold;
-    launch_now  = (s1_launch_reg && !hold) || ctx_lheld;
-    if (launch_now) begin
-      pend_valid  = 1'b0;
-      dead        = 1'b0;
-      train_count = {`CNR_TIMEOUT_W{1'b0}};
-      burst_mod   = s1_mod_reg;
-      burst_qidx  = s1_qidx_reg;
-    end
-
-    // a flush drops whatever the burst still owes
-    if (abort_now) begin
-      emit        = 1'b0;
-      emit_sym    = 1'b0;
-      pend_valid  = 1'b0;
-      hold        = 1'b0;
-      launch_held = 1'b0;
-      out_abort   = !ctx_dead || early_rd[E_AOWED];
-      dead        = 1'b0;
-    end else begin
-      out_abort = 1'b0;
-    end
-
-    lms_on = emit_sym && !launch_now && timing_locked &&
-        (emit_kind == `CNR_KIND_PREAMBLE || !frozen);
-    power_on = emit_sym && !launch_now && timing_locked;
-  end
-
-  // window with the emitted symbol at the centre tap
-  always @(*) begin
-    for (j = 0; j < FF_TAPS; j = j + 1) begin
-      case (emit_ahead)
-        2'd0: window[j*CW+:CW] = padded[j];
-        2'd1: window[j*CW+:CW] = padded[j+1];
-        2'd2: window[j*CW+:CW] = padded[j+2];
-        default: window[j*CW+:CW] = padded[j+3];
-      endcase
-    end
-  end
-
-  always @(*) begin
-    early_wr = {E_W{1'b0}};
-    for (j = 0; j < LINE_N; j = j + 1) begin
-      early_wr[E_LINE+j*CW+:CW] = stream[j];
-    end
-    early_wr[E_PEND]                        = pend_valid;
-    early_wr[E_PKIND+:`CNR_KIND_W]          = pend_kind;
-    early_wr[E_PKNOWN]                      = pend_known;
-    early_wr[E_PLAST]                       = pend_last;
-    early_wr[E_PPRE]                        = pend_pre_end;
-    early_wr[E_AHEAD]                       = pend_ahead[0];
-    early_wr[E_HOLD]                        = hold;
-    early_wr[E_HQIDX+:`CNR_QIDX_W]          = s1_end_qidx_reg;
-    early_wr[E_HTLOCK]                      = s1_tlock_reg;
-    early_wr[E_HARRLO+:`CNR_FRAME_LO_W]     = s1_arr_lo_reg;
-    early_wr[E_HARRFR+:`CNR_ARRIVAL_FRAC_W] = s1_arr_frac_reg;
-    early_wr[E_MOD+:`CNR_MOD_W]             = burst_mod;
-    early_wr[E_BQIDX+:`CNR_QIDX_W]          = burst_qidx;
-    early_wr[E_DEAD]                        = dead;
-    early_wr[E_TCNT+:`CNR_TIMEOUT_W]        = train_count;
-    early_wr[E_LHELD]                       = launch_held;
-    early_wr[E_LGAP]                        = s1_gap_reg;
-    early_wr[E_AOWED]                       = abort_owed;
-  end
-
-  // contexts
-  reg              early_wr_en_reg;
-  reg [CTX_AW-1:0] early_wr_ctx_reg;
-  reg [   E_W-1:0] early_wr_reg;
+  // late context
   reg              late_wr_en_reg;
   reg [CTX_AW-1:0] late_wr_ctx_reg;
   reg [   L_W-1:0] late_wr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      early_wr_en_reg <= 1'b0;
-    end else begin
-      early_wr_en_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    early_wr_ctx_reg <= s1_ctx_reg;
-    early_wr_reg     <= early_wr;
-  end
-
-  cnr_context_ram #(
-      .WIDTH       (E_W),
-      .NUM_CARRIERS(NUM_CARRIERS),
-      .CAR_W       (CTX_AW)
-  ) u_early_ctx (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rd_en     (tm_valid),
-      .rd_carrier(tm_carrier[CTX_AW-1:0]),
-      .rd_data   (early_rd),
-      .wr_en     (early_wr_en_reg),
-      .wr_carrier(early_wr_ctx_reg),
-      .wr_data   (early_wr_reg)
-  );
 
   cnr_context_ram #(
       .WIDTH       (L_W),
@@ -591,8 +305,8 @@ module cnr_eq #(
 
   always @(*) begin
     record                               = {R_W{1'b0}};
-    record[R_VALID]                      = s1_valid_reg;
-    record[R_CAR+:`CNR_CAR_W]            = s1_carrier_reg;
+    record[R_VALID]                      = rec_valid;
+    record[R_CAR+:`CNR_CAR_W]            = rec_carrier;
     record[R_SYM]                        = emit_sym;
     record[R_KIND+:`CNR_KIND_W]          = emit_kind;
     record[R_KNOWN]                      = emit_known;
@@ -601,9 +315,9 @@ module cnr_eq #(
     record[R_STATE+:`CNR_BST_W]          = out_state;
     record[R_LAUNCH]                     = launch_now;
     record[R_ABORT]                      = out_abort;
-    record[R_QIDX+:`CNR_QIDX_W]          = s1_qidx_reg;
-    record[R_MOD+:`CNR_MOD_W]            = s1_mod_reg;
-    record[R_PAY+:`CNR_PAY_W]            = s1_payload_reg;
+    record[R_QIDX+:`CNR_QIDX_W]          = rec_qidx;
+    record[R_MOD+:`CNR_MOD_W]            = rec_mod;
+    record[R_PAY+:`CNR_PAY_W]            = rec_payload;
     record[R_GAP]                        = out_gap;
     record[R_END]                        = out_end;
     record[R_EQIDX+:`CNR_QIDX_W]         = out_end_qidx;
@@ -613,20 +327,20 @@ module cnr_eq #(
     record[R_FROZEN]                     = late_rd[L_EVER];
     record[R_ARRLO+:`CNR_FRAME_LO_W]     = out_arr_lo;
     record[R_ARRFR+:`CNR_ARRIVAL_FRAC_W] = out_arr_frac;
-    record[R_SMODE+:2]                   = early_rd[E_MOD+:`CNR_MOD_W];
+    record[R_SMODE+:2]                   = burst_mod_ctx;
   end
 
   always @(*) begin
     control = {C_W{1'b0}};
-    control[C_VALID] = s1_valid_reg && (emit || launch_now);
-    control[C_CAR+:CTX_AW] = s1_ctx_reg;
+    control[C_VALID] = rec_valid && (emit || launch_now);
+    control[C_CAR+:CTX_AW] = rec_ctx;
     control[C_INIT] = launch_now;
     control[C_DEC] = emit_sym;
     control[C_LMS] = lms_on;
     control[C_POW] = power_on;
     control[C_PAYLOAD] = emit_kind != `CNR_KIND_PREAMBLE;
     control[C_TRAIN] = training;
-    control[C_MU+:`CNR_SHIFT_W]  = (emit_kind == `CNR_KIND_DATA) ? cfg_lms_mu_dd : cfg_lms_mu_train;
+    control[C_MU+:`CNR_SHIFT_W] = (emit_kind == `CNR_KIND_DATA) ? cfg_lms_mu_dd : cfg_lms_mu_train;
   end
 
   always @(posedge clk) begin

@@ -33,6 +33,7 @@ cnr_timing.v
 cnr_eq_slicer.v
 cnr_eq_ffsum.v
 cnr_eq_lms.v
+cnr_eq_symbol.v
 cnr_eq.v
 cnr_carrier_sincos.v
 cnr_carrier_loop.v

@@ -3,13 +3,13 @@
 
 [gold]
 read_verilog -Igold -lib gold/cnr_context_ram.v
-read_verilog -Igold gold/cnr_eq_slicer.v gold/cnr_eq_ffsum.v gold/cnr_eq_lms.v gold/cnr_eq.v
+read_verilog -Igold gold/cnr_eq_slicer.v gold/cnr_eq_ffsum.v gold/cnr_eq_lms.v gold/cnr_eq_symbol.v gold/cnr_eq.v
 prep -top cnr_eq
 memory_map
 
 [gate]
 read_verilog -Igate -lib gate/cnr_context_ram.v
-read_verilog -Igate gate/cnr_eq_slicer.v gate/cnr_eq_ffsum.v gate/cnr_eq_lms.v gate/cnr_eq.v
+read_verilog -Igate gate/cnr_eq_slicer.v gate/cnr_eq_ffsum.v gate/cnr_eq_lms.v gate/cnr_eq_symbol.v gate/cnr_eq.v
 prep -top cnr_eq
 memory_map
 

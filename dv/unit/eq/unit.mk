@@ -1,6 +1,6 @@
 EQ_UNIT := dv/unit/eq
 EQ_BUILD := $(BUILD)/unit/eq
-EQ_SOURCES := $(RTL_DIR)/cnr_eq_slicer.v $(RTL_DIR)/cnr_eq_ffsum.v $(RTL_DIR)/cnr_eq_lms.v $(RTL_DIR)/cnr_eq.v \
+EQ_SOURCES := $(RTL_DIR)/cnr_eq_slicer.v $(RTL_DIR)/cnr_eq_ffsum.v $(RTL_DIR)/cnr_eq_lms.v $(RTL_DIR)/cnr_eq_symbol.v $(RTL_DIR)/cnr_eq.v \
 	$(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/sva/cnr_eq_sva.sv
 EQ_TESTS := postcursor lms freeze back_to_back pilots
 EQ_TAP_BUILDS := 8 4
