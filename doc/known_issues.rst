@@ -51,7 +51,12 @@ Failing tests
        the loop phase plus the detector error.
    * - ``test-top-isolation_top``
      - Five soft values on carriers 17 and 22 differ from the model by 2 LSB. Carrier 13's outputs are
-       bit-identical alone and with 31 busy neighbours, which is what the test compares.
+       bit-identical alone and with 31 busy neighbours, which is what the test compares. The carrier unit
+       seeds the phase from the 1/8-cycle sector of the top 16 bits of its 24-bit ambiguity sum, which holds
+       z a of the first preamble symbol at 1/256 of its resolution. The first symbols of both bursts lie within
+       1 degree of a sector boundary, so the RTL seeds one sector away from the model and the taps and the
+       loop settle to a slightly different split of the phase. The reference model with the same truncation
+       matches every soft value of the test within 1 LSB.
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
        at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
@@ -89,7 +94,7 @@ Missing features and weaknesses
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
    * - Reads past the end of an array
-     - The synthesis read check (``make elab``) warns of four indexed reads whose index can pass the end of
-       the array: two gain tables in ``cnr_acq_est.v`` and the early context word and window padding in
-       ``cnr_eq.v``. Simulation would give X there and a netlist any value. No test has shown a wrong result
-       from them, and they are not yet clamped or sized to a power of two.
+     - The synthesis read check (``make elab``) warns of two indexed reads whose index can pass the end of
+       the array, both gain tables in ``cnr_acq_est.v``. Simulation would give X there and a netlist any
+       value. No test has shown a wrong result from them, and they are not yet clamped or sized to a power
+       of two.
