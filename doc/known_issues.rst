@@ -44,6 +44,14 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``test-eq-pilots``
+     - The equalizer adapts on pilot symbols with the decision-directed step (LMS_MU [11:8]), where known
+       symbols take the training step. In the test, 2-symbol pilot blocks follow every 6 data symbols and the
+       echo changes sign after the preamble, and z differs from the bench's model by 608 LSB (8 taps) and
+       547 LSB (4 taps). With the training step on pilots this test passes, but then the carrier bench cases
+       qturn2, qslip2 and qslip1 (``make test-carrier``) each decide one data symbol wrong at that bench's
+       steps (2^-5 training, 2^-7 decision-directed). At the reset steps (2^-7 and 2^-8) all ten carrier cases
+       pass with the change.
    * - ``test-top-frequency_top``
      - At 3 dB and +2 % the RTL's fine frequency is 637 against the model's 697 (2^-16 cycles per sample,
        tolerance 8), and 20 soft values differ from the model by more than 1 LSB. The two fine-frequency

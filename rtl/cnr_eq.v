@@ -340,7 +340,7 @@ module cnr_eq #(
     control[C_POW] = power_on;
     control[C_PAYLOAD] = emit_kind != `CNR_KIND_PREAMBLE;
     control[C_TRAIN] = training;
-    control[C_MU+:`CNR_SHIFT_W] = (emit_kind == `CNR_KIND_DATA) ? cfg_lms_mu_dd : cfg_lms_mu_train;
+    control[C_MU+:`CNR_SHIFT_W]  = (emit_kind == `CNR_KIND_PREAMBLE) ? cfg_lms_mu_train : cfg_lms_mu_dd;
   end
 
   always @(posedge clk) begin
