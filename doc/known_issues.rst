@@ -68,7 +68,13 @@ Failing tests
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
        at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
-       (tolerance 8), and one of its soft values differs by 2 LSB.
+       (tolerance 8), and one of its soft values differs by 3 LSB. That value is data symbol 4092, the last
+       one delivered before the next burst cuts the burst, so it leaves with zeros in place of the two
+       interpolants after its strobe, while the model runs the burst uncut. Over the burst the RTL's carrier
+       phase drifts from the model's by about 1.9e-4 rad per symbol (0.19 rad at symbol 1,000, 0.76 rad at
+       symbol 4,000) while z stays within 0.15 soft LSB, so the feed-forward taps carry that rotation, and the
+       zeroed taps take part of it away. The model with the zeroed window alone gives (18.4, 25.2) against the
+       RTL's (16, 26).
 
 Missing features and weaknesses
 -------------------------------
