@@ -42,11 +42,22 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``test-eq-pilots``
+     - The equalizer adapts on pilot symbols with the decision-directed step (LMS_MU [11:8]), where known
+       symbols take the training step. In the test, 2-symbol pilot blocks follow every 6 data symbols and the
+       echo changes sign after the preamble, and z differs from the bench's model by 608 LSB (8 taps) and
+       547 LSB (4 taps). With the training step on pilots this test passes, but then the carrier bench cases
+       qturn2, qslip2 and qslip1 (``make test-carrier``) each decide one data symbol wrong at that bench's
+       steps (2^-5 training, 2^-7 decision-directed). At the reset steps (2^-7 and 2^-8) all ten carrier cases
+       pass with the change.
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
        One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
        the bound: symbol 4092 is (16, 26) against the model's (17.270, 22.930), whose rounded value (17, 23)
-       allows 1 LSB, so its Q rail is 2 LSB beyond the bound.
+       allows 1 LSB, so its Q rail is 2 LSB beyond the bound. It is the last symbol delivered before the next
+       burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
+       model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does
+       not explain the whole difference.
 
 Missing features and weaknesses
 -------------------------------
@@ -89,8 +100,3 @@ Missing features and weaknesses
      - When the next burst's launch shares the end record of the burst before it, the carrier loop clears its
        context for the launch before the lock flag is taken, so by the RTL that burst's descriptor reports the
        loop unlocked. The testbench does not compare the flag with the model.
-   * - Reads past the end of an array
-     - The synthesis read check (``make elab``) warns of two indexed reads whose index can pass the end of
-       the array: the early context word and window padding in ``cnr_eq.v``. Simulation would give X there
-       and a netlist any value. No test has shown a wrong result from them, and they are not yet clamped or
-       sized to a power of two.
