@@ -42,14 +42,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-eq-pilots``
-     - The equalizer adapts on pilot symbols with the decision-directed step (LMS_MU [11:8]), where known
-       symbols take the training step. In the test, 2-symbol pilot blocks follow every 6 data symbols and the
-       echo changes sign after the preamble, and z differs from the bench's model by 608 LSB (8 taps) and
-       547 LSB (4 taps). With the training step on pilots this test passes, but then the carrier bench cases
-       qturn2, qslip2 and qslip1 (``make test-carrier``) each decide one data symbol wrong at that bench's
-       steps (2^-5 training, 2^-7 decision-directed). At the reset steps (2^-7 and 2^-8) all ten carrier cases
-       pass with the change.
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
        One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside

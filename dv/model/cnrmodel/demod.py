@@ -349,7 +349,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
 
         # adaptation
         adapt = (state >= STATE_TRAINING) & ~frozen
-        mu = settings.eq_mu_dd if kind == KIND_DATA else settings.eq_mu_train
+        mu = settings.eq_mu_train if kind == KIND_PREAMBLE else settings.eq_mu_dd
         gain = np.where(adapt, mu, 0.0)
         update = (gain * error * np.conj(rotation))[:, None] * np.conj(x)
         if settings.pin_centre:

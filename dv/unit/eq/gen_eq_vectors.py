@@ -153,7 +153,7 @@ def model(burst, taps, rot, mu_train, mu_dd, thr, hi, lo, dfe_init=(0.0, 0.0)):
         if locked:
             power = power + (abs(e) ** 2 - power) / 16.0
         if lms:
-            mu = 2.0 ** -(mu_dd if kind == KIND_DATA else mu_train)
+            mu = 2.0 ** -(mu_dd if payload else mu_train)
             centre = w[CENTRE].imag
             w = w + mu * e * np.conj(rot) * np.conj(window)
             w[CENTRE] = w[CENTRE].real + 1j * centre
@@ -240,8 +240,7 @@ def lms_case(out_dir, name, taps, rot_angle, noise_rms, noisy=None, seed=1):
 def pilot_case(out_dir, taps, seed=4):
     """Pilot blocks of 2 after every 6 data symbols, and an echo that changes sign after the preamble.
 
-    Pilots are known symbols and take the training step, so the taps follow the new echo faster
-    than the decision-directed step alone would let them."""
+    Pilots are adapted on with their known values as the reference and the decision-directed step."""
     rng = np.random.default_rng(seed)
     preamble, blocks, spacing, pilot_len = 64, 60, 6, 2
     known = list(rng.integers(0, 2, preamble))
