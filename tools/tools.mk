@@ -1,12 +1,16 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-# synthesis reads each shipped build and refuses latches, loops, undriven and multiply driven nets
+# synthesis reads each shipped build and refuses latches, loops, undriven and multiply driven nets,
+# and a read that can pass the end of its array (SV-276), which the reader only warns of
 .PHONY: elab
 elab:
-	@set -e; for n in $(SHIPPED); do \
+	@set -e; mkdir -p $(BUILD); for n in $(SHIPPED); do \
 	  echo "elab: $(RTL_DIR)/cnr_rx_$$n.f"; \
-	  $(GATESYN) lint --top cnr_rx --rules chip --no-latches --check-all -F $(RTL_DIR)/cnr_rx_$$n.f; \
+	  $(GATESYN) lint --top cnr_rx --rules chip --no-latches --check-all -F $(RTL_DIR)/cnr_rx_$$n.f \
+	    > $(BUILD)/elab_$$n.log 2>&1 || { cat $(BUILD)/elab_$$n.log; exit 1; }; \
+	  cat $(BUILD)/elab_$$n.log; \
+	  if grep -q "SV-276" $(BUILD)/elab_$$n.log; then echo "elab: read past the end of an array"; exit 1; fi; \
 	done
 
 # top-level tests in the simulator, from a random two-state start of the design
