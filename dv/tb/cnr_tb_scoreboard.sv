@@ -78,6 +78,7 @@ module cnr_tb_scoreboard #(
     int     erasures_min;
     int     erasures_max;
     int     abort;
+    int     gap;
   } desc_expect_t;
 
   typedef struct {
@@ -185,7 +186,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -200,9 +201,10 @@ module cnr_tb_scoreboard #(
           d.overflow,
           d.erasures_min,
           d.erasures_max,
-          d.abort
+          d.abort,
+          d.gap
       );
-      if (fields != 15 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 16 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -404,6 +406,9 @@ module cnr_tb_scoreboard #(
         && burst_seen[carrier][0].aborted;
     if (want.count >= 0 && count != want.count)
       fail("descriptor symbol count", name, $sformatf("%0d", want.count), $sformatf("%0d", count));
+    if (want.gap >= 0 && int'(desc_tdata[`CNR_DESC_GAP]) != want.gap)
+      fail("gap flag", name, $sformatf("%0d", want.gap), $sformatf(
+           "%0d", desc_tdata[`CNR_DESC_GAP]));
     if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
       fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_TRUNC]));

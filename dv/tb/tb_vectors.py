@@ -22,7 +22,7 @@ SOFT_BOUND = 1
 OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
 
 # descriptor expectations a test file may set per tag, with the bench's value for "no check"
-EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort")
+EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort", "gap")
 UNCHECKED = -1
 
 
@@ -88,7 +88,7 @@ def convert_registers(vectors, target, num_carriers, extra_regs):
 def convert_desc(source, target, expects=()):
     """One line per window, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort
+    truncated overflow erasures_min erasures_max abort gap
     (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
     outcome, reason and count, and set the status checks of the window with that tag."""
     by_tag = {}
@@ -124,10 +124,11 @@ def convert_desc(source, target, expects=()):
         if len(erasures) == 1:
             erasures = erasures * 2
         abort = int(want.get("abort", [UNCHECKED])[0])
+        gap = int(want.get("gap", [UNCHECKED])[0])
 
         lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                      f"{frequency} {int(truth_valid)} {truncated} {overflow} "
-                     f"{int(erasures[0])} {int(erasures[1])} {abort}")
+                     f"{int(erasures[0])} {int(erasures[1])} {abort} {gap}")
         # the model's soft symbols stay expected where the window is still found, or where
         # the burst starts and ends in an abort beat
         kept.append((model_found, outcome == 0 or abort == 1))
