@@ -448,6 +448,95 @@ module cnr_tb #(
     load_frame = frame_now + 1;
   endtask
 
+  // handshake clocks of register requests and of one watched command
+  longint      write_taken_cycle;
+  longint      write_taken_stream;
+  longint      read_taken_cycle;
+  int          watched_command = -1;
+  longint      watched_command_cycle;
+  logic [15:0] load_high_written;
+
+  initial load_high_written = '0;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      write_taken_cycle  <= cycle;
+      write_taken_stream <= stream_clock;
+      if (s_axil_awaddr == AddrLoadHi) load_high_written <= s_axil_wdata[15:0];
+    end
+    if (s_axil_arvalid && s_axil_arready) read_taken_cycle <= cycle;
+    if (s_axis_cmd_tvalid && s_axis_cmd_tready && commands_accepted == watched_command)
+      watched_command_cycle <= cycle;
+  end
+
+  // the write is taken so that its apply cycle comes offset clocks after the cycle in which the
+  // next command is accepted, which holds only while the command meets tready high
+  task automatic write_with_command(input logic [15:0] addr, input logic [31:0] data,
+                                    input logic [1:0] want, input int offset);
+    longint offer;
+    longint apply_frame;
+    if (commands_accepted >= commands_total)
+      $fatal(1, "bench: write_with_command after the last command");
+    watched_command = commands_accepted;
+    offer = commands.cmd_cycle[watched_command];
+    if (stream_clock > offer - 2 + longint'(offset))
+      $fatal(1, "bench: write_with_command at %0d is too late for command %0d offered at %0d",
+             stream_clock, watched_command, offer);
+    while (stream_clock < offer - 2 + longint'(offset)) @(posedge clk);
+    write_checked(addr, data, want);
+    apply_frame = (write_taken_stream + 1 - align_base) / longint'(NUM_CARRIERS);
+    if (addr == AddrLoadLo && want == RespOkay) begin
+      load_value = longint'({load_high_written, data});
+      load_frame = apply_frame + 1;
+    end
+    while (commands_accepted <= watched_command) @(posedge clk);
+    if (watched_command_cycle != write_taken_cycle + 1 - longint'(offset))
+      bench_fail("write against a command", $sformatf(
+                 "write %h to %h, command %0d", data, addr, watched_command), $sformatf(
+                 "apply cycle %0d clocks after the command's handshake", offset), $sformatf(
+                 "%0d clocks", write_taken_cycle + 1 - watched_command_cycle));
+    watched_command = -1;
+  endtask
+
+  // COUNT_LO is sampled in the apply cycle of LOAD_LO, so it must read the counter before the load
+  task automatic load_and_count(input longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [1:0] write_resp;
+    logic [1:0] low_resp;
+    logic [1:0] high_resp;
+    longint frame_before;
+    longint count_before;
+    longint count;
+    longint skew;
+    write_checked(AddrLoadHi, 32'(value >> 32), RespOkay);
+    frame_before = frame_now;
+    count_before = sample_count;
+    fork
+      axil_write(AddrLoadLo, value[31:0], write_resp);
+      axil_read(AddrCountLo, low, low_resp);
+    join
+    skew = read_taken_cycle - write_taken_cycle;
+    axil_read(AddrCountHi, high, high_resp);
+    count = longint'({high[15:0], low});
+    load_value = value;
+    load_frame = frame_before + 1;
+    $display("count read with a load %0d, bench count %0d", count, count_before);
+    if (frame_now != frame_before || skew != 0)
+      bench_fail("counter load with a COUNT_LO read", $sformatf("load %0d", value),
+                 "LOAD_LO and COUNT_LO taken in one cycle, all in one frame", $sformatf(
+                 "read taken %0d clocks after the write, frames %0d to %0d",
+                 skew, frame_before, frame_now));
+    if (write_resp != RespOkay || low_resp != RespOkay || high_resp != RespOkay
+        || high[31:16] != 0)
+      bench_fail("counter load with a COUNT_LO read", $sformatf("load %0d", value),
+                 "responses 0, 0 and 0, COUNT_HI[31:16] 0", $sformatf(
+                 "responses %0d, %0d and %0d, COUNT_HI %h", write_resp, low_resp, high_resp, high));
+    if (count < count_before - 1 || count > count_before + 1)
+      bench_fail("counter read in the apply cycle of a load", $sformatf("load %0d", value),
+                 $sformatf("%0d..%0d", count_before - 1, count_before + 1), $sformatf("%0d", count));
+  endtask
+
   // valids rise together with rst_n, so every port is offered a transfer in the first cycle
   task automatic apply_reset(input int length, input bit touch);
     logic [31:0] data;
@@ -595,6 +684,18 @@ module cnr_tb #(
           if ($sscanf(line, "%d %s %d", at, word, value) != 3)
             $fatal(1, "bench: load needs a value: %s", line);
           load_count(value);
+        end
+        "write_with_command": begin
+          void'($sscanf(line, "%d %s %h %h %h %d", at, word, a, b, c, value));
+          if (word_count(line) != 6)
+            $fatal(1, "bench: write_with_command needs an address, data, response and offset: %s",
+                   line);
+          write_with_command(a[15:0], b, c[1:0], int'(value));
+        end
+        "load_read": begin
+          if ($sscanf(line, "%d %s %d", at, word, value) != 3)
+            $fatal(1, "bench: load_read needs a value: %s", line);
+          load_and_count(value);
         end
         default: $fatal(1, "bench: unknown event %s", word);
       endcase
