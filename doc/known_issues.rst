@@ -57,6 +57,38 @@ Failing tests
        at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
        (tolerance 8), and one of its soft values differs by 2 LSB.
 
+   * - ``test-top-abutting_top``
+     - The directed abutting windows on carrier 2 (64 then 4 symbols wide, preambles of 32 and 64
+       symbols) match the model in arrival, frequency and soft symbols. On carrier 3 the second
+       burst (128-symbol preamble, 1-symbol window after a 64-symbol one) peaks on its window's
+       first candidate. The RTL reports fractional timing 0 there against the model's 45/128, so
+       its arrival is 5/256 symbol off the model's (tolerance 4) and 18 soft values differ by
+       2 LSB. ``test-top-window_edge_top`` shows the same fault without an abutting window.
+   * - ``test-top-window_edge_top``
+     - A peak on the first candidate of a window gets fractional timing 0 in the RTL, while the
+       model takes the parabola through the candidate before the window (carriers 3 and 4, model
+       45/128 for both). A peak on the last candidate, whose neighbour after the window is
+       evaluated, matches the model (carrier 5).
+   * - ``test-top-framing_top``
+     - Wrong slot indices, idle slots, both counter loads and the realign give the required
+       descriptors, gap flags and drop count. After the realign, the sample counter reads one
+       more than the frame count (4312 against 4311), although the stream kept its alignment,
+       and burst 902, commanded after the realign, reports arrival 627261 against 627135 in the
+       model and 627136 in the truth (1/256 symbol), one frame late.
+   * - ``test-top-realign_meeting_top``
+     - Windows 2002, 2003, 2101 and 2102 end missed while the descriptor sink is stalled and
+       wait behind 2001 for release. A flush of their carrier and a realign do not change them,
+       and they are sent missed (NO_PEAK) instead of aborted with the reason of the later
+       request. The window searched at the realign ends REALIGN as required. Bursts 302 and
+       2104, commanded after the realign, report arrivals one frame late, as in
+       ``test-top-framing_top``.
+   * - ``test-top-flush_meeting_top``
+     - Burst 502, accepted in the apply cycle of a flush of carrier 5, is flushed (aborted FLUSH
+       with no soft symbols) instead of found. Burst 1401, whose last symbol has waited in the
+       stalled soft buffer for about 70 frames at the flush of carrier 14, sends all 40 beats
+       with ``tlast`` but reports aborted FLUSH instead of found. Window 601, accepted the cycle
+       before the flush, ends FLUSH as required.
+
 Missing features and weaknesses
 -------------------------------
 
@@ -89,3 +121,11 @@ Missing features and weaknesses
        the array: the early context word and window padding in ``cnr_eq.v``. Simulation would give X there
        and a netlist any value. No test has shown a wrong result from them, and they are not yet clamped or
        sized to a power of two.
+   * - Reason codes of FLUSH and REALIGN
+     - doc/interface.rst names the reasons FLUSH and REALIGN but gives no codes. The tests
+       expect 13 and 14, the codes of the reference model.
+   * - Two windows ending in one clock
+     - Windows of different carriers end in different slots, and burst control ends at most one
+       window of a carrier per visit, so no test produces this case at the ports. The closest is
+       in ``test-top-abutting_top``, where a 1-symbol window ends two visits after the 64-symbol
+       window before it.
