@@ -87,7 +87,10 @@ Failing tests
        with no soft symbols) instead of found. Burst 1401, whose last symbol has waited in the
        stalled soft buffer for about 70 frames at the flush of carrier 14, sends all 40 beats
        with ``tlast`` but reports aborted FLUSH instead of found. Window 601, accepted the cycle
-       before the flush, ends FLUSH as required.
+       before the flush, ends FLUSH as required. Note that doc/interface.rst gives two outcomes
+       for burst 1401: the row on a burst's last symbol says it ends found, while the row on a
+       window with an outcome ends every window not yet released aborted. The test follows the
+       row that names the case.
 
 Missing features and weaknesses
 -------------------------------
