@@ -401,9 +401,10 @@ module cnr_tb_scoreboard #(
     if (outcome != want.outcome || reason != want.reason)
       fail("descriptor outcome", name, $sformatf("outcome %0d reason %0d", want.outcome, want.reason
            ), $sformatf("outcome %0d reason %0d", outcome, reason));
-    // a burst flushed in its payload reports the beats sent before its abort beat
+    // a burst flushed in its payload reports the beats sent before its abort beat, and one sent
+    // in full ahead of an aborted descriptor reports all of them
     flushed = burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index
-        && burst_seen[carrier][0].aborted;
+        && (burst_seen[carrier][0].aborted || want.abort == 0);
     if (want.count >= 0 && count != want.count)
       fail("descriptor symbol count", name, $sformatf("%0d", want.count), $sformatf("%0d", count));
     if (want.gap >= 0 && int'(desc_tdata[`CNR_DESC_GAP]) != want.gap)
@@ -459,16 +460,20 @@ module cnr_tb_scoreboard #(
       end
     end else if (burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index) begin
       seen = burst_seen[carrier].pop_front();
-      if (!seen.aborted)
+      if (!seen.aborted && want.abort != 0)
         fail("soft burst for a window not found", name, "no soft symbols", $sformatf(
              "%0d soft beats", seen.beats));
+      else if (seen.aborted && want.abort == 0)
+        fail("abort beat", name, "every soft symbol and tlast before the descriptor", $sformatf(
+             "abort beat after %0d beats", seen.beats));
       else if (seen.beats != count || seen.erasures != erasure_count)
         fail("descriptor count against the beats before the abort beat", name, $sformatf(
              "%0d beats, %0d erasures", seen.beats, seen.erasures), $sformatf(
              "count %0d, erasures %0d", count, erasure_count));
-    end else if (want.abort == 1) begin
-      fail("abort beat", name, "soft symbols closed by an abort beat before the descriptor",
-           open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])
+    end else if (want.abort >= 0) begin
+      fail("abort beat", name, want.abort == 1 ?
+           "soft symbols closed by an abort beat before the descriptor" :
+           "every soft symbol and tlast before the descriptor", open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])
            : "no abort beat");
     end
   endtask

@@ -129,9 +129,10 @@ def convert_desc(source, target, expects=()):
         lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                      f"{frequency} {int(truth_valid)} {truncated} {overflow} "
                      f"{int(erasures[0])} {int(erasures[1])} {abort} {gap}")
-        # the model's soft symbols stay expected where the window is still found, or where
-        # the burst starts and ends in an abort beat
-        kept.append((model_found, outcome == 0 or abort == 1))
+        # the model's soft symbols stay expected where the window is still found, where the
+        # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that is
+        # not found
+        kept.append((model_found, outcome == 0 or abort in (0, 1)))
     missing = set(by_tag) - used
     if missing:
         raise VectorError(f"expect: no window with tag {', '.join(map(str, sorted(missing)))}")
