@@ -79,7 +79,8 @@ Failing tests
      - Windows 2002, 2003, 2101 and 2102 end missed while the descriptor sink is stalled and
        wait behind 2001 for release. A flush of their carrier and a realign do not change them,
        and they are sent missed (NO_PEAK) instead of aborted with the reason of the later
-       request. The window searched at the realign ends REALIGN as required. Bursts 302 and
+       request. The window searched at the realign ends REALIGN as required, and so does burst
+       2201, whose soft symbols were all sent before the realign. Bursts 302 and
        2104, commanded after the realign, report arrivals one frame late, as in
        ``test-top-framing_top``.
    * - ``test-top-flush_meeting_top``
