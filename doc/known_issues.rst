@@ -80,9 +80,8 @@ Failing tests
        wait behind 2001 for release. A flush of their carrier and a realign do not change them,
        and they are sent missed (NO_PEAK) instead of aborted with the reason of the later
        request. The window searched at the realign ends REALIGN as required, and so does burst
-       2201, whose soft symbols were all sent before the realign. Bursts 302 and
-       2104, commanded after the realign, report arrivals one frame late, as in
-       ``test-top-framing_top``.
+       2201, whose soft symbols were all sent before the realign. Bursts 302 and 2104, commanded
+       after the realign, report arrivals one frame late, as in ``test-top-framing_top``.
    * - ``test-top-flush_meeting_top``
      - Burst 502, accepted in the apply cycle of a flush of carrier 5, is flushed (aborted FLUSH
        with no soft symbols) instead of found. Burst 1401, whose last symbol has waited in the
