@@ -534,7 +534,8 @@ module cnr_tb #(
                  "responses %0d, %0d and %0d, COUNT_HI %h", write_resp, low_resp, high_resp, high));
     if (count < count_before - 1 || count > count_before + 1)
       bench_fail("counter read in the apply cycle of a load", $sformatf("load %0d", value),
-                 $sformatf("%0d..%0d", count_before - 1, count_before + 1), $sformatf("%0d", count));
+                 $sformatf("%0d..%0d", count_before - 1, count_before + 1), $sformatf(
+                 "%0d", count));
   endtask
 
   // valids rise together with rst_n, so every port is offered a transfer in the first cycle

@@ -473,7 +473,8 @@ module cnr_tb_scoreboard #(
     end else if (want.abort >= 0) begin
       fail("abort beat", name, want.abort == 1 ?
            "soft symbols closed by an abort beat before the descriptor" :
-           "every soft symbol and tlast before the descriptor", open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])
+           "every soft symbol and tlast before the descriptor",
+           open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])
            : "no abort beat");
     end
   endtask
