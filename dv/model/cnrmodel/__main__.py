@@ -10,13 +10,17 @@ def main(argv=None):
     export = sub.add_parser("export", help="write testbench vectors for a scenario")
     export.add_argument("case")
     export.add_argument("outdir")
+    export.add_argument("--num-carriers", type=int, default=None)
+    export.add_argument("--max-preamble", type=int, default=params.MAX_PREAMBLE)
+    export.add_argument("--ff-taps", type=int, default=params.FF_TAPS)
     eta = sub.add_parser("eta", help="print the eta_K reset table")
     eta.add_argument("--pfa", type=float, default=params.ETA_PFA)
     sub.add_parser("tables", help="print the constant tables the datapath uses")
     args = parser.parse_args(argv)
 
     if args.command == "export":
-        case, results = scenario.export(args.case, args.outdir)
+        case, results = scenario.export(args.case, args.outdir, num_carriers=args.num_carriers,
+                                        max_preamble=args.max_preamble, ff_taps=args.ff_taps)
         found = sum(1 for r in results if r.outcome == 0)
         print(f"{case.name}: {case.frames} frames, {len(results)} windows, {found} found")
         for item in results:

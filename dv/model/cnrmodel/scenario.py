@@ -60,13 +60,26 @@ class Scenario:
     errors: list
     command_lead: int
     acq_shift: int = params.ACQ_SHIFT
+    max_preamble: int = params.MAX_PREAMBLE
+    ff_taps: int = params.FF_TAPS
     extra: dict = field(default_factory=dict)
 
 
-def load(path):
+def replay_depth(max_preamble):
+    """Replay delay D in frames, the next power of two above the interface's bound."""
+    bound = params.SPS * params.MAX_WINDOW + params.SPS * max_preamble + 19
+    return 1 << (bound - 1).bit_length()
+
+
+def load(path, num_carriers=None, max_preamble=params.MAX_PREAMBLE, ff_taps=params.FF_TAPS):
+    """Scenario of a JSON file for one build of the block."""
     with open(path) as handle:
         data = json.load(handle)
-    num_carriers = data.get("num_carriers", params.NUM_CARRIERS)
+    if num_carriers is None:
+        num_carriers = data.get("num_carriers", params.NUM_CARRIERS)
+    elif data.get("num_carriers", num_carriers) != num_carriers:
+        raise ValueError(f"{path}: num_carriers {data['num_carriers']} against the build's "
+                         f"{num_carriers}")
     fill = data.get("fill", "noise")
     default_noise = data.get("noise_rms", 16.0)
     carriers = {}
@@ -100,6 +113,7 @@ def load(path):
             arrival=float(item["arrival"]),
             window=item.get("window", 16),
             window_start=item.get("window_start"),
+            phase_jump=tuple(item["phase_jump"]) if "phase_jump" in item else None,
             rolloff=carriers[carrier].rolloff,
             tag=item.get("tag", index + 1),
             seed=item.get("seed", 1000 + index),
@@ -131,7 +145,7 @@ def load(path):
     frames = data["frames"]
     for spec in bursts:
         rate = carriers[spec.carrier].rate
-        tail = spec.arrival + generator.burst_duration(spec) + params.REPLAY_DEPTH + 256
+        tail = spec.arrival + generator.burst_duration(spec) + replay_depth(max_preamble) + 256
         frames = max(frames, int(np.ceil(tail * rate[1] / rate[0])) + 1)
 
     return Scenario(
@@ -145,6 +159,8 @@ def load(path):
         errors=data.get("errors", []),
         command_lead=lead,
         acq_shift=data.get("acq_shift", params.ACQ_SHIFT),
+        max_preamble=max_preamble,
+        ff_taps=ff_taps,
     )
 
 
@@ -154,6 +170,7 @@ def _random_bursts(rule, carriers, first_index):
     chosen = rule.get("carriers", sorted(carriers))
     spacing = rule.get("spacing", 320)
     start = rule.get("first_arrival", 400)
+    jitter = rule.get("jitter", 8.0)
     ranges = {key: rule.get(key + "_range", 0.0) for key in ("freq", "ppm")}
     bursts = []
     for index in range(rule["count"]):
@@ -174,7 +191,7 @@ def _random_bursts(rule, carriers, first_index):
             ppm=rng.uniform(-ranges["ppm"], ranges["ppm"]),
             echo_db=rule.get("echo_db"),
             echo_phase=rng.uniform(-np.pi, np.pi),
-            arrival=start + slot * spacing + rng.uniform(0.0, 8.0),
+            arrival=start + slot * spacing + rng.uniform(0.0, jitter),
             window=rule.get("window", 16),
             rolloff=config.rolloff,
             tag=(first_index + index + 1) & 0xFFFF,
@@ -221,7 +238,8 @@ def _burst_command(spec, index, config, lead):
 def build(scenario):
     """Carrier streams, slot stream and per-burst truth."""
     frames = scenario.frames
-    preambles = {c: generator.preamble_table(c) for c in range(scenario.num_carriers)}
+    preambles = {c: generator.preamble_table(c, scenario.max_preamble)
+                 for c in range(scenario.num_carriers)}
     streams = {}
     masks = {}
     for carrier, config in scenario.carriers.items():
@@ -274,7 +292,7 @@ def _validate(command, scenario, last_end):
         return 11
     fields_ok = (
         1 <= command.window <= params.MAX_WINDOW
-        and 4 <= command.segments <= params.MAX_PREAMBLE // params.SEGMENT
+        and 4 <= command.segments <= scenario.max_preamble // params.SEGMENT
         and command.modulation <= 2
         and command.pilot_len <= 4
         and 1 <= command.payload <= params.MAX_PAYLOAD
@@ -344,7 +362,7 @@ def _receive_window(command, scenario, fronts, truths, preambles):
                                     config.pilot_pattern, rng)
     known = np.where(layout.kinds != generator.KIND_DATA, layout.symbols, 0.0)[None, :]
     frame = demod.Frame(modulation, layout.kinds, known, length, command.pilot_len)
-    settings = demod.Settings(alpha=config.rolloff)
+    settings = demod.Settings(alpha=config.rolloff, ff_taps=scenario.ff_taps)
     result = receiver.receive(y, hist, first_sample + params.MF_DELAY, count, frame, settings,
                               scenario.acq_shift)
 
@@ -380,8 +398,8 @@ def _receive_window(command, scenario, fronts, truths, preambles):
     return expected
 
 
-def export(path, outdir):
-    scenario = load(path)
+def export(path, outdir, **parameters):
+    scenario = load(path, **parameters)
     stream, truths, preambles = build(scenario)
     results = expected_results(scenario, stream, truths, preambles)
     os.makedirs(outdir, exist_ok=True)
@@ -399,7 +417,7 @@ def export(path, outdir):
     with open(os.path.join(outdir, "pre.hex"), "w") as handle:
         for carrier in range(scenario.num_carriers):
             bits = preambles[carrier]
-            for word_index in range(params.MAX_PREAMBLE // 32):
+            for word_index in range(scenario.max_preamble // 32):
                 word = 0
                 for bit in range(32):
                     word |= int(bits[32 * word_index + bit]) << bit
