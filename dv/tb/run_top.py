@@ -116,8 +116,11 @@ def export_vectors(test, outdir):
     vectors.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(MODEL_DIR), env.get("PYTHONPATH")]))
+    params = test["params"]
     code = run_logged([sys.executable, "-m", tb_vectors.MODEL_PACKAGE, "export", str(case),
-                       str(vectors)], outdir / "export.log", env=env)
+                       str(vectors), "--num-carriers", str(params["NUM_CARRIERS"]),
+                       "--max-preamble", str(params["MAX_PREAMBLE"]),
+                       "--ff-taps", str(params["FF_TAPS"])], outdir / "export.log", env=env)
     if code != 0:
         raise TestError(f"model export failed (see {(outdir / 'export.log').relative_to(ROOT)})")
     return vectors
