@@ -441,6 +441,46 @@ module cnr_tb #(
                  "%0d..%0d", earliest - 1, latest + 1), $sformatf("%0d", count));
   endtask
 
+  // handshake cycles, for the write and read that must be taken together
+  longint write_taken_cycle;
+  longint read_taken_cycle;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) write_taken_cycle <= cycle;
+    if (s_axil_arvalid && s_axil_arready) read_taken_cycle <= cycle;
+  end
+
+  task automatic write_read(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [31:0] mask);
+    logic [31:0] first_value;
+    logic [31:0] meeting_value;
+    logic [31:0] last_value;
+    logic [ 1:0] first_resp;
+    logic [ 1:0] read_resp;
+    logic [ 1:0] write_resp;
+    logic [ 1:0] last_resp;
+    axil_read(addr, first_value, first_resp);
+    @(posedge clk);
+    fork
+      axil_write(addr, data, write_resp);
+      axil_read(addr, meeting_value, read_resp);
+    join
+    axil_read(addr, last_value, last_resp);
+    if (write_taken_cycle != read_taken_cycle)
+      bench_fail("write and read in one cycle", $sformatf("write %h and read of %h", data, addr),
+                 "both taken in one cycle", $sformatf(
+                 "write at cycle %0d, read at cycle %0d", write_taken_cycle, read_taken_cycle));
+    if (((meeting_value ^ first_value) & mask) != 0 || read_resp != RespOkay
+        || write_resp != RespOkay)
+      bench_fail("read meeting a write", $sformatf("write %h and read of %h", data, addr),
+                 $sformatf("value before the write %h, responses 0 and 0", first_value & mask),
+                 $sformatf("%h, responses %0d and %0d", meeting_value & mask, read_resp, write_resp
+                 ));
+    if (((last_value ^ data) & mask) != 0 || first_resp != RespOkay || last_resp != RespOkay)
+      bench_fail("read after a write", $sformatf("write %h to %h", data, addr), $sformatf(
+                 "%h", data & mask), $sformatf("%h", last_value & mask));
+  endtask
+
   task automatic load_count(input longint value);
     write_checked(AddrLoadHi, 32'(value >> 32), RespOkay);
     write_checked(AddrLoadLo, value[31:0], RespOkay);
@@ -562,6 +602,12 @@ module cnr_tb #(
           if (fields < 4) $fatal(1, "bench: write needs an address and data: %s", line);
           write_checked(a[15:0], b, fields == 5 ? c[1:0] : RespOkay);
         end
+        "write_read": begin
+          void'($sscanf(line, "%d %s %h %h %h", at, word, a, b, c));
+          fields = word_count(line);
+          if (fields < 4) $fatal(1, "bench: write_read needs an address and data: %s", line);
+          write_read(a[15:0], b, fields == 5 ? c : 32'hFFFF_FFFF);
+        end
         "read": begin
           void'($sscanf(line, "%d %s %h %h %h", at, word, a, b, c));
           fields = word_count(line);
@@ -633,14 +679,11 @@ module cnr_tb #(
     while (!scoreboard_closed) @(posedge clk);
     total = scoreboard_failures + bench_failures + soft_check.failures + desc_check.failures
         + write_response_check.failures + read_response_check.failures;
-    if (reason != "") begin
-      $display("FAIL %s: %s, %0d mismatches", test_name, reason, total);
-      $fatal(1, "%s", reason);
-    end else if (total != 0) begin
-      $display("FAIL %s: %0d mismatches", test_name, total);
-      $fatal(1, "%0d mismatches", total);
-    end
-    $display("PASS %s", test_name);
+    // a failing test ends with $finish too, because $fatal stops Verilator before it writes the
+    // coverage data. The runner takes the verdict from the result line, never the exit status
+    if (reason != "") $display("FAIL %s: %s, %0d mismatches", test_name, reason, total);
+    else if (total != 0) $display("FAIL %s: %0d mismatches", test_name, total);
+    else $display("PASS %s", test_name);
     $finish;
   endtask
 
