@@ -78,6 +78,7 @@ module cnr_tb_scoreboard #(
     int     erasures_min;
     int     erasures_max;
     int     abort;
+    int     slips;
   } desc_expect_t;
 
   typedef struct {
@@ -185,7 +186,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -200,9 +201,10 @@ module cnr_tb_scoreboard #(
           d.overflow,
           d.erasures_min,
           d.erasures_max,
-          d.abort
+          d.abort,
+          d.slips
       );
-      if (fields != 15 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 16 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -423,6 +425,9 @@ module cnr_tb_scoreboard #(
         fail("arrival against the truth", name, $sformatf(
              "%0d +- %0d (1/256 symbol)", want.arrival_truth, truth_tolerance), $sformatf(
              "%0d", arrival));
+      if (want.slips >= 0 && int'(desc_tdata[`CNR_DESC_SLIPS]) != want.slips)
+        fail("slip count", name, $sformatf("%0d", want.slips), $sformatf(
+             "%0d", desc_tdata[`CNR_DESC_SLIPS]));
       if (distance(longint'(frequency), longint'(want.frequency)) > longint'(frequency_tolerance))
         fail("frequency against the model", name, $sformatf(
              "%0d +- %0d (2^-16 cycle per sample)", want.frequency, frequency_tolerance), $sformatf(

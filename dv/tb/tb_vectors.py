@@ -22,7 +22,7 @@ SOFT_BOUND = 1
 OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
 
 # descriptor expectations a test file may set per tag, with the bench's value for "no check"
-EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort")
+EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort", "slips")
 UNCHECKED = -1
 
 
@@ -85,12 +85,20 @@ def convert_registers(vectors, target, num_carriers, extra_regs):
     target.write_text("".join(f"{address:04x} {value:08x}\n" for address, value in lines))
 
 
-def convert_desc(source, target, expects=()):
+def model_slips(source):
+    """Slip count of every window the model found, in command order (None where not found)."""
+    if not source.exists():
+        raise VectorError(f"model export lacks {source.name}")
+    return [item.get("slips") for item in json.loads(source.read_text())]
+
+
+def convert_desc(source, target, expects=(), slips=None):
     """One line per window, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort
+    truncated overflow erasures_min erasures_max abort slips
     (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
-    outcome, reason and count, and set the status checks of the window with that tag."""
+    outcome, reason and count, and set the status checks of the window with that tag. The slip
+    count of a window the model finds is the model's, and an expected count must agree with it."""
     by_tag = {}
     for tag, field, values in expects:
         if field not in EXPECT_FIELDS:
@@ -124,10 +132,15 @@ def convert_desc(source, target, expects=()):
         if len(erasures) == 1:
             erasures = erasures * 2
         abort = int(want.get("abort", [UNCHECKED])[0])
+        model = slips[index] if slips is not None and index < len(slips) else None
+        slip_count = UNCHECKED if model is None or not model_found or outcome != 0 else int(model)
+        if "slips" in want and int(want["slips"][0]) != slip_count:
+            raise VectorError(f"expect: tag {tag} expects {want['slips'][0]} slips, the model "
+                              f"counts {'none' if model is None else model}")
 
         lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                      f"{frequency} {int(truth_valid)} {truncated} {overflow} "
-                     f"{int(erasures[0])} {int(erasures[1])} {abort}")
+                     f"{int(erasures[0])} {int(erasures[1])} {abort} {slip_count}")
         # the model's soft symbols stay expected where the window is still found, or where
         # the burst starts and ends in an abort beat
         kept.append((model_found, outcome == 0 or abort == 1))
@@ -205,7 +218,8 @@ def prepare(test, vectors, outdir):
     }
     convert_commands(vectors / "commands.hex", files["commands"])
     convert_registers(vectors, files["regs"], test["params"]["NUM_CARRIERS"], test["regs"])
-    kept = convert_desc(vectors / "expected_desc.txt", files["exp_desc"], test.get("expects", ()))
+    kept = convert_desc(vectors / "expected_desc.txt", files["exp_desc"], test.get("expects", ()),
+                        model_slips(vectors / "truth.json"))
     convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
                  files["exp_desc"].read_text().splitlines(), kept)
     convert_estimates(vectors / "truth.json", files["estimates"])
