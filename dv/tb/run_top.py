@@ -168,7 +168,7 @@ def plusargs(test, files, outdir):
     return [f"+{key}={value}" for key, value in args.items()]
 
 
-def build_verilator(test, dut, build_root, built, extra_flags=()):
+def build_verilator(test, dut, build_root, built, extra_flags=(), jobs=None):
     params = test["params"]
     tag = f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
     if dut:
@@ -180,7 +180,7 @@ def build_verilator(test, dut, build_root, built, extra_flags=()):
     flist = file_list(test, dut, objdir)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
                "--x-initial", "unique", "--x-assign", "unique",
-               "--top-module", "cnr_tb", "-O2", "-j", str(os.cpu_count() or 2),
+               "--top-module", "cnr_tb", "-O2", "-j", str(jobs or os.cpu_count() or 2),
                "-Mdir", str(objdir), "-o", "Vcnr_tb", "-f", str(flist)]
     command += extra_flags
     code = run_logged(command, objdir / "build.log")
@@ -202,7 +202,8 @@ def run_test(test, args, build_root, built):
     log = outdir / "run.log"
 
     if args.tool == "verilator":
-        binary = build_verilator(test, args.dut, build_root, built, shlex.split(args.verilator_flags))
+        binary = build_verilator(test, args.dut, build_root, built, shlex.split(args.verilator_flags),
+                                 args.jobs)
         command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test['seed']}",
                    "+verilator+error+limit+1000000"] + extra
     else:
@@ -263,6 +264,8 @@ def main():
                         help="text of the simulator's assertion failure messages")
     parser.add_argument("--build", default=str(ROOT / "build" / "tb-verilator"))
     parser.add_argument("--seed", type=int, help="override every test's seed")
+    parser.add_argument("--jobs", type=int, help="parallel jobs of a Verilator build (default: the "
+                        "number of cores)")
     parser.add_argument("--vectors", help="folder of exported vectors, one subfolder per test")
     parser.add_argument("--dut", help="a stand-in source or file list for the top, instead of "
                         "rtl/cnr_rx_*.f")

@@ -4,7 +4,9 @@ TB_SEED ?=
 TB_DUT ?=
 TB_VERILATOR_FLAGS ?=
 TB_PLUSARGS ?=
+TB_JOBS ?=
 TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py $(if $(TB_SEED),--seed $(TB_SEED)) $(if $(TB_DUT),--dut $(TB_DUT)) \
+	$(if $(TB_JOBS),--jobs $(TB_JOBS)) \
 	$(if $(TB_VERILATOR_FLAGS),--verilator-flags='$(TB_VERILATOR_FLAGS)') $(if $(TB_PLUSARGS),--plusargs='$(TB_PLUSARGS)')
 TB_SOURCES := $(addprefix $(TB_DIR)/,cnr_tb_source.sv cnr_tb_cmd_driver.sv cnr_tb_sink.sv \
 	cnr_tb_axis_check.sv cnr_tb_scoreboard.sv cnr_tb_probe.sv cnr_tb.sv)
