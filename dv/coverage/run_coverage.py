@@ -2,9 +2,10 @@
 """Run the unit benches and top-level tests of a test list with coverage collection.
 
 Each unit target runs with VERILATOR pointing at verilate.py, which gives every
-bench run its own data file. The top-level tests share one bench build, so the
-first one builds it alone and the rest then run in parallel, each writing its
-data through a plusarg. Results go to BUILD/runs.txt for the report.
+bench run its own data file. The top-level tests of the default build share one
+bench build, so the first one builds it alone and the rest then run in parallel,
+each writing its data through a plusarg. The tests of every other build run in
+one call of their own. Results go to BUILD/runs.txt for the report.
 """
 import argparse
 import concurrent.futures
@@ -17,6 +18,9 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+import run_top  # noqa: E402
+
 TOP_TESTS = ROOT / "dv" / "tests" / "top"
 VERILATOR_FLAGS = "--coverage-line --coverage-user"
 TOP_COVER = ROOT / "dv" / "coverage" / "cnr_rx_cover.sv"
@@ -42,14 +46,33 @@ def reference_of(test):
     return None
 
 
+def build_of(test):
+    try:
+        params = run_top.parse_test(test)["params"]
+    except run_top.TestError:
+        params = run_top.PARAM_DEFAULTS
+    return tuple(sorted(params.items()))
+
+
 def top_groups(tests):
-    # a test compared with another runs in the same call, after it
+    """Groups of tests, each run by one call. A test compared with another runs in the same call,
+    after it, and every build other than the default is made and used by one call alone, so no
+    two calls write the same bench build at once."""
     groups = {test: [test] for test in tests}
     for test in tests:
         reference = reference_of(test)
         if reference in groups and reference != test:
             groups[reference] += groups.pop(test)
-    return list(groups.values())
+    default = tuple(sorted(run_top.PARAM_DEFAULTS.items()))
+    shared = []
+    by_build = {}
+    for group in groups.values():
+        build = build_of(group[0])
+        if build == default:
+            shared.append(group)
+        else:
+            by_build.setdefault(build, []).extend(group)
+    return shared, list(by_build.values())
 
 
 def run_make(name, arguments, log, timeout):
@@ -113,26 +136,27 @@ def main():
         code, _ = run_make(target, [target, f"VERILATOR={verilator}"] + common, log, args.timeout)
         return False, [(target, code, log)]
 
-    def top_job(group):
+    def top_job(group, first=False):
         log = logs / ("test-top-" + "-".join(group) + ".log")
         code, _ = run_make("test-top " + " ".join(group), ["test-top", "TB_TESTS=" + " ".join(group)]
                            + top_args, log, args.timeout)
-        return True, top_verdicts(group, code, log)
+        return first, top_verdicts(group, code, log)
 
     results = []
-    groups = top_groups(tops)
+    groups, own_builds = top_groups(tops)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # the top-level bench build is the longest step, so it starts first
-        pending = {pool.submit(top_job, groups.pop(0))} if groups else set()
+        # the top-level bench builds are the longest steps, so they start first
+        pending = {pool.submit(top_job, groups.pop(0), True)} if groups else set()
+        pending |= {pool.submit(top_job, group) for group in own_builds}
         pending |= {pool.submit(unit_job, target) for target in units}
         while pending:
             done, pending = concurrent.futures.wait(pending,
                                                     return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                is_top, entries = future.result()
+                first, entries = future.result()
                 results += entries
                 # the first top-level call has built the bench that the others share
-                if is_top and groups:
+                if first and groups:
                     log = entries[0][2]
                     if "Verilator build failed" in pathlib.Path(log).read_text(errors="replace"):
                         results += [(f"test-top-{test}", "build", log) for group in groups
