@@ -465,11 +465,11 @@ module cnr_tb #(
       axil_write(addr, data, write_resp);
       axil_read(addr, meeting_value, read_resp);
     join
-    axil_read(addr, last_value, last_resp);
     if (write_taken_cycle != read_taken_cycle)
       bench_fail("write and read in one cycle", $sformatf("write %h and read of %h", data, addr),
                  "both taken in one cycle", $sformatf(
                  "write at cycle %0d, read at cycle %0d", write_taken_cycle, read_taken_cycle));
+    axil_read(addr, last_value, last_resp);
     if (((meeting_value ^ first_value) & mask) != 0 || read_resp != RespOkay
         || write_resp != RespOkay)
       bench_fail("read meeting a write", $sformatf("write %h and read of %h", data, addr),
