@@ -56,6 +56,38 @@ Failing tests
      - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
        at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
        (tolerance 8), and one of its soft values differs by 2 LSB.
+   * - ``test-top-queue_min_lead_top``, ``test-top-queue_max_lead_top``
+     - Shortest bursts (32-symbol preamble, 1 data symbol, 4-symbol guard) every 74 frames on four
+       carriers: 92 of 96 end missed with reason TIMING, where the model finds all 96. Only the last burst
+       of each carrier, which no burst follows, is found. With a 7-symbol guard, or with 20 data symbols and
+       a 4-symbol guard, all 16 bursts of a shorter stream are found, so the miss needs both the one data
+       symbol and the 4-symbol guard. The lead is not the cause: at 17 frames the queues hold about nine
+       windows, at 900 frames they fill and hold the command stream as specified, and both runs miss the
+       same bursts. With 32-symbol preambles the found bursts also show frequencies up to 44 LSB from the
+       model's.
+   * - ``test-top-clock_offset_top``
+     - The +100 ppm burst, whose symbols 249 and 250 lie three samples apart, passes every check. The
+       -100 ppm burst, whose symbols 250 and 251 lie one sample apart, keeps its 600 symbols, its ``tlast``
+       and its arrival, but reports frequency -304 against the model's -289 (tolerance 8), and 68 of its
+       soft values differ by 2 or 3 LSB from the first symbol on, as the frequency difference predicts.
+   * - ``test-top-slip_8psk_top``
+     - The pi/4 steps on carriers 7 and 8 are each counted as one slip, as the slip rule and the model
+       give. One soft value of carrier 7, the eighth data symbol after the pilot block that undoes the slip,
+       is -19 against the model's -17.46 in I.
+   * - ``test-top-truncated_top``
+     - The 2,000-symbol burst at 1,000 ppm ends with 3 erasures, its ``tlast`` and the truncated bit, and
+       the later burst is found. The earlier burst reports frequency 158 against the model's 168 (tolerance
+       8), as the 720 ppm burst of ``test-top-back_to_back_top`` does.
+   * - ``test-top-sweep_c16_top``, ``-c64``, ``-p64``, ``-p256``, ``-f4``, ``-f6``
+     - In every build each burst is found with its exact count, ``tlast`` and arrival, and the 256-symbol
+       preamble of the MAX_PREAMBLE 256 build passes in full. The first burst of carrier 5 (QPSK at
+       +1.7 %, the earlier of the back-to-back pair) reports frequency 557 against the model's 542 to 546
+       (tolerance 8). The default build gives 557 for the same scenario, so the difference does not come
+       from the build. In the MAX_PREAMBLE 64 build, whose preamble tables differ, the 8PSK burst also
+       reports 325 against 311 and 42 of its soft values differ by 2 LSB.
+   * - ``test-top-isolation_c64_top``
+     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. 34
+       soft values on 7 of the 126 neighbour bursts differ from the model by 2 or 3 LSB.
 
 Missing features and weaknesses
 -------------------------------
