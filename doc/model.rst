@@ -331,14 +331,18 @@ Vector export
 
 A scenario file lists the carriers (roll-off, rate p/q, noise RMS per rail,
 pilot pattern), the bursts (carrier, modulation, preamble, payload, pilots,
-Es/N0, frequency, phase, ppm, echo, arrival, window, tag, seed), extra raw
+Es/N0, frequency, phase, ppm, echo, arrival, window, tag, seed, and an optional
+carrier phase step ``phase_jump`` as burst symbol and radians), extra raw
 commands with optional expected outcome, injected input faults, and optional
-generated sets (``random_bursts``, ``noise_windows``). A burst's window starts
+generated sets (``random_bursts``, whose arrivals spread over ``jitter`` frames,
+8 by default, and ``noise_windows``). A burst's window starts
 W samples before its arrival, so the truth sits in the middle of the 2W
 candidates. Its command is presented ``command_lead`` frames (default 256)
 before the window starts. The stream is extended past the last burst by the
 replay depth and 256 frames, because replay advances on the carrier's own
-samples. ``export`` writes these files.
+samples. The options ``--num-carriers``, ``--max-preamble`` and ``--ff-taps``
+give the build, which sets the slot count, the preamble table length, the
+replay depth and the equalizer length. ``export`` writes these files.
 
 .. list-table::
    :header-rows: 1
