@@ -24,6 +24,7 @@ OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
 # descriptor expectations a test file may set per tag, with the bench's value for "no check"
 EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort", "slips")
 UNCHECKED = -1
+SLIPS_MAX = 15
 
 
 class VectorError(ValueError):
@@ -133,7 +134,9 @@ def convert_desc(source, target, expects=(), slips=None):
             erasures = erasures * 2
         abort = int(want.get("abort", [UNCHECKED])[0])
         model = slips[index] if slips is not None and index < len(slips) else None
-        slip_count = UNCHECKED if model is None or not model_found or outcome != 0 else int(model)
+        # the descriptor's 4-bit slip field saturates
+        slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
+            else min(int(model), SLIPS_MAX)
         if "slips" in want and int(want["slips"][0]) != slip_count:
             raise VectorError(f"expect: tag {tag} expects {want['slips'][0]} slips, the model "
                               f"counts {'none' if model is None else model}")
