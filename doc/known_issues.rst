@@ -28,12 +28,6 @@ Missed targets
      - The current RTL misses by 19 ps by the layout estimate of synthesis, on the product stage of the timing
        unit's differentiator (``u_timing/u_diff``). The first run, before the arrival estimator changes, met the
        clock with 2 ps to spare. Two attempts were made. Layout has not been run.
-   * - Cover points (``make coverage``)
-     - Line coverage of the RTL is 91.9 % and branch coverage 98.3 %, which meet 90 %. Five of the twelve
-       cover points are never hit: a descriptor with the truncated bit, one with a slip count, a descriptor in
-       the cycle after its burst's ``tlast`` beat, a register write and read to one address in one cycle, and a
-       reset while soft symbols are offered. The top-level tests that fail end with a fatal error, after which
-       the simulator writes no coverage data, so the back-to-back test adds no truncated descriptor.
 
 Failing tests
 -------------
