@@ -1,0 +1,389 @@
+import numpy as np
+from scipy.special import erfc
+from scipy import integrate, optimize
+
+import results as stats
+from cnrmodel import generator, params, receiver
+from cnrmodel.generator import BurstSpec
+
+NUM_CARRIERS = 32
+FIRST_START = 320
+GUARD = 64
+COMMAND_LEAD = 256
+
+REASON_NAMES = {1: "no_peak", 2: "timing", 3: "training", 4: "carrier", 5: "frequency",
+                6: "ambiguity"}
+# miss causes in the order the burst meets them
+CAUSES = ("detector", "timing", "training", "carrier", "capture", "ambiguity", "other")
+CAUSE_OF_REASON = {1: "detector", 2: "timing", 3: "training", 4: "carrier", 5: "capture",
+                   6: "ambiguity"}
+REASON_FREQUENCY = 5
+
+# a found burst counts as detected when its arrival lies within one sample of the truth
+LOCATE_LIMIT = 128
+
+
+def theory_ser(modulation, esn0_db):
+    esn0 = 10.0 ** (esn0_db / 10.0)
+    order = generator.ORDER[modulation]
+    if order == 2:
+        return 0.5 * erfc(np.sqrt(esn0))
+    if order == 4:
+        q = 0.5 * erfc(np.sqrt(esn0 / 2.0))
+        return 2 * q - q * q
+    limit = np.pi * (order - 1) / order
+    value, _ = integrate.quad(
+        lambda phi: np.exp(-esn0 * np.sin(np.pi / order) ** 2 / np.sin(phi) ** 2), 0, limit)
+    return value / np.pi
+
+
+def theory_esn0_db(modulation, ser):
+    return optimize.brentq(lambda db: np.log(theory_ser(modulation, db)) - np.log(ser), 0.0, 30.0)
+
+
+class Plan:
+    """Bursts and empty windows laid out one after the other on every carrier."""
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.cursor = [FIRST_START] * NUM_CARRIERS
+        self.carriers = {}
+        self.bursts = []
+        self.commands = []
+        self.meta = {}
+        self.tag = 0
+
+    def carrier(self, carrier, esn0_db=None, rolloff=0.25, pilot_pattern=0, noise_rms=None):
+        if noise_rms is None:
+            noise_rms = receiver.default_noise(esn0_db)
+        self.carriers[carrier] = {"rolloff": rolloff, "noise_rms": round(float(noise_rms), 3),
+                                  "pilot_pattern": pilot_pattern}
+
+    def next_tag(self, info):
+        self.tag += 1
+        self.meta[self.tag] = info
+        return self.tag
+
+    def burst(self, carrier, info, modulation="qpsk", preamble=64, payload=32, esn0_db=10.0,
+              freq=None, freq_range=0.02, ppm_range=100.0, echo_db=None, pilot_len=0,
+              pilot_spacing=16, window=16):
+        rng = self.rng
+        start = self.cursor[carrier]
+        arrival = start + window + int(rng.integers(-window // 2, window // 2)) + rng.uniform()
+        spec = {
+            "carrier": carrier, "modulation": modulation, "preamble": preamble,
+            "payload": payload, "pilot_len": pilot_len, "pilot_spacing": pilot_spacing,
+            "esn0_db": esn0_db,
+            "freq": float(rng.uniform(-freq_range, freq_range)) if freq is None else freq,
+            "phase": float(rng.uniform(-np.pi, np.pi)),
+            "ppm": float(rng.uniform(-ppm_range, ppm_range)),
+            "echo_db": echo_db, "echo_phase": float(rng.uniform(-np.pi, np.pi)),
+            "arrival": float(arrival), "window": window, "window_start": start,
+            "seed": int(rng.integers(1 << 31)),
+        }
+        info = dict(info, modulation=modulation, preamble=preamble, payload=payload,
+                    esn0_db=esn0_db, freq=spec["freq"], pilots=pilot_len > 0)
+        spec["tag"] = self.next_tag(info)
+        self.bursts.append(spec)
+        duration = generator.burst_duration(BurstSpec(
+            preamble=preamble, payload=payload, pilot_len=pilot_len, pilot_spacing=pilot_spacing,
+            ppm=spec["ppm"]))
+        self.cursor[carrier] = int(np.ceil(arrival + duration)) + window + GUARD
+
+    def empty_window(self, carrier, info, preamble, window=64):
+        start = self.cursor[carrier]
+        tag = self.next_tag(dict(info, preamble=preamble, positions=2 * window))
+        self.commands.append({
+            "carrier": carrier, "start": start, "window": window,
+            "segments": preamble // params.SEGMENT, "modulation": 1, "payload": 16,
+            "pilot_len": 0, "pilot_spacing": 0, "tag": tag,
+            "cycle": max(0, start - COMMAND_LEAD) * NUM_CARRIERS + carrier,
+        })
+        self.cursor[carrier] = start + 2 * window
+
+    def scenario(self):
+        frames = max(self.cursor) + params.REPLAY_DEPTH + 512
+        return {
+            "num_carriers": NUM_CARRIERS, "frames": frames, "seed": int(self.rng.integers(1 << 31)),
+            "fill": "noise", "command_lead": COMMAND_LEAD,
+            "carriers": {str(c): value for c, value in sorted(self.carriers.items())},
+            "bursts": self.bursts, "commands": self.commands,
+        }
+
+
+def spread(count):
+    """Carrier of the n-th of count items, filling every carrier in turn."""
+    return [index % NUM_CARRIERS for index in range(count)]
+
+
+# scenario builders, each returning a Plan
+
+def plan_arrival(count, seed):
+    plan = Plan(seed)
+    rolloffs = params.ROLLOFFS
+    for carrier in range(NUM_CARRIERS):
+        plan.carrier(carrier, 10.0, rolloff=rolloffs[carrier % len(rolloffs)])
+    for carrier in spread(count):
+        plan.burst(carrier, {"rolloff": rolloffs[carrier % len(rolloffs)]}, preamble=64,
+                   payload=32, esn0_db=10.0)
+    return plan
+
+
+DETECT_LENGTHS = (32, 64, 128)
+
+
+def plan_detect(count, seed):
+    plan = Plan(seed)
+    for carrier in range(NUM_CARRIERS):
+        plan.carrier(carrier, 3.0)
+    lengths = plan.rng.permutation(np.repeat(DETECT_LENGTHS, count))
+    for length, carrier in zip(lengths, spread(len(lengths))):
+        plan.burst(carrier, {}, preamble=int(length), payload=16, esn0_db=3.0)
+    return plan
+
+
+FALSE_ALARM_NOISE = (64.0, 24.0)
+
+
+def plan_false_alarm(per_carrier, seed):
+    plan = Plan(seed)
+    for carrier in range(NUM_CARRIERS):
+        plan.carrier(carrier, noise_rms=FALSE_ALARM_NOISE[carrier % 2])
+    for number in range(per_carrier * len(DETECT_LENGTHS)):
+        for carrier in range(NUM_CARRIERS):
+            length = DETECT_LENGTHS[(number + carrier) % len(DETECT_LENGTHS)]
+            plan.empty_window(carrier, {"noise": FALSE_ALARM_NOISE[carrier % 2]}, length)
+    return plan
+
+
+LOSS_POINTS = {"qpsk": 1e-3, "8psk": 1e-2}
+PILOT_CARRIERS = range(24, 32)
+PILOT_PATTERN = 0b0110
+
+
+def plan_loss(modulation, per_carrier, seed):
+    plan = Plan(seed)
+    esn0 = theory_esn0_db(modulation, LOSS_POINTS[modulation]) + 0.5
+    for carrier in range(NUM_CARRIERS):
+        pilots = carrier in PILOT_CARRIERS
+        plan.carrier(carrier, esn0, pilot_pattern=PILOT_PATTERN if pilots else 0)
+    for _ in range(per_carrier):
+        for carrier in range(NUM_CARRIERS):
+            pilots = carrier in PILOT_CARRIERS
+            plan.burst(carrier, {}, modulation=modulation, preamble=64, payload=2048,
+                       esn0_db=esn0, echo_db=-12.0, pilot_len=1 if pilots else 0,
+                       pilot_spacing=16)
+    return plan
+
+
+CAPTURE_POINTS = [(preamble, freq) for preamble in (64, 32) for freq in (0.02, -0.02, 0.025, -0.025)]
+CAPTURE_LEVELS = (10.0, 3.0)
+
+
+def plan_capture(per_point, seed):
+    plan = Plan(seed)
+    half = NUM_CARRIERS // len(CAPTURE_LEVELS)
+    for carrier in range(NUM_CARRIERS):
+        plan.carrier(carrier, CAPTURE_LEVELS[carrier // half])
+    for round_ in range(per_point * len(CAPTURE_POINTS) // half):
+        for carrier in range(NUM_CARRIERS):
+            preamble, freq = CAPTURE_POINTS[(round_ + carrier) % len(CAPTURE_POINTS)]
+            esn0 = CAPTURE_LEVELS[carrier // half]
+            plan.burst(carrier, {}, preamble=preamble, payload=256, esn0_db=esn0, freq=freq)
+    return plan
+
+
+# evaluation, each returning (passed, report lines)
+
+def has_model(windows):
+    return windows[0].truth.get("model", True)
+
+
+def model_detected(window):
+    record = window.truth
+    if record["outcome"] != 0 or record.get("arrival_model") is None:
+        return False
+    return abs(record["arrival_model"] - record["arrival_truth"]) * 128 <= LOCATE_LIMIT
+
+
+def rtl_detected(window):
+    return window.found and abs(window.arrival_error()) * 256 <= LOCATE_LIMIT
+
+
+def rtl_cause(window):
+    if window.found:
+        return None if rtl_detected(window) else "detector"
+    return CAUSE_OF_REASON.get(window.desc.reason, "other")
+
+
+def model_cause(window):
+    record = window.truth
+    if record["outcome"] == 0:
+        return None if model_detected(window) else "detector"
+    names = {name: CAUSE_OF_REASON[code] for code, name in REASON_NAMES.items()}
+    return names.get(record["reason"], "other")
+
+
+def breakdown(windows, cause):
+    counts = {}
+    for window in windows:
+        name = cause(window)
+        if name is not None:
+            counts[name] = counts.get(name, 0) + 1
+    return ", ".join(f"{name} {counts[name]}" for name in CAUSES if name in counts) or "none"
+
+
+def evaluate_arrival(windows, limit=0.02):
+    lines = []
+    found = [window for window in windows if window.found]
+    errors = np.array([window.arrival_error() for window in found])
+    rms, low, high = stats.rms_interval(errors)
+    model = np.array([error for error in (window.model_arrival_error() for window in windows)
+                      if error is not None])
+    lines.append(f"bursts {len(windows)}, found {len(found)}, mean error {np.mean(errors):+.5f} symbol")
+    for rolloff in params.ROLLOFFS:
+        part = [window.arrival_error() for window in found if window.info["rolloff"] == rolloff]
+        if part:
+            lines.append(f"  roll-off {rolloff:.2f}: RMS {stats.rms_interval(part)[0]:.5f} symbol "
+                         f"over {len(part)} bursts")
+    if has_model(windows):
+        lines.append(f"model on the same bursts: RMS {stats.rms_interval(model)[0]:.5f} symbol over "
+                     f"{len(model)} found")
+    lines.append(f"arrival RMS {rms:.5f} symbol, {stats.CONFIDENCE:.0%} chi-square interval "
+                 f"{low:.5f} to {high:.5f}, {len(found)} bursts, target {limit}")
+    return rms <= limit and len(found) == len(windows), lines
+
+
+def evaluate_detect(windows, target=0.99):
+    lines = ["   L  bursts  found    Wilson interval      model    misses by cause (RTL | model)"]
+    passed = True
+    for length in DETECT_LENGTHS:
+        part = [window for window in windows if window.info["preamble"] == length]
+        hits = sum(rtl_detected(window) for window in part)
+        low, high = stats.wilson(hits, len(part))
+        model, model_causes = "-", "-"
+        if has_model(windows):
+            model = stats.percent(sum(model_detected(window) for window in part) / len(part))
+            model_causes = breakdown(part, model_cause)
+        lines.append(f"{length:4d}  {len(part):6d}  {stats.percent(hits / len(part)):>8s}  "
+                     f"{stats.percent(low)} to {stats.percent(high)}  {model:>8s}   "
+                     f"{breakdown(part, rtl_cause)} | {model_causes}")
+        passed &= hits / len(part) >= target
+    lines.append(f"detection at Es/N0 3 dB, target {target:.0%} at every length")
+    return passed, lines
+
+
+def false_detection(outcome, reason):
+    return outcome == stats.OUTCOME_FOUND or (outcome == stats.OUTCOME_MISSED and reason != 1)
+
+
+def evaluate_false_alarm(windows, limit=2):
+    lines = ["   L  noise  positions  false  per 1e6   Clopper-Pearson per 1e6   model false"]
+    aborted = [window.tag for window in windows if window.desc.outcome == stats.OUTCOME_ABORTED]
+    passed = not aborted
+    if aborted:
+        lines.append(f"{len(aborted)} windows ended aborted (first tag {aborted[0]})")
+    for length in DETECT_LENGTHS:
+        for noise in FALSE_ALARM_NOISE:
+            part = [window for window in windows
+                    if window.info["preamble"] == length and window.info["noise"] == noise]
+            positions = sum(window.info["positions"] for window in part)
+            false = sum(false_detection(window.desc.outcome, window.desc.reason) for window in part)
+            model = sum(window.truth["outcome"] == 0 or window.truth["reason"] != "no_peak"
+                        for window in part) if has_model(windows) else "-"
+            low, high = stats.clopper_pearson(false, positions)
+            lines.append(f"{length:4d}  {noise:5.0f}  {positions:9d}  {false:5d}  "
+                         f"{1e6 * false / positions:7.2f}   {1e6 * low:.2f} to {1e6 * high:.2f}"
+                         f"              {model}")
+        part = [window for window in windows if window.info["preamble"] == length]
+        positions = sum(window.info["positions"] for window in part)
+        false = sum(false_detection(window.desc.outcome, window.desc.reason) for window in part)
+        passed &= false <= limit * positions / 1e6
+        lines.append(f"{length:4d}    all  {positions:9d}  {false:5d}  {1e6 * false / positions:7.2f}")
+    lines.append(f"false detections with the reset thresholds, target at most {limit} in 10^6 positions "
+                 "at every length")
+    return passed, lines
+
+
+def evaluate_loss(windows, model_soft, target, decide, margin_db=0.5):
+    lines = ["pilots  bursts  missed  symbols    errors  SER        Wilson interval          "
+             "model SER"]
+    passed = True
+    modulation = windows[0].info["modulation"]
+    esn0 = windows[0].info["esn0_db"]
+    for pilots in (False, True):
+        part = [window for window in windows if window.info["pilots"] == pilots]
+        found = [window for window in part if window.found]
+        errors = sum(window.symbol_errors() for window in found)
+        symbols = sum(len(window.soft) for window in found)
+        erasures = sum(window.desc.erasures for window in found)
+        model = "-"
+        if has_model(windows):
+            model = f"{model_ser(part, model_soft):.3e}"
+        ser = errors / max(symbols, 1)
+        low, high = stats.wilson(errors, symbols)
+        lines.append(f"{'P=1' if pilots else 'none':6s}  {len(part):6d}  {len(part) - len(found):6d}  "
+                     f"{symbols:8d}  {errors:7d}  {ser:.3e}  {low:.3e} to {high:.3e}   "
+                     f"{model}")
+        if erasures:
+            lines.append(f"        {erasures} erasures")
+        if not pilots:
+            decided = "met" if high < target else "missed" if low > target else "undecided"
+            # a reduced run cannot decide, so there the point figure gives the verdict
+            met = decided == "met" if decide else ser <= target
+            passed = met and len(found) == len(part) and not erasures
+            verdict_line = (f"{modulation.upper()} without pilots at Es/N0 {esn0:.2f} dB (theory "
+                            f"+ {margin_db} dB): SER {ser:.3e} over {symbols} symbols, target "
+                            f"{target:g}, {decided}")
+    lines.append(verdict_line)
+    return passed, lines
+
+
+def model_ser(windows, model_soft):
+    """Symbol error rate of the model's soft values for the same bursts."""
+    errors = symbols = 0
+    for window in windows:
+        soft = model_soft.get((window.carrier, window.tag))
+        if soft is not None:
+            errors += stats.Window(window.tag, window.carrier, window.info, window.truth, soft=soft,
+                                   sent=window.sent).symbol_errors()
+            symbols += len(soft)
+    return errors / max(symbols, 1)
+
+
+def evaluate_capture(windows, model_soft, share=0.99):
+    lines = ["Es/N0     L  offset  bursts  found   missed(freq)  full count  SER (theory)     "
+             "model found / missed(freq) / SER"]
+    passed = True
+    for esn0 in CAPTURE_LEVELS:
+        for preamble, freq in CAPTURE_POINTS:
+            part = [window for window in windows if window.info["esn0_db"] == esn0
+                    and window.info["preamble"] == preamble and window.info["freq"] == freq]
+            found = [window for window in part if window.found]
+            located = sum(rtl_detected(window) for window in part)
+            frequency = sum(not window.found and window.desc.reason == REASON_FREQUENCY
+                            for window in part)
+            complete = sum(len(window.soft) == window.info["payload"] and window.desc.erasures == 0
+                           for window in found)
+            errors = sum(window.symbol_errors() for window in found)
+            symbols = sum(len(window.soft) for window in found)
+            model = "-"
+            if has_model(windows):
+                model_found = sum(window.truth["outcome"] == 0 for window in part) / len(part)
+                model_frequency = sum(window.truth["reason"] == "frequency" for window in part)
+                model = (f"{model_found:6.4f} / {model_frequency / len(part):6.4f} / "
+                         f"{model_ser(part, model_soft):.2e}")
+            ser = f"{errors / symbols:.2e}" if symbols else "-"
+            lines.append(f"{esn0:5.1f}  {preamble:4d}  {100 * freq:+5.2f}%  {len(part):6d}  "
+                         f"{len(found) / len(part):6.4f}  {frequency / len(part):6.4f}        "
+                         f"{complete:5d}     {ser} ({theory_ser('qpsk', esn0):.2e})   "
+                         f"{model}")
+            if preamble != 64:
+                continue
+            if abs(freq) < params.CAPTURE_LIMIT:
+                passed &= located / len(part) >= share and complete == len(found)
+            else:
+                passed &= not found and frequency / len(part) >= share
+    lines.append(f"capture at L = 64: at least {share:.0%} found at 2.0 % and missed (frequency) at "
+                 "2.5 %, none found at 2.5 %")
+    return passed, lines

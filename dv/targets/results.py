@@ -1,0 +1,208 @@
+import json
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy.stats import beta, chi2, norm
+
+CONFIDENCE = 0.95
+
+OUTCOME_FOUND = 0
+OUTCOME_MISSED = 1
+OUTCOME_ABORTED = 2
+
+# constellation angle of index 0 and points per turn
+PSK = {"bpsk": (0.0, 2), "qpsk": (np.pi / 4, 4), "8psk": (0.0, 8)}
+
+
+class LogError(ValueError):
+    pass
+
+
+def field_value(word, lsb, width, signed=False):
+    value = (word >> lsb) & ((1 << width) - 1)
+    if signed and value >> (width - 1):
+        value -= 1 << width
+    return value
+
+
+@dataclass
+class Descriptor:
+    outcome: int
+    reason: int
+    carrier: int
+    tag: int
+    arrival: int                 # 1/256 symbol on the sample counter
+    frequency: int               # cycles per sample x 2^16
+    gain: int
+    peak: int
+    runner: int
+    threshold: int
+    count: int
+    erasures: int
+    flags: int
+
+    @classmethod
+    def parse(cls, text):
+        word = int(text, 16)
+        return cls(
+            outcome=field_value(word, 0, 2), reason=field_value(word, 4, 4),
+            carrier=field_value(word, 8, 8), tag=field_value(word, 16, 16),
+            arrival=field_value(word, 32, 55), frequency=field_value(word, 96, 16, signed=True),
+            gain=field_value(word, 112, 16), peak=field_value(word, 128, 24),
+            runner=field_value(word, 152, 24), threshold=field_value(word, 176, 24),
+            flags=field_value(word, 200, 6), count=field_value(word, 216, 13),
+            erasures=field_value(word, 232, 13))
+
+
+@dataclass
+class Window:
+    tag: int
+    carrier: int
+    info: dict
+    truth: dict                  # the export's record: truth and the model's result
+    desc: Descriptor = None
+    soft: np.ndarray = None      # complex soft values, erasures as nan
+    sent: np.ndarray = field(default=None, repr=False)
+
+    @property
+    def found(self):
+        return self.desc.outcome == OUTCOME_FOUND
+
+    def arrival_error(self):
+        """Descriptor arrival against the generator's, in symbols."""
+        return (self.desc.arrival - 128.0 * self.truth["arrival_truth"]) / 256.0
+
+    def model_arrival_error(self):
+        if self.truth.get("arrival_model") is None:
+            return None
+        return (self.truth["arrival_model"] - self.truth["arrival_truth"]) / 2.0
+
+    def symbol_errors(self):
+        offset, order = PSK[self.info["modulation"]]
+        step = 2 * np.pi / order
+        sent = np.round((np.angle(self.sent) - offset) / step).astype(np.int64) % order
+        soft = np.nan_to_num(self.soft, nan=0.0)
+        decided = np.round((np.angle(soft) - offset) / step).astype(np.int64) % order
+        wrong = (decided != sent) | np.isnan(self.soft.real) | (soft == 0)
+        return int(np.sum(wrong))
+
+
+def read_lines(path):
+    try:
+        return path.read_text().splitlines()
+    except OSError as error:
+        raise LogError(f"cannot read {path}: {error}")
+
+
+def read_soft(path):
+    """Per carrier, the bursts in stream order, each closed by its tlast beat."""
+    bursts, open_ = {}, {}
+    for number, line in enumerate(read_lines(path), 1):
+        words = line.split()
+        if len(words) != 4:
+            raise LogError(f"{path.name}:{number}: unparsed line {line!r}")
+        carrier, data, user, last = int(words[0]), int(words[1], 16), int(words[2], 16), int(words[3])
+        soft_i = field_value(data, 0, 8, signed=True)
+        soft_q = field_value(data, 8, 8, signed=True)
+        erasure, abort = (user >> 6) & 1, (user >> 7) & 1
+        beats = open_.setdefault(carrier, [])
+        if abort:
+            beats.append(None)
+        else:
+            beats.append(complex(np.nan, np.nan) if erasure else complex(soft_i, soft_q))
+        if last:
+            bursts.setdefault(carrier, []).append(beats)
+            del open_[carrier]
+    if open_:
+        raise LogError(f"{path.name}: bursts without tlast on carriers {sorted(open_)}")
+    return bursts
+
+
+def read_truth_symbols(path):
+    symbols = {}
+    lines = read_lines(path)
+    position = 0
+    while position < len(lines):
+        words = lines[position].split()
+        if len(words) != 4 or words[0] != "burst":
+            raise LogError(f"{path.name}:{position + 1}: expected a burst header")
+        carrier, tag, length = int(words[1]), int(words[2]), int(words[3])
+        rows = [line.split() for line in lines[position + 1:position + 1 + length]]
+        symbols[(carrier, tag)] = np.array([float(i) + 1j * float(q) for i, q in rows])
+        position += 1 + length
+    return symbols
+
+
+def collect(outdir, vectors, meta):
+    """Join the bench's descriptor and soft logs with the generator's truth, window by window."""
+    truth = {(item["carrier"], item["tag"]): item
+             for item in json.loads((vectors / "truth.json").read_text())}
+    sent = read_truth_symbols(vectors / "truth_symbols.txt")
+    soft = read_soft(outdir / "soft.log")
+    windows = {}
+    for (carrier, tag), record in truth.items():
+        windows[(carrier, tag)] = Window(tag, carrier, meta[tag], record,
+                                         sent=sent.get((carrier, tag)))
+
+    taken = {carrier: 0 for carrier in soft}
+    for number, line in enumerate(read_lines(outdir / "desc.log"), 1):
+        try:
+            desc = Descriptor.parse(line.strip())
+        except ValueError:
+            raise LogError(f"desc.log:{number}: unparsed line {line!r}")
+        window = windows.get((desc.carrier, desc.tag))
+        if window is None:
+            raise LogError(f"desc.log:{number}: no window for carrier {desc.carrier} tag {desc.tag}")
+        if window.desc is not None:
+            raise LogError(f"desc.log:{number}: second descriptor for tag {desc.tag}")
+        window.desc = desc
+        if desc.outcome == OUTCOME_FOUND:
+            position = taken.get(desc.carrier, 0)
+            beats = soft.get(desc.carrier, [])
+            if position >= len(beats):
+                raise LogError(f"desc.log:{number}: found burst tag {desc.tag} has no soft burst")
+            if any(value is None for value in beats[position]):
+                raise LogError(f"desc.log:{number}: found burst tag {desc.tag} ends in an abort beat")
+            window.soft = np.array(beats[position])
+            taken[desc.carrier] = position + 1
+    silent = [tag for (_, tag), window in windows.items() if window.desc is None]
+    if silent:
+        raise LogError(f"{len(silent)} windows without a descriptor (first tag {silent[0]})")
+    extra = {carrier: len(beats) - taken.get(carrier, 0) for carrier, beats in soft.items()
+             if len(beats) != taken.get(carrier, 0)}
+    if extra:
+        raise LogError(f"soft bursts without a found descriptor on carriers {sorted(extra)}")
+    return sorted(windows.values(), key=lambda window: window.tag)
+
+
+# intervals at CONFIDENCE, two-sided
+
+def wilson(successes, total):
+    if total == 0:
+        return 0.0, 1.0
+    z = norm.isf((1 - CONFIDENCE) / 2)
+    p = successes / total
+    centre = (p + z * z / (2 * total)) / (1 + z * z / total)
+    half = z * np.sqrt(p * (1 - p) / total + z * z / (4 * total * total)) / (1 + z * z / total)
+    return max(0.0, centre - half), min(1.0, centre + half)
+
+
+def clopper_pearson(successes, total):
+    tail = (1 - CONFIDENCE) / 2
+    low = 0.0 if successes == 0 else float(beta.ppf(tail, successes, total - successes + 1))
+    high = 1.0 if successes == total else float(beta.ppf(1 - tail, successes + 1, total - successes))
+    return low, high
+
+
+def rms_interval(errors):
+    """RMS and its chi-square interval, taking the errors as zero-mean Gaussian."""
+    errors = np.asarray(errors, dtype=float)
+    count = len(errors)
+    total = float(np.sum(errors ** 2))
+    tail = (1 - CONFIDENCE) / 2
+    return (np.sqrt(total / count), np.sqrt(total / chi2.isf(tail, count)),
+            np.sqrt(total / chi2.ppf(tail, count)))
+
+
+def percent(value):
+    return f"{100 * value:.2f} %"

@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Measure one of the specification's targets on the RTL at the top level."""
+
+import argparse
+import json
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path[:0] = [str(HERE), str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "model")]
+
+import figures  # noqa: E402
+import results  # noqa: E402
+import run_top  # noqa: E402
+from cnrmodel import generator, receiver, scenario  # noqa: E402
+
+# (plan, its size in full and reduced runs, evaluation, seed)
+FIGURES = {
+    "arrival": (figures.plan_arrival, 2000, 256, figures.evaluate_arrival, 101),
+    "detect": (figures.plan_detect, 1000, 32, figures.evaluate_detect, 102),
+    "false-alarm": (figures.plan_false_alarm, 245, 4, figures.evaluate_false_alarm, 103),
+    "loss-qpsk": (lambda size, seed: figures.plan_loss("qpsk", size, seed), 24, 1,
+                  lambda windows, soft, full: figures.evaluate_loss(windows, soft, 1e-3, full), 104),
+    "loss-8psk": (lambda size, seed: figures.plan_loss("8psk", size, seed), 60, 1,
+                  lambda windows, soft, full: figures.evaluate_loss(windows, soft, 1e-2, full), 105),
+    "capture": (figures.plan_capture, 200, 4, figures.evaluate_capture, 106),
+}
+
+# full runs that also run the model on their stimulus, which takes about 0.2 s per window
+MODEL_FULL = ("arrival", "detect")
+
+# The bench waits for every output the model expects, so a burst that the model finds and the RTL
+# misses holds it until its watchdog. The watchdog is set this many clocks past the stream, and the
+# run counts as complete when every window has its descriptor.
+TAIL_CLOCKS = 100_000
+
+
+def truth_results(plan, stream, truths, preambles):
+    """The export's expectations from the generator's truth alone, for runs without the model."""
+    items = []
+    for command in sorted(plan.commands, key=lambda item: item.cycle):
+        if command.burst is None:
+            item = scenario.Expected(command, receiver.OUTCOME_MISSED, receiver.REASON_NO_PEAK)
+        else:
+            truth = truths[command.burst]
+            symbols = truth.layout.symbols[truth.layout.kinds == generator.KIND_DATA]
+            item = scenario.Expected(command, receiver.OUTCOME_FOUND, 0, arrival=truth.arrival_frame,
+                                     freq=truth.freq_cps, count=command.payload,
+                                     truth_arrival=truth.arrival_frame, truth_symbols=symbols,
+                                     soft=symbols)
+        item.detail["model"] = False
+        items.append(item)
+    return items
+
+
+def export(case, vectors, with_model):
+    if not with_model:
+        scenario.expected_results = truth_results
+    scenario.export(str(case), str(vectors))
+
+
+def bench_test(name, clocks):
+    test = {"name": name, "case": name, "params": dict(run_top.PARAM_DEFAULTS), "events": [],
+            "regs": [], "identical_to": None, "expects": []}
+    test.update(run_top.SETTING_DEFAULTS)
+    test["max_cycles"] = clocks + TAIL_CLOCKS
+    return test
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("figure", choices=sorted(FIGURES) + ["build"])
+    parser.add_argument("--full", action="store_true", help="the specification's counts")
+    parser.add_argument("--size", type=int, help="override the run's size")
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--build", default=str(ROOT / "build" / "tb-verilator"))
+    parser.add_argument("--model", choices=("on", "off"),
+                        help="run the reference model on the same stimulus (default: on for "
+                        "reduced runs and for the full arrival and detection runs)")
+    parser.add_argument("--prebuilt", action="store_true",
+                        help="run the bench built by the 'build' step, so parallel runs share it")
+    parser.add_argument("--verilator-flags", default="",
+                        help="extra Verilator options for the bench build (give as --verilator-flags=...)")
+    args = parser.parse_args()
+    build_root = pathlib.Path(args.build).resolve()
+    built = {}
+    params = run_top.PARAM_DEFAULTS
+    binary = build_root / f"obj_c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
+    if args.figure == "build":
+        try:
+            run_top.build_verilator(bench_test("build", 0), None, build_root, built,
+                                    shlex.split(args.verilator_flags))
+        except run_top.TestError as error:
+            print(f"FAIL targets-build: {error}")
+            return 1
+        return 0
+    if args.prebuilt:
+        built = {binary.name[4:]: binary / "Vcnr_tb"}
+
+    plan_of, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
+    size = args.size or (full_size if args.full else reduced_size)
+    seed = seed if args.seed is None else args.seed
+    name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}"
+    vectors = build_root / "targets-vectors" / name
+    vectors.mkdir(parents=True, exist_ok=True)
+
+    started = time.time()
+    plan = plan_of(size, seed)
+    scenario = plan.scenario()
+    case = vectors.parent / f"{name}.json"
+    case.write_text(json.dumps(scenario))
+    (vectors.parent / f"{name}.meta.json").write_text(json.dumps(plan.meta))
+    print(f"{args.figure}: {len(plan.meta)} windows on {figures.NUM_CARRIERS} carriers, "
+          f"{scenario['frames']} frames, seed {seed}", flush=True)
+
+    with_model = (args.model or ("on" if not args.full or args.figure in MODEL_FULL else "off")) == "on"
+    try:
+        export(case, vectors, with_model)
+        print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}",
+              flush=True)
+        clocks = sum(1 for _ in open(vectors / "samples.hex"))
+        bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool="verilator",
+                                        verilator_flags=args.verilator_flags, dut=None,
+                                        sim_cmd="", error_pattern="Assertion failed")
+        line = run_top.run_test(bench_test(name, clocks), bench_args, build_root, built)
+        outdir = build_root / name
+        print(f"bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
+              flush=True)
+        log = (outdir / "run.log").read_text(errors="replace")
+        # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
+        assertions = sum("Assertion failed" in text and "finish_test" not in text
+                         for text in log.splitlines())
+        windows = results.collect(outdir, vectors, plan.meta)
+        if args.figure.startswith("loss"):
+            model_soft = results.read_truth_symbols(vectors / "expected_soft.txt")
+            passed, lines = evaluate(windows, model_soft, args.full)
+        elif args.figure == "capture":
+            passed, lines = evaluate(windows, results.read_truth_symbols(vectors / "expected_soft.txt"))
+        else:
+            passed, lines = evaluate(windows)
+    except (run_top.TestError, results.LogError, OSError, ValueError) as error:
+        print(f"FAIL targets-{args.figure}: {error}")
+        return 1
+
+    for text in lines:
+        print(text)
+    if assertions:
+        print(f"{assertions} assertion failures in the run")
+    verdict = "PASS" if passed and not assertions else "FAIL"
+    print(f"{verdict} targets-{args.figure} ({time.time() - started:.0f} s)")
+    return 0 if verdict == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
