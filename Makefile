@@ -43,3 +43,4 @@ include tools/tools.mk
 -include $(wildcard dv/tb/tb.mk)
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/coverage/coverage.mk)
+-include $(wildcard dv/targets/targets.mk)
