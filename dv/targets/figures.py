@@ -1,10 +1,9 @@
 import numpy as np
-from scipy.special import erfc
-from scipy import integrate, optimize
 
-import results as stats
+import results
 from cnrmodel import generator, params, receiver
 from cnrmodel.generator import BurstSpec
+from impl_loss import theory_esn0_db, theory_ser
 
 NUM_CARRIERS = 32
 FIRST_START = 320
@@ -21,24 +20,6 @@ REASON_FREQUENCY = 5
 
 # a found burst counts as detected when its arrival lies within one sample of the truth
 LOCATE_LIMIT = 128
-
-
-def theory_ser(modulation, esn0_db):
-    esn0 = 10.0 ** (esn0_db / 10.0)
-    order = generator.ORDER[modulation]
-    if order == 2:
-        return 0.5 * erfc(np.sqrt(esn0))
-    if order == 4:
-        q = 0.5 * erfc(np.sqrt(esn0 / 2.0))
-        return 2 * q - q * q
-    limit = np.pi * (order - 1) / order
-    value, _ = integrate.quad(
-        lambda phi: np.exp(-esn0 * np.sin(np.pi / order) ** 2 / np.sin(phi) ** 2), 0, limit)
-    return value / np.pi
-
-
-def theory_esn0_db(modulation, ser):
-    return optimize.brentq(lambda db: np.log(theory_ser(modulation, db)) - np.log(ser), 0.0, 30.0)
 
 
 class Plan:
@@ -237,19 +218,19 @@ def evaluate_arrival(windows, limit=0.02):
     lines = []
     found = [window for window in windows if window.found]
     errors = np.array([window.arrival_error() for window in found])
-    rms, low, high = stats.rms_interval(errors)
+    rms, low, high = results.rms_interval(errors)
     model = np.array([error for error in (window.model_arrival_error() for window in windows)
                       if error is not None])
     lines.append(f"bursts {len(windows)}, found {len(found)}, mean error {np.mean(errors):+.5f} symbol")
     for rolloff in params.ROLLOFFS:
         part = [window.arrival_error() for window in found if window.info["rolloff"] == rolloff]
         if part:
-            lines.append(f"  roll-off {rolloff:.2f}: RMS {stats.rms_interval(part)[0]:.5f} symbol "
+            lines.append(f"  roll-off {rolloff:.2f}: RMS {results.rms_interval(part)[0]:.5f} symbol "
                          f"over {len(part)} bursts")
     if has_model(windows):
-        lines.append(f"model on the same bursts: RMS {stats.rms_interval(model)[0]:.5f} symbol over "
+        lines.append(f"model on the same bursts: RMS {results.rms_interval(model)[0]:.5f} symbol over "
                      f"{len(model)} found")
-    lines.append(f"arrival RMS {rms:.5f} symbol, {stats.CONFIDENCE:.0%} chi-square interval "
+    lines.append(f"arrival RMS {rms:.5f} symbol, {results.CONFIDENCE:.0%} chi-square interval "
                  f"{low:.5f} to {high:.5f}, {len(found)} bursts, target {limit}")
     return rms <= limit and len(found) == len(windows), lines
 
@@ -260,13 +241,13 @@ def evaluate_detect(windows, target=0.99):
     for length in DETECT_LENGTHS:
         part = [window for window in windows if window.info["preamble"] == length]
         hits = sum(rtl_detected(window) for window in part)
-        low, high = stats.wilson(hits, len(part))
+        low, high = results.wilson(hits, len(part))
         model, model_causes = "-", "-"
         if has_model(windows):
-            model = stats.percent(sum(model_detected(window) for window in part) / len(part))
+            model = results.percent(sum(model_detected(window) for window in part) / len(part))
             model_causes = breakdown(part, model_cause)
-        lines.append(f"{length:4d}  {len(part):6d}  {stats.percent(hits / len(part)):>8s}  "
-                     f"{stats.percent(low)} to {stats.percent(high)}  {model:>8s}   "
+        lines.append(f"{length:4d}  {len(part):6d}  {results.percent(hits / len(part)):>8s}  "
+                     f"{results.percent(low)} to {results.percent(high)}  {model:>8s}   "
                      f"{breakdown(part, rtl_cause)} | {model_causes}")
         passed &= hits / len(part) >= target
     lines.append(f"detection at Es/N0 3 dB, target {target:.0%} at every length")
@@ -274,12 +255,12 @@ def evaluate_detect(windows, target=0.99):
 
 
 def false_detection(outcome, reason):
-    return outcome == stats.OUTCOME_FOUND or (outcome == stats.OUTCOME_MISSED and reason != 1)
+    return outcome == results.OUTCOME_FOUND or (outcome == results.OUTCOME_MISSED and reason != 1)
 
 
 def evaluate_false_alarm(windows, limit=2):
     lines = ["   L  noise  positions  false  per 1e6   Clopper-Pearson per 1e6   model false"]
-    aborted = [window.tag for window in windows if window.desc.outcome == stats.OUTCOME_ABORTED]
+    aborted = [window.tag for window in windows if window.desc.outcome == results.OUTCOME_ABORTED]
     passed = not aborted
     if aborted:
         lines.append(f"{len(aborted)} windows ended aborted (first tag {aborted[0]})")
@@ -291,7 +272,7 @@ def evaluate_false_alarm(windows, limit=2):
             false = sum(false_detection(window.desc.outcome, window.desc.reason) for window in part)
             model = sum(window.truth["outcome"] == 0 or window.truth["reason"] != "no_peak"
                         for window in part) if has_model(windows) else "-"
-            low, high = stats.clopper_pearson(false, positions)
+            low, high = results.clopper_pearson(false, positions)
             lines.append(f"{length:4d}  {noise:5.0f}  {positions:9d}  {false:5d}  "
                          f"{1e6 * false / positions:7.2f}   {1e6 * low:.2f} to {1e6 * high:.2f}"
                          f"              {model}")
@@ -319,9 +300,9 @@ def evaluate_loss(windows, model_soft, target, decide, margin_db=0.5):
         erasures = sum(window.desc.erasures for window in found)
         model = "-"
         if has_model(windows):
-            model = f"{model_ser(part, model_soft):.3e}"
+            model = fraction(model_ser(part, model_soft), 3)
         ser = errors / max(symbols, 1)
-        low, high = stats.wilson(errors, symbols)
+        low, high = results.wilson(errors, symbols)
         lines.append(f"{'P=1' if pilots else 'none':6s}  {len(part):6d}  {len(part) - len(found):6d}  "
                      f"{symbols:8d}  {errors:7d}  {ser:.3e}  {low:.3e} to {high:.3e}   "
                      f"{model}")
@@ -339,20 +320,24 @@ def evaluate_loss(windows, model_soft, target, decide, margin_db=0.5):
     return passed, lines
 
 
+def fraction(value, digits):
+    return "-" if value is None else f"{value:.{digits}e}"
+
+
 def model_ser(windows, model_soft):
     """Symbol error rate of the model's soft values for the same bursts."""
     errors = symbols = 0
     for window in windows:
         soft = model_soft.get((window.carrier, window.tag))
         if soft is not None:
-            errors += stats.Window(window.tag, window.carrier, window.info, window.truth, soft=soft,
+            errors += results.Window(window.tag, window.carrier, window.info, window.truth, soft=soft,
                                    sent=window.sent).symbol_errors()
             symbols += len(soft)
-    return errors / max(symbols, 1)
+    return errors / symbols if symbols else None
 
 
-def evaluate_capture(windows, model_soft, share=0.99):
-    lines = ["Es/N0     L  offset  bursts  found   missed(freq)  full count  SER (theory)     "
+def evaluate_capture(windows, model_soft, share=0.99, margin_db=0.5):
+    lines = ["Es/N0     L  offset  bursts  found   missed(freq)  full count  SER (limit)          "
              "model found / missed(freq) / SER"]
     passed = True
     for esn0 in CAPTURE_LEVELS:
@@ -372,18 +357,22 @@ def evaluate_capture(windows, model_soft, share=0.99):
                 model_found = sum(window.truth["outcome"] == 0 for window in part) / len(part)
                 model_frequency = sum(window.truth["reason"] == "frequency" for window in part)
                 model = (f"{model_found:6.4f} / {model_frequency / len(part):6.4f} / "
-                         f"{model_ser(part, model_soft):.2e}")
+                         f"{fraction(model_ser(part, model_soft), 2)}")
+            # decoded: the SER of the found bursts within the 0.5 dB loss of theory
+            limit = theory_ser("qpsk", 10 ** ((esn0 - margin_db) / 10))
+            decoded = symbols == 0 or errors / symbols <= limit
             ser = f"{errors / symbols:.2e}" if symbols else "-"
             lines.append(f"{esn0:5.1f}  {preamble:4d}  {100 * freq:+5.2f}%  {len(part):6d}  "
                          f"{len(found) / len(part):6.4f}  {frequency / len(part):6.4f}        "
-                         f"{complete:5d}     {ser} ({theory_ser('qpsk', esn0):.2e})   "
+                         f"{complete:5d}     {ser} ({limit:.2e})   "
                          f"{model}")
             if preamble != 64:
                 continue
             if abs(freq) < params.CAPTURE_LIMIT:
-                passed &= located / len(part) >= share and complete == len(found)
+                passed &= located / len(part) >= share and complete == len(found) and decoded
             else:
                 passed &= not found and frequency / len(part) >= share
-    lines.append(f"capture at L = 64: at least {share:.0%} found at 2.0 % and missed (frequency) at "
-                 "2.5 %, none found at 2.5 %")
+    lines.append(f"capture at L = 64: at least {share:.0%} found at 2.0 % with the SER within "
+                 f"{margin_db} dB of theory, at least {share:.0%} missed (frequency) and none found "
+                 "at 2.5 %")
     return passed, lines

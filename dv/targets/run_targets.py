@@ -12,7 +12,8 @@ import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-sys.path[:0] = [str(HERE), str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "model")]
+sys.path[:0] = [str(HERE), str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "model"),
+                str(ROOT / "dv" / "model" / "measure")]
 
 import figures  # noqa: E402
 import results  # noqa: E402
