@@ -214,7 +214,7 @@ def breakdown(windows, cause):
     return ", ".join(f"{name} {counts[name]}" for name in CAUSES if name in counts) or "none"
 
 
-def evaluate_arrival(windows, limit=0.02):
+def evaluate_arrival(windows, model_soft, full, limit=0.02):
     lines = []
     found = [window for window in windows if window.found]
     errors = np.array([window.arrival_error() for window in found])
@@ -235,7 +235,7 @@ def evaluate_arrival(windows, limit=0.02):
     return rms <= limit and len(found) == len(windows), lines
 
 
-def evaluate_detect(windows, target=0.99):
+def evaluate_detect(windows, model_soft, full, target=0.99):
     lines = ["   L  bursts  found    Wilson interval      model    misses by cause (RTL | model)"]
     passed = True
     for length in DETECT_LENGTHS:
@@ -258,7 +258,7 @@ def false_detection(outcome, reason):
     return outcome == results.OUTCOME_FOUND or (outcome == results.OUTCOME_MISSED and reason != 1)
 
 
-def evaluate_false_alarm(windows, limit=2):
+def evaluate_false_alarm(windows, model_soft, full, limit=2):
     lines = ["   L  noise  positions  false  per 1e6   Clopper-Pearson per 1e6   model false"]
     aborted = [window.tag for window in windows if window.desc.outcome == results.OUTCOME_ABORTED]
     passed = not aborted
@@ -279,14 +279,16 @@ def evaluate_false_alarm(windows, limit=2):
         part = [window for window in windows if window.info["preamble"] == length]
         positions = sum(window.info["positions"] for window in part)
         false = sum(false_detection(window.desc.outcome, window.desc.reason) for window in part)
+        low, high = results.clopper_pearson(false, positions)
         passed &= false <= limit * positions / 1e6
-        lines.append(f"{length:4d}    all  {positions:9d}  {false:5d}  {1e6 * false / positions:7.2f}")
+        lines.append(f"{length:4d}    all  {positions:9d}  {false:5d}  {1e6 * false / positions:7.2f}   "
+                     f"{1e6 * low:.2f} to {1e6 * high:.2f}")
     lines.append(f"false detections with the reset thresholds, target at most {limit} in 10^6 positions "
                  "at every length")
     return passed, lines
 
 
-def evaluate_loss(windows, model_soft, target, decide, margin_db=0.5):
+def evaluate_loss(windows, model_soft, full, target, margin_db=0.5):
     lines = ["pilots  bursts  missed  symbols    errors  SER        Wilson interval          "
              "model SER"]
     passed = True
@@ -311,7 +313,7 @@ def evaluate_loss(windows, model_soft, target, decide, margin_db=0.5):
         if not pilots:
             decided = "met" if high < target else "missed" if low > target else "undecided"
             # a reduced run cannot decide, so there the point figure gives the verdict
-            met = decided == "met" if decide else ser <= target
+            met = decided == "met" if full else ser <= target
             passed = met and len(found) == len(part) and not erasures
             verdict_line = (f"{modulation.upper()} without pilots at Es/N0 {esn0:.2f} dB (theory "
                             f"+ {margin_db} dB): SER {ser:.3e} over {symbols} symbols, target "
@@ -336,7 +338,7 @@ def model_ser(windows, model_soft):
     return errors / symbols if symbols else None
 
 
-def evaluate_capture(windows, model_soft, share=0.99, margin_db=0.5):
+def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
     lines = ["Es/N0     L  offset  bursts  found   missed(freq)  full count  SER (limit)          "
              "model found / missed(freq) / SER"]
     passed = True

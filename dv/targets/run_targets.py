@@ -26,9 +26,9 @@ FIGURES = {
     "detect": (figures.plan_detect, 1000, 32, figures.evaluate_detect, 102),
     "false-alarm": (figures.plan_false_alarm, 245, 4, figures.evaluate_false_alarm, 103),
     "loss-qpsk": (lambda size, seed: figures.plan_loss("qpsk", size, seed), 24, 1,
-                  lambda windows, soft, full: figures.evaluate_loss(windows, soft, 1e-3, full), 104),
+                  lambda *run: figures.evaluate_loss(*run, target=1e-3), 104),
     "loss-8psk": (lambda size, seed: figures.plan_loss("8psk", size, seed), 60, 1,
-                  lambda windows, soft, full: figures.evaluate_loss(windows, soft, 1e-2, full), 105),
+                  lambda *run: figures.evaluate_loss(*run, target=1e-2), 105),
     "capture": (figures.plan_capture, 200, 4, figures.evaluate_capture, 106),
 }
 
@@ -73,6 +73,19 @@ def bench_test(name, clocks):
     return test
 
 
+def run(args, name, case, vectors, with_model, built, started):
+    export(case, vectors, with_model)
+    print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}", flush=True)
+    clocks = sum(1 for _ in open(vectors / "samples.hex"))
+    bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool="verilator",
+                                    verilator_flags=args.verilator_flags, dut=None, sim_cmd="",
+                                    error_pattern="Assertion failed")
+    line = run_top.run_test(bench_test(name, clocks), bench_args, pathlib.Path(args.build).resolve(),
+                            built)
+    print(f"bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
+          flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("figure", choices=sorted(FIGURES) + ["build"])
@@ -83,6 +96,8 @@ def main():
     parser.add_argument("--model", choices=("on", "off"),
                         help="run the reference model on the same stimulus (default: on for "
                         "reduced runs and for the full arrival and detection runs)")
+    parser.add_argument("--evaluate-only", action="store_true",
+                        help="evaluate the logs of an earlier run with the same settings")
     parser.add_argument("--prebuilt", action="store_true",
                         help="run the bench built by the 'build' step, so parallel runs share it")
     parser.add_argument("--verilator-flags", default="",
@@ -114,36 +129,23 @@ def main():
     plan = plan_of(size, seed)
     scenario = plan.scenario()
     case = vectors.parent / f"{name}.json"
-    case.write_text(json.dumps(scenario))
-    (vectors.parent / f"{name}.meta.json").write_text(json.dumps(plan.meta))
+    if not args.evaluate_only:
+        case.write_text(json.dumps(scenario))
     print(f"{args.figure}: {len(plan.meta)} windows on {figures.NUM_CARRIERS} carriers, "
           f"{scenario['frames']} frames, seed {seed}", flush=True)
 
     with_model = (args.model or ("on" if not args.full or args.figure in MODEL_FULL else "off")) == "on"
+    outdir = build_root / name
     try:
-        export(case, vectors, with_model)
-        print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}",
-              flush=True)
-        clocks = sum(1 for _ in open(vectors / "samples.hex"))
-        bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool="verilator",
-                                        verilator_flags=args.verilator_flags, dut=None,
-                                        sim_cmd="", error_pattern="Assertion failed")
-        line = run_top.run_test(bench_test(name, clocks), bench_args, build_root, built)
-        outdir = build_root / name
-        print(f"bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
-              flush=True)
+        if not args.evaluate_only:
+            run(args, name, case, vectors, with_model, built, started)
         log = (outdir / "run.log").read_text(errors="replace")
         # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
         assertions = sum("Assertion failed" in text and "finish_test" not in text
                          for text in log.splitlines())
         windows = results.collect(outdir, vectors, plan.meta)
-        if args.figure.startswith("loss"):
-            model_soft = results.read_truth_symbols(vectors / "expected_soft.txt")
-            passed, lines = evaluate(windows, model_soft, args.full)
-        elif args.figure == "capture":
-            passed, lines = evaluate(windows, results.read_truth_symbols(vectors / "expected_soft.txt"))
-        else:
-            passed, lines = evaluate(windows)
+        model_soft = results.read_truth_symbols(vectors / "expected_soft.txt")
+        passed, lines = evaluate(windows, model_soft, args.full)
     except (run_top.TestError, results.LogError, OSError, ValueError) as error:
         print(f"FAIL targets-{args.figure}: {error}")
         return 1
