@@ -14,16 +14,27 @@ Missed targets
 
    * - Target
      - Status
-   * - Detection of 32-symbol preambles at 3 dB (``make test-model-detect-32``)
-     - 70.0 % of bursts found in the reference model against 99 %. Most misses fail the carrier lock or the
-       capture check at the end of a 32-symbol preamble. 64- and 128-symbol preambles reach 99.7 % and 100 %.
-   * - Capture limit at 3 dB (``make test-model-capture``)
-     - At L = 64 and 3 dB, 0.5 % of bursts at +2.5 % and 2.5 % at -2.5 % are found instead of missed, because
-       the fine frequency estimate from the loop's phase has 0.09 to 0.12 % RMS error there. At 10 dB every
-       burst at 2.5 % is missed and every burst at 2.0 % found.
-   * - Implementation loss of 8PSK without pilots (``make test-model-loss-8psk``)
-     - SER 1.01e-2 at theory + 0.5 dB against 1e-2 in the reference model (with 1-symbol pilots every 16
-       symbols: 9.8e-3, met). QPSK meets the target with and without pilots.
+   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect``)
+     - The RTL finds 72.2 % of 1,000 bursts (Wilson interval 69.3 to 74.9 %) against 99 %. The reference model
+       finds 70.8 % of the same bursts and 70.0 % of its own (``make test-model-detect-32``). 64- and 128-symbol
+       preambles reach 99.5 % and 99.6 % in the RTL. The misses are broken down below.
+   * - Capture limit at 3 dB (``make targets-capture``)
+     - At L = 64 and 3 dB the RTL finds 99.0 % of bursts at +2.0 % and 98.0 % at -2.0 % (200 each), and 3.0 %
+       of bursts at +2.5 % and at -2.5 %, which it then misdecodes (SER 0.78 to 0.81). The descriptor's
+       frequency has 0.11 to 0.13 % RMS error there against the 0.054 % in the architecture's budget. The
+       found bursts at 2.0 % have an SER of 0.31 and 0.33 against 0.174 (theory 0.5 dB lower), because 30 to
+       37 % of them lose the carrier in the payload, and the model does the same on the reduced run's bursts.
+       In the model on its own bursts, 0.5 % at +2.5 % and 2.5 % at -2.5 % are found (``make
+       test-model-capture``). At 10 dB every figure is met. With 32-symbol preambles, reported only, 99.0 % are
+       found at 2.0 % and 4.0 % at 2.5 % at 10 dB, and about half at 2.0 % at 3 dB.
+   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
+     - The RTL reaches SER 1.114e-2 (Wilson interval 1.103e-2 to 1.126e-2, 2,949,120 symbols) at theory + 0.5
+       dB against 1e-2. One burst of 1,440 slips by pi/4 early in its payload and keeps the offset, which
+       pilots would have caught. Without it the SER is 1.048e-2. On 144 bursts that the model also ran, the
+       model has 1.047e-2, and the RTL has 2.3 % more errors on the bursts that neither slips. With 1-symbol
+       pilots every 16 symbols the RTL reaches 1.017e-2 (Wilson interval 0.998e-2 to 1.037e-2, undecided).
+       The model reaches 1.01e-2 without pilots and 9.8e-3 with them on its own bursts (``make
+       test-model-loss-8psk``). QPSK meets the target in the RTL and the model.
    * - 600 MHz at the slow corner (``make synth``)
      - The current RTL misses by 19 ps by the layout estimate of synthesis, on the product stage of the timing
        unit's differentiator (``u_timing/u_diff``). The first run, before the arrival estimator changes, met the
@@ -34,6 +45,32 @@ Missed targets
        the cycle after its burst's ``tlast`` beat, a register write and read to one address in one cycle, and a
        reset while soft symbols are offered. The top-level tests that fail end with a fatal error, after which
        the simulator writes no coverage data, so the back-to-back test adds no truncated descriptor.
+
+Detection misses by cause
+-------------------------
+
+Misses of ``make targets-detect`` at Es/N0 3 dB, 1,000 bursts per preamble length, in the RTL (from the
+descriptor's reason) and in the reference model on the same bursts. A detector miss is a window without a
+passing candidate (NO_PEAK). No burst was found more than one sample from its true arrival.
+
+====== ============= ======== ======== ======== ======== ======== ========= =====
+L      Found         Detector Timing   Training Carrier  Capture  Ambiguity Total
+====== ============= ======== ======== ======== ======== ======== ========= =====
+32     RTL 72.2 %    47       0        25       152      35       19        278
+32     model 70.8 %  50       0        10       199      25       8         292
+64     RTL 99.5 %    0        0        0        0        0        5         5
+64     model 99.6 %  0        0        0        0        0        4         4
+128    RTL 99.6 %    0        0        0        0        0        4         4
+128    model 99.6 %  0        0        0        0        0        4         4
+====== ============= ======== ======== ======== ======== ======== ========= =====
+
+At L = 32 the RTL and the model miss 225 bursts in common, 183 of them for the same cause. The threshold for
+K = 4 alone loses 4.7 % of the bursts, more than the 1 % that the target allows, so no lock criterion can
+bring 32-symbol preambles to 99 % with the reset ETA table. The carrier lock test at the end of the preamble
+is the largest cause, 15 % of bursts in the RTL and 20 % in the model, followed by the capture check, the
+equalizer's training test and the ambiguity check. At 64 and 128 symbols the only misses are ambiguity
+failures, in both. Criteria set per preamble length would therefore recover most of the 32-symbol misses
+but not reach the target.
 
 Failing tests
 -------------
@@ -56,6 +93,15 @@ Failing tests
      - Both back-to-back pairs are found with full counts and their ``tlast`` beats. The 4,096-symbol burst
        at 720 ppm (outside the specification's 100 ppm) reports frequency 156 against the model's 166
        (tolerance 8), and one of its soft values differs by 2 LSB.
+   * - ``test-targets-detect``
+     - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
+       128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above.
+   * - ``test-targets-loss-8psk``
+     - The reduced run's SER without pilots is 1.013e-2 over 49,152 symbols against 1e-2 (model on the same
+       bursts: 9.97e-3).
+   * - ``test-targets-capture``
+     - In the reduced run (4 bursts per point) at L = 64 and 3 dB, 3 of 4 bursts at +2 % are found, the found
+       bursts at 2 % are decoded at SER 0.31 and 0.59 against 0.174, and 1 of 4 at +2.5 % is found.
 
 Missing features and weaknesses
 -------------------------------
@@ -66,11 +112,14 @@ Missing features and weaknesses
 
    * - Item
      - Status
-   * - Top-level RTL runs of the targets
-     - The arrival time over 2,000 bursts, detection per preamble length, the false-alarm count and the
-       implementation loss are measured in the reference model. In the RTL, the timing unit bench measures the
-       arrival time with its own stimulus and the acquisition unit bench counts false detections. No
-       top-level RTL run of these targets exists yet.
+   * - Model beside the RTL target runs
+     - The full false-alarm, implementation-loss and capture runs (``make targets-false-alarm``,
+       ``targets-loss-qpsk``, ``targets-loss-8psk``, ``targets-capture``) skip the reference model on their
+       stimulus, because it takes about 0.2 s per window and 1.6 s per 2,048-symbol burst. Their model figures
+       come from the reduced runs and from ``dv/model/measure``.
+   * - SER intervals
+     - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
+       every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Window-to-descriptor proof (``make formal-bc``)
      - Bounded model checking reaches depth 16, 13 cycles after reset at 4 carriers, which covers intake,
        validation and early flushes but no launched burst. The unbounded proof did not finish within 20
