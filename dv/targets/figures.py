@@ -10,8 +10,6 @@ FIRST_START = 320
 GUARD = 64
 COMMAND_LEAD = 256
 
-REASON_NAMES = {1: "no_peak", 2: "timing", 3: "training", 4: "carrier", 5: "frequency",
-                6: "ambiguity"}
 # miss causes in the order the burst meets them
 CAUSES = ("detector", "timing", "training", "carrier", "capture", "ambiguity", "other")
 CAUSE_OF_REASON = {1: "detector", 2: "timing", 3: "training", 4: "carrier", 5: "capture",
@@ -50,7 +48,8 @@ class Plan:
               pilot_spacing=16, window=16):
         rng = self.rng
         start = self.cursor[carrier]
-        arrival = start + window + int(rng.integers(-window // 2, window // 2)) + rng.uniform()
+        middle = start + params.SPS * window // 2
+        arrival = middle + int(rng.integers(-window // 2, window // 2)) + rng.uniform()
         spec = {
             "carrier": carrier, "modulation": modulation, "preamble": preamble,
             "payload": payload, "pilot_len": pilot_len, "pilot_spacing": pilot_spacing,
@@ -157,8 +156,13 @@ def plan_loss(modulation, per_carrier, seed):
     return plan
 
 
-CAPTURE_POINTS = [(preamble, freq) for preamble in (64, 32) for freq in (0.02, -0.02, 0.025, -0.025)]
+CAPTURE_FOUND = 0.02
+CAPTURE_MISSED = 0.025
+CAPTURE_POINTS = [(preamble, freq) for preamble in (64, 32)
+                  for freq in (CAPTURE_FOUND, -CAPTURE_FOUND, CAPTURE_MISSED, -CAPTURE_MISSED)]
 CAPTURE_LEVELS = (10.0, 3.0)
+# outcomes that passed carrier lock, so the capture check judged their frequency
+TRACKED = (0, 5, 6)
 
 
 def plan_capture(per_point, seed):
@@ -201,8 +205,8 @@ def model_cause(window):
     record = window.truth
     if record["outcome"] == 0:
         return None if model_detected(window) else "detector"
-    names = {name: CAUSE_OF_REASON[code] for code, name in REASON_NAMES.items()}
-    return names.get(record["reason"], "other")
+    codes = {name: code for code, name in receiver.REASONS.items()}
+    return CAUSE_OF_REASON.get(codes.get(record["reason"]), "other")
 
 
 def breakdown(windows, cause):
@@ -340,7 +344,7 @@ def model_ser(windows, model_soft):
 
 def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
     lines = ["Es/N0     L  offset  bursts  found   missed(freq)  full count  SER (limit)          "
-             "model found / missed(freq) / SER"]
+             "freq RMS   model found / missed(freq) / SER"]
     passed = True
     for esn0 in CAPTURE_LEVELS:
         for preamble, freq in CAPTURE_POINTS:
@@ -364,13 +368,15 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
             limit = theory_ser("qpsk", 10 ** ((esn0 - margin_db) / 10))
             decoded = symbols == 0 or errors / symbols <= limit
             ser = f"{errors / symbols:.2e}" if symbols else "-"
+            tracked = [window.desc.frequency * params.SPS / 65536 - freq for window in part
+                       if window.desc.reason in TRACKED]
+            frequency_rms = f"{100 * np.sqrt(np.mean(np.square(tracked))):.3f} %" if tracked else "-"
             lines.append(f"{esn0:5.1f}  {preamble:4d}  {100 * freq:+5.2f}%  {len(part):6d}  "
                          f"{len(found) / len(part):6.4f}  {frequency / len(part):6.4f}        "
-                         f"{complete:5d}     {ser} ({limit:.2e})   "
-                         f"{model}")
+                         f"{complete:5d}     {ser} ({limit:.2e})   {frequency_rms:>9s}  {model}")
             if preamble != 64:
                 continue
-            if abs(freq) < params.CAPTURE_LIMIT:
+            if abs(freq) == CAPTURE_FOUND:
                 passed &= located / len(part) >= share and complete == len(found) and decoded
             else:
                 passed &= not found and frequency / len(part) >= share

@@ -3,10 +3,8 @@
 
 import argparse
 import json
-import os
 import pathlib
 import shlex
-import subprocess
 import sys
 import time
 
@@ -90,7 +88,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("figure", choices=sorted(FIGURES) + ["build"])
     parser.add_argument("--full", action="store_true", help="the specification's counts")
-    parser.add_argument("--size", type=int, help="override the run's size")
+    parser.add_argument("--size", type=int,
+                        help="override the run's size: bursts (arrival), bursts per length (detect), "
+                        "windows per carrier and length (false-alarm), bursts per carrier (loss) or "
+                        "bursts per point (capture)")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--build", default=str(ROOT / "build" / "tb-verilator"))
     parser.add_argument("--model", choices=("on", "off"),
@@ -106,7 +107,7 @@ def main():
     build_root = pathlib.Path(args.build).resolve()
     built = {}
     params = run_top.PARAM_DEFAULTS
-    binary = build_root / f"obj_c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
+    tag = f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
     if args.figure == "build":
         try:
             run_top.build_verilator(bench_test("build", 0), None, build_root, built,
@@ -116,7 +117,7 @@ def main():
             return 1
         return 0
     if args.prebuilt:
-        built = {binary.name[4:]: binary / "Vcnr_tb"}
+        built = {tag: build_root / f"obj_{tag}" / "Vcnr_tb"}
 
     plan_of, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
     size = args.size or (full_size if args.full else reduced_size)
@@ -127,12 +128,12 @@ def main():
 
     started = time.time()
     plan = plan_of(size, seed)
-    scenario = plan.scenario()
+    layout = plan.scenario()
     case = vectors.parent / f"{name}.json"
     if not args.evaluate_only:
-        case.write_text(json.dumps(scenario))
+        case.write_text(json.dumps(layout))
     print(f"{args.figure}: {len(plan.meta)} windows on {figures.NUM_CARRIERS} carriers, "
-          f"{scenario['frames']} frames, seed {seed}", flush=True)
+          f"{layout['frames']} frames, seed {seed}", flush=True)
 
     with_model = (args.model or ("on" if not args.full or args.figure in MODEL_FULL else "off")) == "on"
     outdir = build_root / name
