@@ -75,9 +75,9 @@ def run(args, name, case, vectors, with_model, built, started):
     export(case, vectors, with_model)
     print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}", flush=True)
     clocks = sum(1 for _ in open(vectors / "samples.hex"))
-    bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool="verilator",
-                                    verilator_flags=args.verilator_flags, dut=None, sim_cmd="",
-                                    error_pattern="Assertion failed")
+    bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool=args.tool,
+                                    verilator_flags=args.verilator_flags, dut=None,
+                                    sim_cmd=args.sim_cmd, error_pattern=args.error_pattern)
     line = run_top.run_test(bench_test(name, clocks), bench_args, pathlib.Path(args.build).resolve(),
                             built)
     print(f"bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
@@ -101,6 +101,11 @@ def main():
                         help="evaluate the logs of an earlier run with the same settings")
     parser.add_argument("--prebuilt", action="store_true",
                         help="run the bench built by the 'build' step, so parallel runs share it")
+    parser.add_argument("--tool", choices=("verilator", "sim"), default="verilator")
+    parser.add_argument("--sim-cmd", default="",
+                        help="simulator command, with {flist}, {top}, {seed} and {dut} filled in")
+    parser.add_argument("--error-pattern", default="Assertion failed",
+                        help="text of the simulator's assertion failure messages")
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
     args = parser.parse_args()
@@ -123,6 +128,8 @@ def main():
     size = args.size or (full_size if args.full else reduced_size)
     seed = seed if args.seed is None else args.seed
     name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}"
+    if args.tool == "sim":
+        name += "_sim"
     vectors = build_root / "targets-vectors" / name
     vectors.mkdir(parents=True, exist_ok=True)
 
@@ -142,7 +149,7 @@ def main():
             run(args, name, case, vectors, with_model, built, started)
         log = (outdir / "run.log").read_text(errors="replace")
         # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
-        assertions = sum("Assertion failed" in text and "finish_test" not in text
+        assertions = sum(args.error_pattern in text and "finish_test" not in text
                          for text in log.splitlines())
         windows = results.collect(outdir, vectors, plan.meta)
         model_soft = results.read_truth_symbols(vectors / "expected_soft.txt")
