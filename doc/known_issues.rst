@@ -23,10 +23,12 @@ Missed targets
        of bursts at +2.5 % and at -2.5 %, which it then misdecodes (SER 0.78 to 0.81). The descriptor's
        frequency has 0.11 to 0.13 % RMS error there against the 0.054 % in the architecture's budget. The
        found bursts at 2.0 % have an SER of 0.31 and 0.33 against 0.174 (theory 0.5 dB lower), because 30 to
-       37 % of them lose the carrier in the payload, and the model does the same on the reduced run's bursts.
-       In the model on its own bursts, 0.5 % at +2.5 % and 2.5 % at -2.5 % are found (``make
-       test-model-capture``). At 10 dB every figure is met. With 32-symbol preambles, reported only, 99.0 % are
-       found at 2.0 % and 4.0 % at 2.5 % at 10 dB, and about half at 2.0 % at 3 dB.
+       37 % of them lose the carrier in the payload. The model on the same bursts finds 98.5 % and 97.5 % at
+       2.0 %, with SER 0.28 and 0.30, and 1.0 % and 1.5 % at 2.5 %, so the RTL finds twice as many bursts
+       beyond the limit, as its fine frequency estimate differs from the model's (see
+       ``test-top-frequency_top``). At 10 dB every figure is met in both. With 32-symbol preambles, reported
+       only, the RTL finds 99.0 % at 2.0 % and 4.0 % at 2.5 % at 10 dB, and about half at 2.0 % at 3 dB. Two
+       runs of the same bursts, the second with the model, gave the same RTL figures.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
      - The RTL reaches SER 1.114e-2 (Wilson interval 1.103e-2 to 1.126e-2, 2,949,120 symbols) at theory + 0.5
        dB against 1e-2. One burst of 1,440 slips by pi/4 early in its payload and keeps the offset, which
