@@ -32,11 +32,14 @@ Missed targets
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
      - The RTL reaches SER 1.114e-2 (Wilson interval 1.103e-2 to 1.126e-2, 2,949,120 symbols) at theory + 0.5
        dB against 1e-2. One burst of 1,440 slips by pi/4 early in its payload and keeps the offset, which
-       pilots would have caught. Without it the SER is 1.048e-2. On 144 bursts that the model also ran, the
-       model has 1.047e-2, and the RTL has 2.3 % more errors on the bursts that neither slips. With 1-symbol
-       pilots every 16 symbols the RTL reaches 1.017e-2 (Wilson interval 0.998e-2 to 1.037e-2, undecided).
-       The model reaches 1.01e-2 without pilots and 9.8e-3 with them on its own bursts (``make
-       test-model-loss-8psk``). QPSK meets the target in the RTL and the model.
+       pilots would have caught. Without it the SER is 1.048e-2. On 480 other bursts that the model also ran
+       (``dv/targets/run_targets.py loss-8psk --size 20``), the model has 1.027e-2 and the RTL 1.049e-2, 0.46
+       errors more per burst (standard error 0.11), and neither slips. In a 144-burst run one burst slipped
+       by pi/4 in the RTL only. So the model misses the target on these bursts too, and the RTL adds about
+       2 % more errors and rare slips. With 1-symbol pilots every 16 symbols the RTL reaches 1.017e-2 (Wilson
+       interval 0.998e-2 to 1.037e-2, undecided), and the RTL and the model agree on the same bursts (1.028e-2
+       and 1.033e-2). On its own bursts the model reaches 1.01e-2 without pilots and 9.8e-3 with them
+       (``make test-model-loss-8psk``). QPSK meets the target in the RTL and the model.
    * - 600 MHz at the slow corner (``make synth``)
      - The current RTL misses by 19 ps by the layout estimate of synthesis, on the product stage of the timing
        unit's differentiator (``u_timing/u_diff``). The first run, before the arrival estimator changes, met the
