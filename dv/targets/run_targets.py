@@ -128,6 +128,8 @@ def main():
     size = args.size or (full_size if args.full else reduced_size)
     seed = seed if args.seed is None else args.seed
     name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}"
+    if args.seed is not None:
+        name += f"_seed{seed}"
     if args.tool == "sim":
         name += "_sim"
     vectors = build_root / "targets-vectors" / name
