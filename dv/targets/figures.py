@@ -343,8 +343,8 @@ def model_ser(windows, model_soft):
 
 
 def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
-    lines = ["Es/N0     L  offset  bursts  found   missed(freq)  full count  SER (limit)          "
-             "freq RMS   model found / missed(freq) / SER"]
+    lines = ["Es/N0     L  offset  bursts  found (Wilson interval)    missed(freq)  full count  "
+             "SER (limit)          freq RMS   model found / missed(freq) / SER"]
     passed = True
     for esn0 in CAPTURE_LEVELS:
         for preamble, freq in CAPTURE_POINTS:
@@ -371,8 +371,10 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
             tracked = [window.desc.frequency * params.SPS / 65536 - freq for window in part
                        if window.desc.reason in TRACKED]
             frequency_rms = f"{100 * np.sqrt(np.mean(np.square(tracked))):.3f} %" if tracked else "-"
+            low, high = results.wilson(len(found), len(part))
             lines.append(f"{esn0:5.1f}  {preamble:4d}  {100 * freq:+5.2f}%  {len(part):6d}  "
-                         f"{len(found) / len(part):6.4f}  {frequency / len(part):6.4f}        "
+                         f"{len(found) / len(part):6.4f} ({low:6.4f} to {high:6.4f})  "
+                         f"{frequency / len(part):6.4f}        "
                          f"{complete:5d}     {ser} ({limit:.2e})   {frequency_rms:>9s}  {model}")
             if preamble != 64:
                 continue
