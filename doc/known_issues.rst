@@ -17,7 +17,8 @@ Missed targets
    * - Detection of 32-symbol preambles at 3 dB (``make targets-detect``)
      - The RTL finds 72.2 % of 1,000 bursts (Wilson interval 69.3 to 74.9 %) against 99 %. The reference model
        finds 70.8 % of the same bursts and 70.0 % of its own (``make test-model-detect-32``). 64- and 128-symbol
-       preambles reach 99.5 % and 99.6 % in the RTL. The misses are broken down below.
+       preambles reach 99.5 % and 99.6 % in the RTL. A second run on other bursts (``--seed 202``) gave 70.5 %,
+       99.3 % and 99.8 %. The misses are broken down below.
    * - Capture limit at 3 dB (``make targets-capture``)
      - At L = 64 and 3 dB the RTL finds 99.0 % of bursts at +2.0 % and 98.0 % at -2.0 % (200 each), and 3.0 %
        of bursts at +2.5 % and at -2.5 %, which it then misdecodes (SER 0.78 to 0.81). The descriptor's
@@ -74,7 +75,9 @@ K = 4 alone loses 4.7 % of the bursts, more than the 1 % that the target allows,
 bring 32-symbol preambles to 99 % with the reset ETA table. The carrier lock test at the end of the preamble
 is the largest cause, 15 % of bursts in the RTL and 20 % in the model, followed by the capture check, the
 equalizer's training test and the ambiguity check. At 64 and 128 symbols the only misses are ambiguity
-failures, in both. Criteria set per preamble length would therefore recover most of the 32-symbol misses
+failures, in both. The second run shows the same order at L = 32 (detector 51, training 38, carrier 143,
+capture 42, ambiguity 21), and at 64 and 128 symbols a few training and carrier failures besides. Criteria
+set per preamble length would therefore recover most of the 32-symbol misses
 but not reach the target.
 
 Failing tests
