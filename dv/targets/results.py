@@ -25,33 +25,35 @@ def field_value(word, lsb, width, signed=False):
     return value
 
 
+# descriptor fields as (lsb, width, signed), as the interface specifies them
+DESCRIPTOR_FIELDS = {
+    "outcome": (0, 2, False),
+    "reason": (4, 4, False),
+    "carrier": (8, 8, False),
+    "tag": (16, 16, False),
+    "arrival": (32, 55, False),       # 1/256 symbol on the sample counter
+    "frequency": (96, 16, True),      # cycles per sample x 2^16
+    "count": (216, 13, False),
+    "erasures": (232, 13, False),
+}
+
+
 @dataclass
 class Descriptor:
     outcome: int
     reason: int
     carrier: int
     tag: int
-    arrival: int                 # 1/256 symbol on the sample counter
-    frequency: int               # cycles per sample x 2^16
-    gain: int
-    peak: int
-    runner: int
-    threshold: int
+    arrival: int
+    frequency: int
     count: int
     erasures: int
-    flags: int
 
     @classmethod
     def parse(cls, text):
         word = int(text, 16)
-        return cls(
-            outcome=field_value(word, 0, 2), reason=field_value(word, 4, 4),
-            carrier=field_value(word, 8, 8), tag=field_value(word, 16, 16),
-            arrival=field_value(word, 32, 55), frequency=field_value(word, 96, 16, signed=True),
-            gain=field_value(word, 112, 16), peak=field_value(word, 128, 24),
-            runner=field_value(word, 152, 24), threshold=field_value(word, 176, 24),
-            flags=field_value(word, 200, 6), count=field_value(word, 216, 13),
-            erasures=field_value(word, 232, 13))
+        return cls(**{name: field_value(word, *position)
+                      for name, position in DESCRIPTOR_FIELDS.items()})
 
 
 @dataclass
