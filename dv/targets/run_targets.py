@@ -4,7 +4,6 @@
 import argparse
 import json
 import pathlib
-import shlex
 import sys
 import time
 
@@ -71,7 +70,7 @@ def bench_test(name, clocks):
     return test
 
 
-def run(args, name, case, vectors, with_model, built, started):
+def run(args, name, case, vectors, with_model, started):
     export(case, vectors, with_model)
     print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}", flush=True)
     clocks = sum(1 for _ in open(vectors / "samples.hex"))
@@ -79,14 +78,14 @@ def run(args, name, case, vectors, with_model, built, started):
                                     verilator_flags=args.verilator_flags, dut=None,
                                     sim_cmd=args.sim_cmd, error_pattern=args.error_pattern)
     line = run_top.run_test(bench_test(name, clocks), bench_args, pathlib.Path(args.build).resolve(),
-                            built)
+                            {})
     print(f"bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
           flush=True)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("figure", choices=sorted(FIGURES) + ["build"])
+    parser.add_argument("figure", choices=sorted(FIGURES))
     parser.add_argument("--full", action="store_true", help="the specification's counts")
     parser.add_argument("--size", type=int,
                         help="override the run's size: bursts (arrival), bursts per length (detect), "
@@ -99,8 +98,6 @@ def main():
                         "reduced runs and for the full arrival and detection runs)")
     parser.add_argument("--evaluate-only", action="store_true",
                         help="evaluate the logs of an earlier run with the same settings")
-    parser.add_argument("--prebuilt", action="store_true",
-                        help="run the bench built by the 'build' step, so parallel runs share it")
     parser.add_argument("--tool", choices=("verilator", "sim"), default="verilator")
     parser.add_argument("--sim-cmd", default="",
                         help="simulator command, with {flist}, {top}, {seed} and {dut} filled in")
@@ -110,19 +107,6 @@ def main():
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
     args = parser.parse_args()
     build_root = pathlib.Path(args.build).resolve()
-    built = {}
-    params = run_top.PARAM_DEFAULTS
-    tag = f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
-    if args.figure == "build":
-        try:
-            run_top.build_verilator(bench_test("build", 0), None, build_root, built,
-                                    shlex.split(args.verilator_flags))
-        except run_top.TestError as error:
-            print(f"FAIL targets-build: {error}")
-            return 1
-        return 0
-    if args.prebuilt:
-        built = {tag: build_root / f"obj_{tag}" / "Vcnr_tb"}
 
     plan_of, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
     size = args.size or (full_size if args.full else reduced_size)
@@ -148,7 +132,7 @@ def main():
     outdir = build_root / name
     try:
         if not args.evaluate_only:
-            run(args, name, case, vectors, with_model, built, started)
+            run(args, name, case, vectors, with_model, started)
         log = (outdir / "run.log").read_text(errors="replace")
         # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
         assertions = sum(args.error_pattern in text and "finish_test" not in text
