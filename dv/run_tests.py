@@ -5,8 +5,9 @@ A target passes when make exits 0. A target listed in the known-failures file
 still runs; its failure is reported but does not fail the run. A missing
 target, a crash or a time-out is a failure.
 
-Targets run in parallel. Top-level tests share one bench build per parameter
-set, so they run one after another in a single chain, beside the other targets.
+Targets run in parallel. Top-level tests and the target runs on the RTL share one
+bench build per parameter set, so they run one after another in a single chain,
+beside the other targets.
 """
 import argparse
 import concurrent.futures
@@ -17,7 +18,7 @@ import sys
 import threading
 import time
 
-SERIAL_PREFIXES = ("test-top-",)
+SERIAL_PREFIXES = ("test-top-", "test-targets-")
 
 
 def read_list(path):
@@ -42,16 +43,15 @@ def read_known(path):
 
 
 def chains(targets):
-    serial = {prefix: [] for prefix in SERIAL_PREFIXES}
+    serial = []
     groups = []
     for target in targets:
-        prefix = next((p for p in SERIAL_PREFIXES if target.startswith(p)), None)
-        if prefix is None:
+        if not target.startswith(SERIAL_PREFIXES):
             groups.append([target])
-        else:
-            if not serial[prefix]:
-                groups.append(serial[prefix])
-            serial[prefix].append(target)
+            continue
+        if not serial:
+            groups.insert(0, serial)
+        serial.append(target)
     return groups
 
 
