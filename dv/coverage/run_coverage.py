@@ -119,7 +119,7 @@ def main():
     (build / "runs.txt").unlink(missing_ok=True)
 
     targets = read_list(args.list)
-    units = [t for t in targets if not t.startswith(("test-top-", "test-model-"))]
+    units = [t for t in targets if not t.startswith(("test-top-", "test-model-", "test-targets-"))]
     tops = [t[len("test-top-"):] for t in targets if t.startswith("test-top-")]
     if not units and not tops:
         print(f"no bench targets in {args.list}")
