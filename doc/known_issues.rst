@@ -130,29 +130,10 @@ Failing tests
        windows, at 900 frames they fill and hold the command stream as specified, and both runs miss the
        same bursts. With 32-symbol preambles the found bursts also show frequencies up to 44 LSB from the
        model's.
-   * - ``test-top-clock_offset_top``
-     - The +100 ppm burst, whose symbols 249 and 250 lie three samples apart, passes every check. The
-       -100 ppm burst, whose symbols 250 and 251 lie one sample apart, keeps its 600 symbols, its ``tlast``
-       and its arrival, but reports frequency -304 against the model's -289 (tolerance 8), and 68 of its
-       soft values differ by 2 or 3 LSB from the first symbol on, as the frequency difference predicts.
-   * - ``test-top-slip_8psk_top``
-     - The pi/4 steps on carriers 7 and 8 are each counted as one slip, as the slip rule and the model
-       give. One soft value of carrier 7, the eighth data symbol after the pilot block that undoes the slip,
-       is -19 against the model's -17.46 in I.
-   * - ``test-top-truncated_top``
-     - The 2,000-symbol burst at 1,000 ppm ends with 3 erasures, its ``tlast`` and the truncated bit, and
-       the later burst is found. The earlier burst reports frequency 158 against the model's 168 (tolerance
-       8), as the 720 ppm burst of ``test-top-back_to_back_top`` does.
-   * - ``test-top-sweep_c16_top``, ``-c64``, ``-p64``, ``-p256``, ``-f4``, ``-f6``
-     - In every build each burst is found with its exact count, ``tlast`` and arrival, and the 256-symbol
-       preamble of the MAX_PREAMBLE 256 build passes in full. The first burst of carrier 5 (QPSK at
-       +1.7 %, the earlier of the back-to-back pair) reports frequency 557 against the model's 542 to 546
-       (tolerance 8). The default build gives 557 for the same scenario, so the difference does not come
-       from the build. In the MAX_PREAMBLE 64 build, whose preamble tables differ, the 8PSK burst also
-       reports 325 against 311 and 42 of its soft values differ by 2 LSB.
    * - ``test-top-isolation_c64_top``
-     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. 34
-       soft values on 7 of the 126 neighbour bursts differ from the model by 2 or 3 LSB.
+     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. Two
+       soft values of a neighbour burst (carrier 27, command 95, symbols 1 and 4) lie 2 LSB outside the bound:
+       (24, 29) against the model's (25.263, 27.377), and (-25, -26) against (-26.138, -24.422).
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
        128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above.
