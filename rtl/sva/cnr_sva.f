@@ -11,3 +11,4 @@ cnr_output_sva.sv
 cnr_regs_sva.sv
 cnr_timing_nco_sva.sv
 cnr_timing_sva.sv
+cnr_window_sva.sv
