@@ -29,3 +29,34 @@ formal-bc:
 	  $(BC_FORMAL)/random/bc_random +verilator+rand+reset+2 +verilator+seed+$$seed +tlast_rate=$$((3 * seed)) \
 	    +flush_rate=$$((100 * seed)) || { echo "FAIL bc_random: seed $$seed"; status=1; }; \
 	done; exit $$status
+
+BC_OUT_FORMAL := $(abspath $(BUILD))/formal/bc_out
+BC_OUT_BOUND := 96
+BC_OUT_FORMAL_RTL := $(BC_FORMAL_RTL) $(RTL_DIR)/cnr_output_arb.v $(RTL_DIR)/cnr_output_desc.v \
+	$(RTL_DIR)/cnr_output.v $(RTL_DIR)/sva/cnr_window_sva.sv
+
+.PHONY: formal-bc-out
+
+# bounded runs of burst control with the output unit, then the same harness under random stimulus
+formal-bc-out:
+	mkdir -p $(BC_OUT_FORMAL)
+	@status=0; \
+	for task in free steady window; do \
+	  (cd dv/formal/bc_out && TMPDIR=/tmp $(SBY) -f -d $(BC_OUT_FORMAL)/$$task bc_out.sby $$task) || status=1; \
+	done; \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -I$(RTL_DIR) \
+		--top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/random -o bc_out_random $(BC_OUT_FORMAL_RTL) \
+		dv/formal/bc_out/bc_out_formal.sv dv/formal/bc_out/bc_out_random.sv > $(BC_OUT_FORMAL)/random.log 2>&1 || \
+		{ cat $(BC_OUT_FORMAL)/random.log; status=1; }; \
+	for seed in 1 2 3 4 5 6; do \
+	  $(BC_OUT_FORMAL)/random/bc_out_random +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +flush_rate=$$((100 * seed)) +stall_rate=$$((seed + 1)) || { echo "FAIL bc_out_random: seed $$seed"; status=1; }; \
+	done; \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_BC_OUT_FAIR -DCNR_WINDOW_BOUND=$(BC_OUT_BOUND) \
+		-I$(RTL_DIR) --top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/fair -o bc_out_random $(BC_OUT_FORMAL_RTL) \
+		dv/formal/bc_out/bc_out_formal.sv dv/formal/bc_out/bc_out_random.sv > $(BC_OUT_FORMAL)/fair.log 2>&1 || \
+		{ cat $(BC_OUT_FORMAL)/fair.log; status=1; }; \
+	for seed in 1 2 3; do \
+	  $(BC_OUT_FORMAL)/fair/bc_out_random +verilator+rand+reset+2 +verilator+seed+$$seed +cycles=1000000 \
+	    +flush_rate=$$((100 * seed)) || { echo "FAIL bc_out_random fair: seed $$seed"; status=1; }; \
+	done; exit $$status
