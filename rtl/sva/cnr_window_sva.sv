@@ -83,7 +83,7 @@ module cnr_window_sva #(
   wire [7:0] cmd_window = s_axis_cmd_tdata[`CNR_CMD_WINDOW];
   // verilator lint_off UNUSEDSIGNAL
   wire [`CNR_FRAME_W-1:0] cmd_end = s_axis_cmd_tdata[`CNR_CMD_START] - counter_offset +
-      `CNR_FRAME_W'(cmd_window);
+      `CNR_FRAME_W'({cmd_window, 1'b0});
   // verilator lint_on UNUSEDSIGNAL
   wire [LO_W-1:0] cmd_after = cmd_end[LO_W-1:0] - latest_end[cmd_c];
   wire [LO_W-1:0] cmd_due = cmd_after[LO_W-1] ? latest_end[cmd_c] : cmd_end[LO_W-1:0];
@@ -161,7 +161,7 @@ module cnr_window_sva #(
     end
   end
 
-  // time since the end of each window [S, S+W), on the internal frame index
+  // time since each window ends at frame S + 2W of the internal frame index
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -191,14 +191,14 @@ module cnr_window_sva #(
     late = 1'b0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (SBITS'(s - window_rd[c]) < SBITS'(window_wr[c] - window_rd[c]) &&
+        if ({1'b0, SBITS'(s - window_rd[c])} < window_wr[c] - window_rd[c] &&
             window_time[c][s] == TIME_LIMIT) begin
           late = 1'b1;
         end
       end
     end
     for (int s = 0; s < RANGE_SLOTS; s++) begin
-      if (RBITS'(s - range_rd) < RBITS'(range_count) && range_time[s] == TIME_LIMIT) late = 1'b1;
+      if ({1'b0, RBITS'(s - range_rd)} < range_count && range_time[s] == TIME_LIMIT) late = 1'b1;
     end
   end
 
