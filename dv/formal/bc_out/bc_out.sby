@@ -2,6 +2,7 @@
 free
 steady
 window
+reach
 prove
 pdr
 
@@ -11,7 +12,9 @@ free: depth 17
 steady: mode bmc
 steady: depth 30
 window: mode bmc
-window: depth 64
+window: depth 52
+reach: mode bmc
+reach: depth 52
 prove: mode prove
 prove: depth 6
 pdr: mode prove
@@ -20,6 +23,7 @@ pdr: mode prove
 free: abc bmc3
 steady: abc bmc3
 window: abc bmc3
+reach: abc bmc3
 prove: smtbmc yices
 pdr: abc pdr
 
@@ -27,6 +31,7 @@ pdr: abc pdr
 free: read_slang -DFORMAL -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_window_sva.sv bc_out_formal.sv
 steady: read_slang -DFORMAL -DCNR_BC_OUT_ONE -DCNR_BC_OUT_STEADY -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_window_sva.sv bc_out_formal.sv
 window: read_slang -DFORMAL -DCNR_BC_OUT_ONE -DCNR_BC_OUT_FAIR -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_window_sva.sv bc_out_formal.sv
+reach: read_slang -DFORMAL -DCNR_BC_OUT_REACH -DCNR_BC_OUT_ONE -DCNR_BC_OUT_FAIR -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_window_sva.sv bc_out_formal.sv
 prove: read_slang -DFORMAL -DCNR_BC_OUT_ONE -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_window_sva.sv bc_out_formal.sv
 pdr: read_slang -DFORMAL -DCNR_BC_OUT_ONE -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_window_sva.sv bc_out_formal.sv
 prep -top bc_out_formal

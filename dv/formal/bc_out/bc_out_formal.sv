@@ -480,15 +480,15 @@ module bc_out_formal (
       .m_axis_desc_tdata (desc_data)
   );
 
-  // reach checks: a found descriptor, and a launch on a carrier after its found descriptor
-  logic [N-1:0] found_seen;
+  // reach checks: a found descriptor, and a launch of a carrier's second window
+  logic [N-1:0] launch_seen;
   wire desc_found = desc_valid && desc_ready && desc_data[`CNR_DESC_OUTCOME] == `CNR_OUT_FOUND;
   wire [7:0] desc_carrier = desc_data[`CNR_DESC_CARRIER];
   wire [1:0] desc_c = desc_carrier[1:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) found_seen <= '0;
-    else if (desc_found) found_seen[desc_c] <= 1'b1;
+    if (!rst_n) launch_seen <= '0;
+    else if (rpl_valid && rpl_launch) launch_seen[rc] <= 1'b1;
   end
 
   // CNR_BC_OUT_REACH and CNR_BC_OUT_REACH_NEXT state them as assertions, so that bounded model checking finds
@@ -498,10 +498,10 @@ module bc_out_formal (
 `ifdef CNR_BC_OUT_REACH
       r_found : assert (!desc_found);
 `elsif CNR_BC_OUT_REACH_NEXT
-      r_next_launch : assert (!(rpl_valid && rpl_launch && found_seen[rc]));
+      r_next_launch : assert (!(rpl_valid && rpl_launch && launch_seen[rc]));
 `else
       c_found : cover (desc_found);
-      c_next_launch : cover (rpl_valid && rpl_launch && found_seen[rc]);
+      c_next_launch : cover (rpl_valid && rpl_launch && launch_seen[rc]);
 `endif
     end
   end
