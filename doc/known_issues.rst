@@ -71,11 +71,23 @@ Missing features and weaknesses
        implementation loss are measured in the reference model. In the RTL, the timing unit bench measures the
        arrival time with its own stimulus and the acquisition unit bench counts false detections. No
        top-level RTL run of these targets exists yet.
-   * - Window-to-descriptor proof (``make formal-bc``)
-     - Bounded model checking reaches depth 16, 13 cycles after reset at 4 carriers, which covers intake,
-       validation and early flushes but no launched burst. The unbounded proof did not finish within 20
-       minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
-       every simulation of burst control.
+   * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
+     - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
+       output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
+       on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and ready
+       sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step 48)
+       but no second launch on that carrier, because the overlap rule puts the next peak at least 2 (T - 1) + 8
+       samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). k-induction at depth 6 fails its
+       induction step on a state that reset cannot reach, and PDR was undecided after 10 minutes. The window
+       bound (96 cycles in the harness build) is checked only under random stimulus, where the longest time
+       seen was 70 cycles. The same properties run as assertions under random stimulus and in every top-level
+       test.
+   * - Counter load at a command handshake
+     - Burst control converts a command's start with the counter offset of the cycle after the handshake, not
+       of the handshake cycle that doc/interface.rst names. When a counter load takes effect in that cycle, the
+       window moves by the change of the offset. A check of the converted start in the random harness runs of
+       ``dv/formal/bc_out`` (seed 1, 400,000 cycles, loads of -4 to 3 frames) saw 27 such commands. No project
+       test covers it yet.
    * - Place and route
      - ``make pnr`` and the netlist checks of a release are not built.
    * - Simulator runs of the tests
