@@ -3,8 +3,9 @@
 // burst control and the output unit as built, with the units between them replaced by free inputs. Records
 // pass from the replay tag to the output in the same slot, so the lanes have zero latency. CNR_BC_OUT_ONE
 // sends every command to carrier 0 and holds realign low, which keeps a whole window within reach of bounded
-// model checking. CNR_BC_OUT_FAIR makes the free units answer at once and the sinks always ready, so the
-// window bound can be checked
+// model checking. CNR_BC_OUT_STEADY holds reset high, fills every slot and answers acquisition at once.
+// CNR_BC_OUT_FAIR adds a data symbol at every visit of a burst and always ready sinks, so the window bound
+// can be checked
 
 module bc_out_formal (
     input logic clk,
@@ -81,7 +82,7 @@ module bc_out_formal (
   wire rst_n = (boot == 2'd3) && (STEADY || !reset_in);
 
   // one slot per clock, carrier s in slot s. A counter load takes effect at the next frame and moves the
-  // counter by -4 to 3 frames, so that the command start arithmetic stays within reach of the solver
+  // counter by -4 to 3 frames, which keeps command starts near the frame index
   logic [1:0] slot = 2'd0;
   logic [`CNR_FRAME_W-1:0] frame = '0;
   logic [`CNR_FRAME_W-1:0] offset = '0;
