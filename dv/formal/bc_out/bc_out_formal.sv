@@ -98,7 +98,7 @@ module bc_out_formal (
     end else begin
       if (load_in) begin
         load_pending <= 1'b1;
-        load_value <= offset + `CNR_FRAME_W'(signed'(load_value_in));
+        load_value   <= offset + `CNR_FRAME_W'(signed'(load_value_in));
       end
       if (slot == 2'd3 && load_pending && !load_in) begin
         offset <= load_value;

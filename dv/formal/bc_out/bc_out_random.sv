@@ -109,10 +109,12 @@ module bc_out_random;
       $fatal(1);
     end
     if (u_harness.u_window_sva.BOUND > 0) begin
-      $display("PASS bc_out_random: %0d cycles, %0d found descriptors, %0d soft beats, at most %0d cycles from a window's end to its descriptor (bound %0d)",
-               cycles, found, beats, longest, u_harness.u_window_sva.BOUND);
+      $display(
+          "PASS bc_out_random: %0d cycles, %0d found descriptors, %0d soft beats, at most %0d cycles from a window's end to its descriptor (bound %0d)",
+          cycles, found, beats, longest, u_harness.u_window_sva.BOUND);
     end else begin
-      $display("PASS bc_out_random: %0d cycles, %0d found descriptors, %0d soft beats", cycles, found, beats);
+      $display("PASS bc_out_random: %0d cycles, %0d found descriptors, %0d soft beats", cycles,
+               found, beats);
     end
     $finish;
   end
