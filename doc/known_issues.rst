@@ -79,8 +79,8 @@ Missing features and weaknesses
        but no second launch on that carrier, because the overlap rule puts the next peak at least
        2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). k-induction
        at depth 6 fails its induction step on a state that reset cannot reach, and PDR was undecided after
-       9 minutes 30 seconds. The window bound (96 cycles in the harness build) is checked only under random
-       stimulus, where the longest time seen was 70 cycles. The same properties run as assertions under random
+       9 minutes 30 seconds (20 minutes with fair lanes). The window bound (96 cycles in the harness build) is
+       checked only under random stimulus, where the longest time seen was 70 cycles. The same properties run as assertions under random
        stimulus and in every top-level test.
    * - Counter load at a command handshake
      - Burst control converts a command's start with the counter offset of the cycle after the handshake, not
