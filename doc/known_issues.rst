@@ -161,16 +161,28 @@ Missing features and weaknesses
    * - SER intervals
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
-   * - Window-to-descriptor proof (``make formal-bc``)
-     - Bounded model checking reaches depth 16, 13 cycles after reset at 4 carriers, which covers intake,
-       validation and early flushes but no launched burst. The unbounded proof did not finish within 20
-       minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
-       every simulation of burst control.
    * - Clock margin (``make synth``, ``make synth-units``)
      - The whole block meets 600 MHz at the slow corner with 63 ps to spare by the layout estimate of
        synthesis, on the timing unit's Gardner error times Ki. Units synthesized alone have less: the timing
        unit 4 ps, the output unit 1 ps, and the acquisition unit misses by 9 ps in its frequency estimator.
        Layout has not been run, so no routed slack exists.
+   * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
+     - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
+       output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
+       on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and ready
+       sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step 48)
+       but no second launch on that carrier, because the overlap rule puts the next peak at least
+       2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). k-induction
+       at depth 6 fails its induction step on a state that reset cannot reach, and PDR was undecided after
+       9 minutes 30 seconds (20 minutes with fair lanes). The window bound (96 cycles in the harness build) is
+       checked only under random stimulus, where the longest time seen was 70 cycles. The same properties
+       run as assertions under random stimulus and in every top-level test.
+   * - Counter load at a command handshake
+     - Burst control converts a command's start with the counter offset of the cycle after the handshake, not
+       of the handshake cycle that doc/interface.rst names. When a counter load takes effect in that cycle, the
+       window moves by the change of the offset. A check of the converted start in the random harness runs of
+       ``dv/formal/bc_out`` (seed 1, 400,000 cycles, loads of -4 to 3 frames) saw 27 such commands. No project
+       test covers it yet.
    * - Place and route
      - ``make pnr`` and the netlist checks of a release are not built.
    * - Simulator runs of the tests
