@@ -114,25 +114,30 @@ module cnr_timing_estimator #(
     end
   end
 
-  // stage 1 to 3: base of the arrival, extrapolated from the first strobe to symbol 0
+  // stage 1 to 4: base of the arrival, extrapolated from the first strobe to symbol 0
   reg signed [ACC_W-1:0] s2_acc_reg;
-  reg signed [LENGTH_OFFSET_W-1:0] s2_length_offset_reg;
+  reg [`CNR_SEG_W-1:0] s2_segments_reg;
   reg signed [OFFSET_W-1:0] s2_offset_reg;
-  reg signed [ACC_W-1:0] s3_final_acc_reg;
+  reg signed [LENGTH_OFFSET_W-1:0] s3_length_offset_reg;
+  reg signed [ACC_W-1:0] s3_acc_offset_reg;
+  reg signed [ACC_W-1:0] s4_final_acc_reg;
   reg [MU_W-1:0] s2_ev_mu_reg;
   wire signed [ACC_W-1:0] length_offset_term;
   wire signed [ACC_W-1:0] offset_term;
 
   assign length_offset_term = {
-    {(ACC_W - LENGTH_OFFSET_W) {s2_length_offset_reg[LENGTH_OFFSET_W-1]}}, s2_length_offset_reg
+    {(ACC_W - LENGTH_OFFSET_W) {s3_length_offset_reg[LENGTH_OFFSET_W-1]}}, s3_length_offset_reg
   } <<< 3;
   assign offset_term = {{(ACC_W - OFFSET_W) {s2_offset_reg[OFFSET_W-1]}}, s2_offset_reg};
 
+  // the length and offset come through context read bypasses, so they are registered before the product
   always @(posedge clk) begin
     s2_acc_reg <= arr_rd[ARR_ACC+:ACC_W];
-    s2_length_offset_reg <= $signed({1'b0, in_segments}) * in_offset;
+    s2_segments_reg <= in_segments;
     s2_offset_reg <= in_offset;
-    s3_final_acc_reg <= s2_acc_reg - length_offset_term + offset_term;
+    s3_length_offset_reg <= $signed({1'b0, s2_segments_reg}) * s2_offset_reg;
+    s3_acc_offset_reg <= s2_acc_reg + offset_term;
+    s4_final_acc_reg <= s3_acc_offset_reg - length_offset_term;
     s2_ev_mu_reg <= arr_rd[ARR_EV_MU+:MU_W];
   end
 
@@ -218,7 +223,7 @@ module cnr_timing_estimator #(
   reg signed [DEV_W+16:0] s5_dev_prod_reg;
   reg signed [ACC_W-1:0] s6_acc_reg;
   reg [15:0] s4_recip_reg;
-  reg signed [ACC_W-1:0] acc_pipe[4:13];
+  reg signed [ACC_W-1:0] acc_pipe[5:13];
   reg signed [RPOS_W-1:0] rpos_pipe[5:13];
   wire signed [ACC_W-1:0] c5_acc;
   // the product is scaled to Q.20 and the accumulator width bounds it
@@ -244,8 +249,8 @@ module cnr_timing_estimator #(
     s5_dev_prod_reg <= dev_short * $signed({1'b0, s4_recip_reg});
     s6_acc_reg <= c5_acc + dev_term[ACC_W-1:0];
 
-    acc_pipe[4] <= s3_final_acc_reg;
-    for (k = 5; k <= 13; k = k + 1) begin
+    acc_pipe[5] <= s4_final_acc_reg;
+    for (k = 6; k <= 13; k = k + 1) begin
       acc_pipe[k] <= acc_pipe[k-1];
     end
     rpos_pipe[5] <= s4_rpos_reg;
