@@ -212,7 +212,9 @@ module cnr_output #(
   reg  [             `CNR_PAY_W-1:0] s2_count_reg;
   reg                                s2_trunc_reg;
   wire [                 CIDX_W-1:0] s2_index;
-  wire [                  POS_W-1:0] s2_wpos;
+  reg  [                  POS_W-1:0] s2_wpos_reg;
+  wire [                  POS_W-1:0] s1_wpos;
+  wire [                  POS_W-1:0] wpos_next;
   wire [             `CNR_PAY_W-1:0] s2_erasures;
 
   // write-side pointers, one set per carrier
@@ -403,13 +405,17 @@ module cnr_output #(
       s2_arrival_lo_reg <= end_here ? s1_arrival_lo_reg : {`CNR_FRAME_LO_W{1'b0}};
       s2_arrival_frac_reg <= end_here ? s1_arrival_frac_reg : {`CNR_ARRIVAL_FRAC_W{1'b0}};
       s2_count_reg <= stream_end ? ctx_payload : delivered;
-      s2_trunc_reg <= stream_end && (pads != {`CNR_PAY_W{1'b0}});
+      s2_trunc_reg <= stream_end && (delivered != ctx_payload);
+      s2_wpos_reg <= s1_wpos;
     end
   end
 
+  // the write position is picked at stage 1, with the update of a stage 2 record of the same carrier
+  assign wpos_next = s2_wpos_reg + {{(POS_W - ADV_W) {1'b0}}, s2_advance_reg};
+  assign s1_wpos = (s2_valid_reg && s2_index == s1_index) ? wpos_next : wpos_reg[s1_index*POS_W+:POS_W];
+
   // stage 2: positions, stores and the status report
   assign s2_index = s2_carrier_reg[CIDX_W-1:0];
-  assign s2_wpos = wpos_reg[s2_index*POS_W+:POS_W];
   assign s2_erasures = s2_erasures_reg + s2_pads_reg;
 
   always @(posedge clk) begin
@@ -418,7 +424,7 @@ module cnr_output #(
       wr_ptr_reg <= {(NUM_CARRIERS * (RING_W + 1)) {1'b0}};
       end_wr_reg <= {(NUM_CARRIERS * (END_W + 1)) {1'b0}};
     end else if (s2_valid_reg) begin
-      wpos_reg[s2_index*POS_W+:POS_W] <= s2_wpos + {{(POS_W - ADV_W) {1'b0}}, s2_advance_reg};
+      wpos_reg[s2_index*POS_W+:POS_W] <= wpos_next;
       if (s2_keep_reg) begin
         wr_ptr_reg[s2_index*(RING_W+1)+:RING_W+1] <= wr_ptr_reg[s2_index*(RING_W+1)+:RING_W+1] + 1'b1;
       end
@@ -444,12 +450,12 @@ module cnr_output #(
       .ring_wr_en(s2_valid_reg && s2_keep_reg),
       .ring_wr_carrier(s2_index),
       .ring_wr_slot(wr_ptr_reg[s2_index*(RING_W+1)+:RING_W]),
-      .ring_wr_data({s2_wpos, s2_soft_reg}),
+      .ring_wr_data({s2_wpos_reg, s2_soft_reg}),
       .end_wr_en(s2_valid_reg && s2_end_push_reg),
       .end_wr_carrier(s2_index),
       .end_wr_slot(end_wr_reg[s2_index*(END_W+1)+:END_W]),
       .end_wr_data({
-        s2_wpos + {{(POS_W - ADV_W) {1'b0}}, s2_advance_last_reg}, s2_abort_beat_reg, s2_qidx_reg
+        s2_wpos_reg + {{(POS_W - ADV_W) {1'b0}}, s2_advance_last_reg}, s2_abort_beat_reg, s2_qidx_reg
       }),
       .m_axis_soft_tvalid(m_axis_soft_tvalid),
       .m_axis_soft_tready(m_axis_soft_tready),

@@ -48,6 +48,7 @@ module cnr_output_arb #(
   localparam integer DONE_W = `CNR_CAR_W + `CNR_QIDX_W;
   localparam integer OUT_DEPTH = 4;
   localparam integer DONE_DEPTH = 8;
+  localparam [NUM_CARRIERS-1:0] LOWEST = 1;
 
   integer                               c;
 
@@ -59,17 +60,24 @@ module cnr_output_arb #(
   // grant stage
   reg     [           NUM_CARRIERS-1:0] has_beat;
   reg     [           NUM_CARRIERS-1:0] has_beat_reg;
-  reg                                   done_valid_reg;
-  reg     [             `CNR_CAR_W-1:0] done_carrier_reg;
-  reg     [           NUM_CARRIERS-1:0] eligible;
-  reg     [           NUM_CARRIERS-1:0] upper;
-  reg     [             `CNR_CAR_W-1:0] pick_upper;
-  reg     [             `CNR_CAR_W-1:0] pick_any;
-  reg                                   found_upper;
-  reg                                   found_any;
-  reg     [             `CNR_CAR_W-1:0] last_grant_reg;
+  reg     [           NUM_CARRIERS-1:0] beat_hot_reg;
+  reg     [           NUM_CARRIERS-1:0] done_hot_reg;
+  reg     [           NUM_CARRIERS-1:0] upper_reg;
+  reg     [           NUM_CARRIERS-1:0] upper_next;
+  wire    [           NUM_CARRIERS-1:0] eligible;
+  wire    [           NUM_CARRIERS-1:0] eligible_upper;
+  wire    [           NUM_CARRIERS-1:0] pick_upper;
+  wire    [           NUM_CARRIERS-1:0] pick_any;
+  wire                                  found_upper;
+  wire                                  found_any;
+  wire    [           NUM_CARRIERS-1:0] grant_hot;
+  reg     [             `CNR_CAR_W-1:0] grant_carrier;
+  reg     [                     RING_W:0] grant_ring_rd;
+  reg     [                      END_W:0] grant_end_rd;
+  reg     [                  POS_W-1:0] grant_pos;
+  reg     [                     RING_W:0] grant_ring_wr;
+  reg     [                      END_W:0] grant_end_wr;
   wire                                  grant;
-  wire    [             `CNR_CAR_W-1:0] grant_carrier;
   wire    [                 CIDX_W-1:0] grant_index;
   wire                                  room;
 
@@ -102,26 +110,39 @@ module cnr_output_arb #(
   always @(*) begin
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
       has_beat[c] = (hpos_reg[c*POS_W+:POS_W] != wpos[c*POS_W+:POS_W]);
-      eligible[c] = has_beat_reg[c] && !(beat_valid_reg && beat_carrier_reg == c[`CNR_CAR_W-1:0]) &&
-          !(done_valid_reg && done_carrier_reg == c[`CNR_CAR_W-1:0]);
-      upper[c] = (c[`CNR_CAR_W-1:0] > last_grant_reg);
     end
   end
 
-  // round robin from the carrier after the last grant
+  // round robin from the carrier after the last grant, kept one-hot up to the pointer reads because the
+  // grant decides the read address of both macros in the same cycle
+  assign eligible = has_beat_reg & ~beat_hot_reg & ~done_hot_reg;
+  assign eligible_upper = eligible & upper_reg;
+  assign pick_upper = eligible_upper & (~eligible_upper + LOWEST);
+  assign pick_any = eligible & (~eligible + LOWEST);
+  assign found_upper = |eligible_upper;
+  assign found_any = |eligible;
+  assign grant_hot = found_upper ? pick_upper : pick_any;
+
+  // granted carrier and its pointers
   always @(*) begin
-    pick_upper  = {`CNR_CAR_W{1'b0}};
-    pick_any    = {`CNR_CAR_W{1'b0}};
-    found_upper = 1'b0;
-    found_any   = 1'b0;
-    for (c = NUM_CARRIERS - 1; c >= 0; c = c - 1) begin
-      if (eligible[c] && upper[c]) begin
-        pick_upper  = c[`CNR_CAR_W-1:0];
-        found_upper = 1'b1;
+    grant_carrier = {`CNR_CAR_W{1'b0}};
+    grant_ring_rd = {(RING_W + 1) {1'b0}};
+    grant_end_rd  = {(END_W + 1) {1'b0}};
+    grant_pos     = {POS_W{1'b0}};
+    grant_ring_wr = {(RING_W + 1) {1'b0}};
+    grant_end_wr  = {(END_W + 1) {1'b0}};
+    upper_next    = {NUM_CARRIERS{1'b0}};
+    for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
+      if (grant_hot[c]) begin
+        grant_carrier = grant_carrier | c[`CNR_CAR_W-1:0];
+        grant_ring_rd = grant_ring_rd | rd_ptr_reg[c*(RING_W+1)+:RING_W+1];
+        grant_end_rd  = grant_end_rd | end_rd_reg[c*(END_W+1)+:END_W+1];
+        grant_pos     = grant_pos | hpos_reg[c*POS_W+:POS_W];
+        grant_ring_wr = grant_ring_wr | ring_wr_ptr[c*(RING_W+1)+:RING_W+1];
+        grant_end_wr  = grant_end_wr | end_wr_ptr[c*(END_W+1)+:END_W+1];
       end
-      if (eligible[c]) begin
-        pick_any  = c[`CNR_CAR_W-1:0];
-        found_any = 1'b1;
+      if (c > 0) begin
+        upper_next[c] = upper_next[c-1] | grant_hot[c-1];
       end
     end
   end
@@ -130,7 +151,6 @@ module cnr_output_arb #(
   assign room = ({1'b0, out_count} + {3'd0, beat_valid_reg} < OUT_DEPTH[3:0]) &&
       ({1'b0, done_count} + {2'd0, out_count} + {4'd0, beat_valid_reg} < DONE_DEPTH[4:0]);
   assign grant = found_any && room && out_ready && done_in_ready;
-  assign grant_carrier = found_upper ? pick_upper : pick_any;
   assign grant_index = grant_carrier[CIDX_W-1:0];
   assign beat_index = beat_carrier_reg[CIDX_W-1:0];
 
@@ -141,7 +161,7 @@ module cnr_output_arb #(
   ) u_ring (
       .clk    (clk),
       .rd_en  (grant),
-      .rd_addr({grant_index, rd_ptr_reg[grant_index*(RING_W+1)+:RING_W]}),
+      .rd_addr({grant_index, grant_ring_rd[RING_W-1:0]}),
       .rd_data(ring_rd_data),
       .wr_en  (ring_wr_en),
       .wr_addr({ring_wr_carrier, ring_wr_slot}),
@@ -155,7 +175,7 @@ module cnr_output_arb #(
   ) u_ends (
       .clk    (clk),
       .rd_en  (grant),
-      .rd_addr({grant_index, end_rd_reg[grant_index*(END_W+1)+:END_W]}),
+      .rd_addr({grant_index, grant_end_rd[END_W-1:0]}),
       .rd_data(end_rd_data),
       .wr_en  (end_wr_en),
       .wr_addr({end_wr_carrier, end_wr_slot}),
@@ -165,30 +185,27 @@ module cnr_output_arb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_valid_reg <= 1'b0;
-      done_valid_reg <= 1'b0;
+      beat_hot_reg   <= {NUM_CARRIERS{1'b0}};
+      done_hot_reg   <= {NUM_CARRIERS{1'b0}};
       has_beat_reg   <= {NUM_CARRIERS{1'b0}};
-      last_grant_reg <= {`CNR_CAR_W{1'b0}};
+      upper_reg      <= {{(NUM_CARRIERS - 1) {1'b1}}, 1'b0};
     end else begin
       beat_valid_reg <= grant;
-      done_valid_reg <= beat_valid_reg;
+      beat_hot_reg   <= grant ? grant_hot : {NUM_CARRIERS{1'b0}};
+      done_hot_reg   <= beat_hot_reg;
       has_beat_reg   <= has_beat;
       if (grant) begin
-        last_grant_reg <= grant_carrier;
+        upper_reg <= upper_next;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (beat_valid_reg) begin
-      done_carrier_reg <= beat_carrier_reg;
-    end
     if (grant) begin
       beat_carrier_reg <= grant_carrier;
-      beat_pos_reg <= hpos_reg[grant_index*POS_W+:POS_W];
-      beat_ring_ne_reg <= (ring_wr_ptr[grant_index*(RING_W+1)+:RING_W+1] !=
-          rd_ptr_reg[grant_index*(RING_W+1)+:RING_W+1]);
-      beat_end_ne_reg <= (end_wr_ptr[grant_index*(END_W+1)+:END_W+1] !=
-          end_rd_reg[grant_index*(END_W+1)+:END_W+1]);
+      beat_pos_reg <= grant_pos;
+      beat_ring_ne_reg <= (grant_ring_wr != grant_ring_rd);
+      beat_end_ne_reg <= (grant_end_wr != grant_end_rd);
     end
   end
 
