@@ -455,7 +455,9 @@ module cnr_output #(
       .end_wr_carrier(s2_index),
       .end_wr_slot(end_wr_reg[s2_index*(END_W+1)+:END_W]),
       .end_wr_data({
-        s2_wpos_reg + {{(POS_W - ADV_W) {1'b0}}, s2_advance_last_reg}, s2_abort_beat_reg, s2_qidx_reg
+        s2_wpos_reg + {{(POS_W - ADV_W) {1'b0}}, s2_advance_last_reg},
+        s2_abort_beat_reg,
+        s2_qidx_reg
       }),
       .m_axis_soft_tvalid(m_axis_soft_tvalid),
       .m_axis_soft_tready(m_axis_soft_tready),

@@ -72,11 +72,11 @@ module cnr_output_arb #(
   wire                                  found_any;
   wire    [           NUM_CARRIERS-1:0] grant_hot;
   reg     [             `CNR_CAR_W-1:0] grant_carrier;
-  reg     [                     RING_W:0] grant_ring_rd;
-  reg     [                      END_W:0] grant_end_rd;
+  reg     [                   RING_W:0] grant_ring_rd;
+  reg     [                    END_W:0] grant_end_rd;
   reg     [                  POS_W-1:0] grant_pos;
-  reg     [                     RING_W:0] grant_ring_wr;
-  reg     [                      END_W:0] grant_end_wr;
+  reg     [                   RING_W:0] grant_ring_wr;
+  reg     [                    END_W:0] grant_end_wr;
   wire                                  grant;
   wire    [                 CIDX_W-1:0] grant_index;
   wire                                  room;
