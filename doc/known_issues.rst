@@ -73,10 +73,13 @@ Missing features and weaknesses
        minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
        every simulation of burst control.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 63 ps to spare by the layout estimate of
-       synthesis, on the timing unit's Gardner error times Ki. Units synthesized alone have less: the timing
-       unit 4 ps, the output unit 1 ps, and the acquisition unit misses by 9 ps in its frequency estimator.
-       Layout has not been run, so no routed slack exists.
+     - The whole block meets 600 MHz at the slow corner with 26 ps to spare by the layout estimate of
+       synthesis, on the Farrow product mu^3/6 of the timing unit. Nine of the ten units synthesized alone
+       have less than 40 ps to spare, the acquisition and output units 0 ps. Each of those worst paths holds
+       one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
+       the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
+       layout can therefore take those paths past the clock. Layout has not been run, so no routed slack
+       exists.
    * - Place and route
      - ``make pnr`` and the netlist checks of a release are not built.
    * - Simulator runs of the tests

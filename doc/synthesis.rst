@@ -77,13 +77,16 @@ the burst control and arrival changes below, the second on the current RTL:
 ==================== =========================================== ============================================
 item                 first run                                   current RTL
 ==================== =========================================== ============================================
-cells                438,649                                     446,397
-registers            104,994                                     107,423
-area                 149,939 um2 (macros included)               151,181 um2 (macros included)
-worst slack          +2 ps (met)                                 +63 ps (met)
-worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_timing/u_loop.s11_error_reg`` to
-                     ``div_rem_reg[5]``                          ``s12_ki_term_reg`` (error times Ki)
+cells                438,649                                     446,738
+registers            104,994                                     107,528
+area                 149,939 um2 (macros included)               151,177 um2 (macros included)
+worst slack          +2 ps (met)                                 +26 ps (met)
+worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_timing/u_farrow.s1_sixth_reg`` to
+                     ``div_rem_reg[5]``                          ``s2_cube_reg`` (mu^3/6)
 ==================== =========================================== ============================================
+
+The RTL before the arrival base and output arbiter changes below gave 445,295 cells and +18 ps, from
+``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -103,27 +106,40 @@ fakeregfile_32x46    127     matched-filter delay lines (12), acquisition histor
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
 ==================== ======= ========================================================================
 
-Each unit alone, ``make synth-units``:
+Each unit alone, ``make synth-units``. The speed column is the slack that synthesis predicts for a build
+aimed at speed, from cell delays without wire loads:
 
-================ ======== ========== ========= ==============================================================
-unit             cells    registers  slack     worst path
-================ ======== ========== ========= ==============================================================
-regs             20,429   5,493      +66       ``wr_addr_reg`` to the preamble table flops ``u_pre_ram``
-ingest           11,111   3,313      +25       ``beat_valid_reg`` to ``r1_count_reg[47]``
-mf               12,000   3,052      +17       ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
-acq              95,833   24,464     -9        ``u_est.u_freq.y_reg[269]`` to ``y_reg[296]``
-burst_ctrl       54,711   9,313      +8        port ``flush_carrier`` to ``u_queue.pre_reg``
-replay           14,457   3,437      +13       ``u_derotator.y_i_reg`` to ``e7_ii_reg``
-timing           101,999  29,787     +4        ``u_seq`` context bypass to ``u_estimator.s2_length_offset_reg``
-eq               84,774   15,395     +7        ``u_lms.eb_re_reg`` to ``gf_ri_reg``
-carrier          25,666   7,413      +6        ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
-output           23,484   5,751      +1        ``u_arb.beat_carrier_reg`` to the read address of ``u_arb.u_ends``
-================ ======== ========== ========= ==============================================================
+================ ======== ========== ========= ======== ==========================================================
+unit             cells    registers  slack     speed    worst path
+================ ======== ========== ========= ======== ==========================================================
+regs             20,484   5,493      +21       +874     ``stat_reg[2][0]`` to ``stat_reg[2][10]`` (a statistics
+                                                        counter)
+ingest           11,111   3,313      +25       +697     ``beat_valid_reg`` to ``r1_count_reg[47]``
+mf               12,000   3,052      +17       +732     ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
+acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8]`` to ``u_est.scaled10_reg`` (gain
+                                                        scale product)
+burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
+                                                        ``u_search.p2_end_new_reg``
+replay           14,457   3,437      +13       +632     ``u_derotator.y_i_reg`` to ``e7_ii_reg``
+timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
+eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
+carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
+output           23,317   5,850      +0        +869     ``u_arb.has_beat_reg`` to the read enable of ``u_arb.u_ring``
+================ ======== ========== ========= ======== ==========================================================
+
+Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
+adders and selects are rebuilt as slower, smaller chains until little slack is left. The slack of a unit
+alone therefore shows how far that trade went, not how deep the logic is, and a change that shortens the
+logic can leave the printed slack where it was (the output unit below). The worst path of every unit above
+holds one 16x16 multiply, one add of up to 32 bits or one select, with two exceptions: the 48-bit frame
+count of the ingest unit (an increment) and the fit product of the carrier unit, whose factor is
+incremented in the same stage. The speed column changes with the depth of the logic.
 
 Failing paths
 -------------
 
-The paths below missed the clock in at least one run. None lies on a per-carrier read-modify-write loop.
+The paths below missed the clock, or came within a few picoseconds of it, in at least one run. None lies on
+a per-carrier read-modify-write loop.
 
 Differentiator product in timing
   From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg``, -19 ps in a whole-block run of the RTL before
@@ -131,16 +147,33 @@ Differentiator product in timing
   sample by its weight. Each weight is now split into a signed high byte and an unsigned low byte, and the
   two partial products are formed in one stage and added in the next. The differentiator therefore delivers
   at stage 12 instead of 11, where the derivative sums are now taken, and the loop still writes its context
-  at stage 13. The whole-block run of the current RTL met the clock with +63 ps by the layout estimate, and
+  at stage 13. The whole-block run of the current RTL met the clock with +26 ps by the layout estimate, and
   the differentiator (now ``u_timing/u_estimator.u_diff``) is not among its worst paths.
 
-The output unit also has a path with under 1 ps to spare in the unit run, from the arbiter's registered
-carrier to the read address of the end-record macros, which layout is likely to lose. The timing unit alone
-has 4 ps to spare, on the product of preamble length and clock offset that the arrival estimator forms at
-stage 1 straight from the sequencer context's read bypass.
+Arrival base product in timing
+  From the read bypass of the sequencer context (``u_seq.u_seq_ctx.bypass_reg``) to
+  ``u_estimator.s2_length_offset_reg``, +4 ps in the unit run. The arrival estimator multiplied the preamble
+  length by the clock offset at stage 1, straight from two context reads that each pass a bypass select.
+  Both factors are now registered at stage 2, the product is formed at stage 3, and the base of the arrival
+  is completed at stage 4. It is first used at stage 13. The unit run of the changed RTL met the clock with
+  +42 ps, and the path is no longer among its worst paths.
+
+Grant in the output arbiter
+  From ``u_arb.beat_carrier_reg`` to the read address of the end-record macros, +1 ps in the unit run. The
+  grant compared every carrier with the registered carriers of the beat and report stages, encoded the
+  round-robin pick as a carrier number and then selected the read pointers by that number. The arbiter now
+  keeps one-hot masks of those two stages and of the carriers above the last grant, takes the lowest set
+  bit of the eligible mask, and selects the pointers with the one-hot grant. The write position of a soft
+  symbol is also selected at stage 1, with the update of a stage 2 record of the same carrier forwarded, and
+  the truncation flag compares the delivered count with the burst length instead of testing the padding
+  count. Grants, beats and reports are unchanged cycle for cycle. The speed figure of the unit rose from
+  +766 ps to +869 ps, but the printed slack is +0 ps, on the grant's read enable of the output ring macros,
+  which synthesis built as a chain of two-input gates.
 
 Frequency estimator in acquisition
-  From ``u_acq/u_est.u_freq.y_reg[269]`` to ``y_reg[296]``, -9 ps in the unit run of the current RTL. The
+  From ``u_acq/u_est.u_freq.y_reg[269]`` to ``y_reg[296]``, -9 ps in a unit run of earlier RTL. The stage is
+  one 27-bit add or subtract of the vectoring CORDIC, selected by the sign of y. The unit run of the current
+  RTL meets the clock with +0 ps on the gain scale product (16x16), and the CORDIC stages have +10 ps. The
   whole-block run meets the clock, and this path is not among its worst paths.
 
 Command lead in burst control intake
