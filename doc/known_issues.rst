@@ -162,10 +162,13 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 63 ps to spare by the layout estimate of
-       synthesis, on the timing unit's Gardner error times Ki. Units synthesized alone have less: the timing
-       unit 4 ps, the output unit 1 ps, and the acquisition unit misses by 9 ps in its frequency estimator.
-       Layout has not been run, so no routed slack exists.
+     - The whole block meets 600 MHz at the slow corner with 26 ps to spare by the layout estimate of
+       synthesis, on the Farrow product mu^3/6 of the timing unit. Nine of the ten units synthesized alone
+       have less than 40 ps to spare, the acquisition and output units 0 ps. Each of those worst paths holds
+       one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
+       the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
+       layout can therefore take those paths past the clock. Layout has not been run, so no routed slack
+       exists.
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
