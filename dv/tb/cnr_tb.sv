@@ -441,15 +441,6 @@ module cnr_tb #(
                  "%0d..%0d", earliest - 1, latest + 1), $sformatf("%0d", count));
   endtask
 
-  // handshake cycles, for the write and read that must be taken together
-  longint write_taken_cycle;
-  longint read_taken_cycle;
-
-  always @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) write_taken_cycle <= cycle;
-    if (s_axil_arvalid && s_axil_arready) read_taken_cycle <= cycle;
-  end
-
   task automatic write_read(input logic [15:0] addr, input logic [31:0] data,
                             input logic [31:0] mask);
     logic [31:0] first_value;
