@@ -225,10 +225,12 @@ module cnr_timing_seq #(
       reason  = `CNR_RSN_OVERLAP;
     end
 
-    if (launch) begin
-      state = `CNR_BST_TIMING;
-    end else if (s3_active) begin
+    // a launch record that ends a running burst carries that burst's state, so the
+    // units downstream judge its last symbols on its own lock
+    if (s3_active && !(launch && abort)) begin
       state = in_lock ? `CNR_BST_TRAINING : `CNR_BST_TIMING;
+    end else if (launch) begin
+      state = `CNR_BST_TIMING;
     end else begin
       state = `CNR_BST_IDLE;
     end

@@ -102,9 +102,12 @@ module cnr_timing_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tm_valid && !open[tm_index] |-> tm_count == 2'd0)
   else $error("interpolants for a carrier without a burst");
 
+  // a launch record that ends an open burst carries the state of that burst
   a_launch_state :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_valid && tm_launch |-> tm_state == `CNR_BST_TIMING)
-  else $error("launch record not in the timing state");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tm_valid && tm_launch |-> tm_state ==
+      ((open[tm_index] && !tm_abort && tm_tlock) ? `CNR_BST_TRAINING : `CNR_BST_TIMING))
+  else $error("launch record not in the state of the burst it ends or the timing state");
 
 endmodule
 

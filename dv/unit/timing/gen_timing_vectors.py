@@ -372,7 +372,12 @@ def scenario_control(out, rng, preambles):
         first = 40.0 + 0.25 * (carrier - 12)
         sc.add_burst(carrier, first, preambles[carrier][:32], 8, modulation=0, payload=3, kind="clean")
         last_centre = first + (32 + 3 - 1) * 2.0
-        sc.add_burst(carrier, last_centre + 10.0, preambles[carrier][:32], 9, modulation=0, payload=5, kind="clean")
+        end = sc.add_burst(carrier, last_centre + 10.0, preambles[carrier][:32], 9, modulation=0, payload=5,
+                           kind="clean")
+        # shortest bursts with a 4-symbol guard: the launch record also carries the one data symbol
+        first = end + 40.0 + 0.25 * (carrier - 12)
+        sc.add_burst(carrier, first, preambles[carrier][:32], 10, modulation=1, payload=1, kind="clean")
+        sc.add_burst(carrier, first + 37 * 2.0, preambles[carrier][:32], 11, modulation=1, payload=1, kind="clean")
     sc.write(out)
 
 

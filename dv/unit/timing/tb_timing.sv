@@ -312,6 +312,7 @@ module tb_timing;
     int lead_mids;
     bit seen_sym;
     bit pre_end_seen;
+    bit locked;
     int samples_since_sym;
     int span_hist[4];
     int irregular_visits;
@@ -450,6 +451,10 @@ module tb_timing;
              track[c].samples_since_sym
              ));
     end
+    // the timing lock latches, so no symbol of a burst returns to the timing state
+    if (tm_state == `CNR_BST_TRAINING) track[c].locked = 1;
+    else if (track[c].locked)
+      fail($sformatf("carrier %0d symbol %0d: state %0d after the timing lock", c, s, tm_state));
     track[c].seen_sym = 1;
     track[c].mids_since_sym = 0;
     track[c].samples_since_sym = 0;
@@ -530,6 +535,8 @@ module tb_timing;
         fail($sformatf("carrier %0d: %0d data symbols", c, track[c].data));
       if (!tm_last) fail($sformatf("carrier %0d qidx %0d: end without last", c, b.qidx));
       if (!tm_tlock) fail($sformatf("carrier %0d qidx %0d: timing never locked", c, b.qidx));
+      if (tm_state != `CNR_BST_TRAINING)
+        fail($sformatf("carrier %0d qidx %0d: end record in state %0d", c, b.qidx, tm_state));
       if (!frame_to_sample[c].exists(int'(tm_arrival_lo))) begin
         fail($sformatf(
              "carrier %0d qidx %0d: arrival frame %0d not a sample of the carrier",
@@ -646,7 +653,7 @@ module tb_timing;
         if (k < 0) begin
           fail($sformatf("carrier %0d: launch of unknown qidx %0d", c, tm_qidx));
         end else begin
-          if (tm_state != `CNR_BST_TIMING) fail("launch record not in timing state");
+          if (!tm_end && tm_state != `CNR_BST_TIMING) fail("launch record not in timing state");
           if (int'(tm_mod) != bursts[k].modulation || int'(tm_payload) != bursts[k].payload)
             fail($sformatf("carrier %0d: launch parameters not passed on", c));
           burst_next[c] = k;
