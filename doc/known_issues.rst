@@ -80,13 +80,12 @@ Failing tests
        row that names the case.
    * - ``test-top-queue_min_lead_top``, ``test-top-queue_max_lead_top``
      - Shortest bursts (32-symbol preamble, 1 data symbol, 4-symbol guard) every 74 frames on four
-       carriers: 92 of 96 end missed with reason TIMING, where the model finds all 96. Only the last burst
-       of each carrier, which no burst follows, is found. With a 7-symbol guard, or with 20 data symbols and
-       a 4-symbol guard, all 16 bursts of a shorter stream are found, so the miss needs both the one data
-       symbol and the 4-symbol guard. The lead is not the cause: at 17 frames the queues hold about nine
-       windows, at 900 frames they fill and hold the command stream as specified, and both runs miss the
-       same bursts. With 32-symbol preambles the found bursts also show frequencies up to 44 LSB from the
-       model's.
+       carriers: all 96 are found with their data symbol and ``tlast``, and 95 match the model. The last burst
+       of carrier 16 (command 94) reports frequency -287 against the model's -239 (tolerance 8), and its soft
+       value is (27, 31) against the model's (30.623, 29.036). Its carrier lock first asserts at preamble
+       symbol 7 in the RTL and at symbol 11 in the model, where the RTL's lock metric is already lower after
+       symbol 1 (53726 against 55875 in units of 2^-16), so the fine frequency is fitted over 25 symbols
+       instead of 21. Both leads give the same result.
    * - ``test-top-clock_offset_top``
      - The +100 ppm burst, whose symbols 249 and 250 lie three samples apart, passes every check. The
        -100 ppm burst, whose symbols 250 and 251 lie one sample apart, keeps its 600 symbols, its ``tlast``
