@@ -374,7 +374,7 @@ def scenario_control(out, rng, preambles):
         last_centre = first + (32 + 3 - 1) * 2.0
         end = sc.add_burst(carrier, last_centre + 10.0, preambles[carrier][:32], 9, modulation=0, payload=5,
                            kind="clean")
-        # shortest bursts with a 4-symbol guard: the launch record also carries the one data symbol
+        # shortest bursts with a 4-symbol guard, whose next launch can share a record with the one data symbol
         first = end + 40.0 + 0.25 * (carrier - 12)
         sc.add_burst(carrier, first, preambles[carrier][:32], 10, modulation=1, payload=1, kind="clean")
         sc.add_burst(carrier, first + 37 * 2.0, preambles[carrier][:32], 11, modulation=1, payload=1, kind="clean")
