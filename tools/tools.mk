@@ -14,6 +14,8 @@ SIM_TOP_CMD = $(POPPY) sim -f {flist} --top {top} --seed {seed} --two-state=rand
 SIM_ERROR_PATTERN = [ProcAssertFail]
 
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
 
 # the team tools that the checks call; a missing one fails the run
 .PHONY: tools-check
