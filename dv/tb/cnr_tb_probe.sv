@@ -65,6 +65,9 @@ module cnr_tb_probe (
     end
   endfunction
 
+  // A netlist keeps none of the internal names below, so a run on it defines CNR_TB_PORTS_ONLY
+  // and logs the descriptor lines alone.
+`ifndef CNR_TB_PORTS_ONLY
   // acquisition result and launch
   always @(posedge clk) begin
     if (rst_n && cnr_tb.dut.res_valid) begin
@@ -139,6 +142,7 @@ module cnr_tb_probe (
                 cnr_tb.dut.u_carrier.loop_wr_reg[cnr_tb.dut.u_carrier.M_LOCKED]);
     end
   end
+`endif
 
   // frequency in fractions of the symbol rate (2 samples per symbol), gain as a multiplier
   always @(posedge clk) begin
