@@ -7,7 +7,6 @@ GATE_MACRO_MODELS := $(wildcard $(RTL_DIR)/macros/*.v)
 GATE_TESTS ?= one_qpsk_burst
 GATE_THREADS ?= 1
 SIM_GATE_CMD = $(POPPY) sim -nospecify --threads $(GATE_THREADS) -f {flist} --top {top} --seed {seed}
-SIM_GATE_RANDOM = --two-state=random:{seed} --two-state-module cnr_rx_gates
 
 .PHONY: gate-list sim-gate sim-gate-reset-x
 
@@ -17,13 +16,14 @@ gate-list:
 	@mkdir -p $(GATE_BUILD)
 	@sed 's/^module cnr_rx\b/module cnr_rx_gates/' $(GATE_NETLIST) > $(GATE_BUILD)/cnr_rx_gates.v
 	@grep -q '^module cnr_rx_gates' $(GATE_BUILD)/cnr_rx_gates.v || { echo "gate-list: no module cnr_rx"; exit 1; }
-	@printf '%s\n' +incdir+$(abspath $(RTL_DIR)) $(abspath dv/gate/cnr_rx_gate_shell.v) \
+	@printf '%s\n' +incdir+$(abspath $(RTL_DIR)) +define+CNR_TB_PORTS_ONLY $(abspath dv/gate/cnr_rx_gate_shell.v) \
 	  $(abspath $(GATE_BUILD)/cnr_rx_gates.v) $(GATE_CELL_MODELS) $(abspath $(GATE_MACRO_MODELS)) \
 	  > $(GATE_BUILD)/cnr_rx_gates.f
 
-# one top-level test on the netlist, from a random two-state start as on the RTL
+# one top-level test on the netlist in four states from unknown values. --two-state=random runs at the
+# plain pace and had accepted no command after 20 minutes, where four states take under 10 for the test.
 sim-gate: gate-list
-	$(TB_RUN) --tool sim --sim-cmd '$(SIM_GATE_CMD) $(SIM_GATE_RANDOM)' --error-pattern '$(SIM_ERROR_PATTERN)' \
+	$(TB_RUN) --tool sim --sim-cmd '$(SIM_GATE_CMD)' --error-pattern '$(SIM_ERROR_PATTERN)' \
 		--dut $(GATE_BUILD)/cnr_rx_gates.f --build $(GATE_BUILD)/tb $(GATE_TESTS)
 
 # the netlist from unknown values through reset, in four states
