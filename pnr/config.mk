@@ -16,6 +16,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(abspath $(PNR_DIR)/macro_offset.tcl)
 
 # slow and fast corners
 export CORNER = WC
