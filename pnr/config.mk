@@ -24,11 +24,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan, with more room where macros take much of the core
-export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),50)
+# floorplan
+export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = $(or $(PNR_DENSITY_$(PNR_TOP)),0.60)
+export PLACE_DENSITY = 0.60
 
 # rst_n is left untimed from synthesis until placement has buffered it
 export POST_SYNTH_TCL = $(abspath $(PNR_DIR)/reset_untimed.tcl)
