@@ -27,7 +27,8 @@ Missed targets
    * - 600 MHz at the slow corner (``make synth``)
      - The current RTL misses by 19 ps by the layout estimate of synthesis, on the product stage of the timing
        unit's differentiator (``u_timing/u_diff``). The first run, before the arrival estimator changes, met the
-       clock with 2 ps to spare. Two attempts were made. Layout has not been run.
+       clock with 2 ps to spare. Two attempts were made. The timing unit laid out alone meets the clock after
+       routing (+102.7 ps at the slow corner, ``make pnr``).
    * - Cover points (``make coverage``)
      - Line coverage of the RTL is 91.9 % and branch coverage 98.3 %, which meet 90 %. Five of the twelve
        cover points are never hit: a descriptor with the truncated bit, one with a slip count, a descriptor in
@@ -76,8 +77,20 @@ Missing features and weaknesses
        validation and early flushes but no launched burst. The unbounded proof did not finish within 20
        minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
        every simulation of burst control.
-   * - Place and route
-     - ``make pnr`` and the netlist checks of a release are not built.
+   * - Layout of the output unit (``make pnr``)
+     - The router leaves 412 violations, nearly all on M4 at the pins of 15 of the 24 ``fakeregfile_128x64``
+       macros (soft ring and end records), so extraction refuses the layout and no routed slack is reported.
+       Three layouts were made: 1,426 violations with the flow's macro placement and 2 um halos, 1,917 with
+       5 um halos, and 412 with the macros set half an M5 track off their pins. Every other unit whose macros
+       are of other shapes routes clean.
+   * - Hold in the burst control unit (``make pnr``)
+     - The unit routes with no violation and meets setup (+2.1 ps at WC), but misses hold by 134.7 ps at
+       WC and 109.4 ps at BC, on paths from its input ports, whose minimum delay of 0 meets a hold
+       requirement of 387 ps at WC behind the clock tree. The worst runs from ``counter_offset[23]`` to
+       ``u_intake.i2_start_low_reg[24]``. Hold repair inserted 13,863 buffers and then stopped at its
+       buffer limit and at the setup cost of fixes in rows that were already full. Two layouts were
+       made. The first, before the macros were set off the M5 grid, left 3,624 router violations at its
+       ``fakeregfile_128x64`` macros.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.

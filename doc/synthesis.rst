@@ -150,8 +150,125 @@ Arrival divider in timing
   registered remainder, and the quotient is corrected once after the last step. It has not been
   resynthesized.
 
-What was not run
-----------------
+Layout
+------
 
-Layout, equivalence of the netlist with the RTL, and gate-level simulation were not run, so no routed slack,
-hold slack or fast-corner figure is reported here.
+The whole block is over 400,000 cells, so it is laid out unit by unit. ``make pnr`` takes each unit of the
+``make synth-units`` list at the parameters that the 32-carrier top gives it, synthesizes it alone, and runs
+the stock OpenROAD flow on the netlist from floorplan to GDS. ``pnr/config.mk`` is the one configuration of
+every unit (the unit is named by ``PNR_TOP``), and ``syn/cnr_rx.sdc`` is the one set of constraints. Outputs
+go to ``build/pnr/``. ``make pnr PNR_UNITS="cnr_regs cnr_mf"`` lays out a subset, and each unit can be run
+alone with ``make pnr-unit-<module> pnr-eq-<module>``. ``make pnr`` runs outside CI.
+
+================================ ==========================================================================
+item                             setting
+================================ ==========================================================================
+platform                         ASAP7, RVT cells, the stock platform configuration
+corners                          WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), setup and hold at both
+floorplan                        50 % core utilization, aspect ratio 1, placement density 0.60
+macros                           the ``fakeram7`` and ``fakeregfile`` macros of the RAM wrapper, as in
+                                 synthesis, placed by the flow with a 2 um halo
+clock                            1666.6 ps, propagated after clock tree synthesis
+ports                            minimum and maximum input and output delays on every port but ``clk``
+================================ ==========================================================================
+
+After macro placement each macro is moved in x by under half a track (``pnr/macro_offset.tcl``), so that the
+centre of its first signal pin lies midway between two M5 tracks. In the first layouts of the output and burst
+control units, most of the ``fakeregfile_128x64`` macros that kept hundreds of router violations at their pins
+had their pin column within a quarter pitch of an M5 track, and most of those near midway routed clean. The
+move cut the violations of the output unit from 1,426 to 412.
+
+The reset is untimed until placement and timed from clock tree synthesis on. ``pnr/reset_untimed.tcl`` adds
+the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
+``syn/cnr_rx_preplace.sdc``. The resizer buffers the reset net after global placement, and
+``pnr/reset_timed.tcl`` removes the exception before clock tree synthesis, so repair, routing and the final
+report time ``rst_n`` under ``syn/cnr_rx.sdc`` alone.
+
+After the final report, ``pnr/signoff_report.tcl`` writes the worst setup and hold paths of each corner, the
+worst paths from ``rst_n`` and a count of the signal nets with two or more pins and no wire. The routed
+netlist is then proved equal to the unit's RTL with the macros compared at their pins.
+``pnr/check_layout.py`` reads these reports, the router's violation report, the port delays of the final
+constraints and the equivalence result. It fails a unit on a missing report or section, a line that it cannot
+parse, a negative slack at either corner, an unrouted net, a router violation, a port without both a
+minimum and a maximum delay, or an equivalence that was not proved. It prints one line per unit.
+
+Layout results
+--------------
+
+``make pnr`` on the current RTL, at 32 carriers. Cells count every placed instance but fill and tap cells,
+macros included, and the area is theirs. Slacks are the worst after routing, with extracted parasitics,
+in ps. Nets are the signal nets with two or more pins, every one of which must carry a wire. Times are wall
+clock on the shared machine with 2 cores (3 for ``cnr_regs``).
+
+============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
+unit         cells    area um2  setup WC hold WC setup BC hold BC DRC   nets     equivalence  time s
+============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
+regs         23,555   3,257     +101.7   +75.3   +674.2   +28.8   0     23,717   equivalent   196+26
+ingest       12,687   1,852     +119.9   +54.1   +926.7   +21.7   0     12,879   equivalent   234+15
+mf           14,507   3,316     +131.2   +50.3   +786.2   +20.9   0     17,360   equivalent   194+80
+acq          124,737  25,668    +13.6    +40.0   +733.3   +8.9    0     139,188  equivalent   511+95
+replay       21,149   56,946    +95.2    +52.6   +767.1   +24.9   0     22,371   equivalent   404+67
+timing       113,576  18,512    +102.7   +41.1   +779.8   +12.9   0     122,477  equivalent   498+253
+eq           96,546   15,187    +27.4    +17.1   +729.1   +12.2   0     108,628  equivalent   915+287
+carrier      29,450   4,830     +78.7    +44.4   +767.9   +12.2   0     31,309   equivalent   332+209
+burst_ctrl   81,538   22,919    +2.1     -134.7  +589.5   -109.4  0     84,455   equivalent   1342+46
+============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
+
+The time is that of the flow plus that of the equivalence check. The first eight units were laid out before
+``pnr/macro_offset.tcl`` was added, and have not been laid out again since. Burst control was laid out with
+it. It routes clean but misses hold at both corners, on paths from its input ports (worst from
+``counter_offset[23]`` to ``u_intake.i2_start_low_reg[24]``), where hold repair stopped at its buffer and
+setup limits in rows that were already full. The output unit is not in the table, because the router left
+412 violations and extraction refuses such a layout. Both misses are listed in doc/known_issues.rst.
+
+The worst paths from ``rst_n``, in ps:
+
+============ ======== ======= ======== =======
+unit         setup WC hold WC setup BC hold BC
+============ ======== ======= ======== =======
+regs         +316.2   +129.7  +674.2   +44.4
+ingest       +648.7   +98.4   +1027.0  +37.8
+mf           +397.6   +175.3  +935.8   +67.7
+acq          +257.5   +96.0   +859.1   +19.4
+replay       +176.5   +423.2  +830.6   +186.7
+timing       +320.0   +159.5  +893.8   +53.9
+eq           +699.9   +252.7  +1066.0  +99.0
+carrier      +766.0   +155.8  +1083.0  +56.9
+burst_ctrl   +272.0   +173.8  +651.6   +56.0
+============ ======== ======= ======== =======
+
+Every equivalence above was proved in mode ``replace`` with free registers, which takes the RTL to power up in
+whatever state serves. Where the RTL reads past the end of an array, its x may take any value.
+
+Netlist simulation
+------------------
+
+The ``make synth`` netlist of the whole block is simulated with the ASAP7 RVT cell models and the macro models
+of ``rtl/macros/``, without timing. ``dv/gate/cnr_rx_gate_shell.v`` stands in for ``cnr_rx`` with its
+parameters and holds the netlist, so the testbench instantiates it unchanged. The netlist is built at the
+default parameters, and the shell stops the run on any other set.
+
+``dv/gate/cnr_reset_x_tb.sv`` starts the block with every register and macro word unknown and ``rst_n``
+unknown for 4 clocks, holds ``rst_n`` low for 16 clocks with every other input idle and known, and checks the
+control outputs in the last reset cycle and the 64 cycles after it: ``s_axis_cmd_tready``,
+``m_axis_soft_tvalid``, ``m_axis_desc_tvalid`` and the AXI4-Lite ``awready``, ``wready``, ``bvalid``,
+``arready`` and ``rvalid``. Any unknown value fails the test.
+
+============================= ========================= ==================================================
+run                           start                     result
+============================= ========================= ==================================================
+``make sim-gate``             unknown values, four      PASS: 1 descriptor and 256 soft beats against the
+(``one_qpsk_burst``)          states                    model, worst soft error 1 LSB, 0 failures
+                                                        (8.6 minutes)
+``make sim-gate-reset-x``     unknown values, four      PASS: every control output known from the last
+                              states                    reset cycle to 64 cycles after
+``cnr_reset_x_tb`` on the RTL unknown values, four      PASS
+                              states
+============================= ========================= ==================================================
+
+With ``rst_n`` left unknown, the same bench reports 195 unknown control samples on the netlist, so the check
+can fail.
+
+The whole block was synthesized again for these runs (``make synth`` on the current RTL): 442,802 cells,
+106,645 registers, 150,690 um2, and the clock missed by 19 ps by the layout estimate on the differentiator
+product of the timing unit, as in the table above.
