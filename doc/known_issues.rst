@@ -166,8 +166,8 @@ Missing features and weaknesses
        have less than 40 ps to spare, the acquisition and output units 0 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
-       layout can therefore take those paths past the clock. Layout has not been run, so no routed slack
-       exists.
+       layout can therefore take those paths past the clock. In the unit layouts (``make pnr``) eight units
+       met setup and hold at both corners after routing, with the acquisition unit the closest at +13.6 ps.
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -185,8 +185,24 @@ Missing features and weaknesses
        window moves by the change of the offset. A check of the converted start in the random harness runs of
        ``dv/formal/bc_out`` (seed 1, 400,000 cycles, loads of -4 to 3 frames) saw 27 such commands. No project
        test covers it yet.
-   * - Place and route
-     - ``make pnr`` and the netlist checks of a release are not built.
+   * - Layout of the output unit (``make pnr``)
+     - The router leaves 412 violations, nearly all on M4 at the pins of 15 of the 24 ``fakeregfile_128x64``
+       macros (soft ring and end records), so extraction refuses the layout and no routed slack is reported.
+       Three layouts were made: 1,426 violations with the flow's macro placement and 2 um halos, 1,917 with
+       5 um halos, and 412 with the macros set half an M5 track off their pins. Every other unit whose macros
+       are of other shapes routes clean.
+   * - Hold in the burst control unit (``make pnr``)
+     - The unit routes with no violation and meets setup (+2.1 ps at WC), but misses hold by 134.7 ps at
+       WC and 109.4 ps at BC, on paths from its input ports, whose minimum delay of 0 meets a hold
+       requirement of 387 ps at WC behind the clock tree. The worst runs from ``counter_offset[23]`` to
+       ``u_intake.i2_start_low_reg[24]``. Hold repair inserted 13,863 buffers and then stopped at its
+       buffer limit and at the setup cost of fixes in rows that were already full. Two layouts were
+       made. The first, before the macros were set off the M5 grid, left 3,624 router violations at its
+       ``fakeregfile_128x64`` macros.
+   * - Layouts against the current RTL
+     - The unit layouts were made on the RTL before the timing estimator, output arbiter, burst control and
+       acquisition changes that followed them, and the eight clean units were laid out before the macro offset
+       step was added. ``make pnr`` has not been run again on the current RTL.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
