@@ -312,6 +312,6 @@ run                           start                     result
 With ``rst_n`` left unknown, the same bench reports 195 unknown control samples on the netlist, so the check
 can fail.
 
-The whole block was synthesized again for these runs (``make synth`` on the current RTL): 442,802 cells,
-106,645 registers, 150,690 um2, and the clock missed by 19 ps by the layout estimate on the differentiator
-product of the timing unit, as in the table above.
+The netlist of these runs came from ``make synth`` on the RTL before the differentiator product of the timing
+unit was split: 442,802 cells, 106,645 registers, 150,690 um2, and the clock missed by 19 ps by the layout
+estimate on that product. The results above give the run of the current RTL.
