@@ -75,7 +75,7 @@ def run(args, name, case, vectors, with_model, started):
     print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}", flush=True)
     clocks = sum(1 for _ in open(vectors / "samples.hex"))
     bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool=args.tool,
-                                    verilator_flags=args.verilator_flags, dut=None,
+                                    verilator_flags=args.verilator_flags, dut=None, jobs=args.jobs,
                                     sim_cmd=args.sim_cmd, error_pattern=args.error_pattern)
     line = run_top.run_test(bench_test(name, clocks), bench_args, pathlib.Path(args.build).resolve(),
                             {})
@@ -103,6 +103,8 @@ def main():
                         help="simulator command, with {flist}, {top}, {seed} and {dut} filled in")
     parser.add_argument("--error-pattern", default="Assertion failed",
                         help="text of the simulator's assertion failure messages")
+    parser.add_argument("--jobs", type=int, help="parallel jobs of a Verilator build (default: the "
+                        "number of cores)")
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
     args = parser.parse_args()

@@ -1,7 +1,7 @@
 TARGETS_DIR := dv/targets
 TARGETS_FIGURES := arrival detect false-alarm loss-qpsk loss-8psk capture
 TARGETS_VERILATOR_FLAGS ?=
-TARGETS_RUN = $(PYTHON) $(TARGETS_DIR)/run_targets.py \
+TARGETS_RUN = $(PYTHON) $(TARGETS_DIR)/run_targets.py $(if $(TB_JOBS),--jobs $(TB_JOBS)) \
 	$(if $(TARGETS_VERILATOR_FLAGS),--verilator-flags='$(TARGETS_VERILATOR_FLAGS)')
 
 .PHONY: targets $(addprefix targets-,$(TARGETS_FIGURES)) $(addprefix test-targets-,$(TARGETS_FIGURES))
