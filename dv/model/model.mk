@@ -2,7 +2,7 @@ MODEL_MEASURE := dv/model/measure
 
 .PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
-  test-model-slips test-model-bias test-model-bound model-full model-fine-freq
+  test-model-slips test-model-bias test-model-bound model-full model-fine-freq model-handoff
 
 test-model-arrival:
 	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
@@ -32,3 +32,5 @@ model-full:
 	$(PYTHON) $(MODEL_MEASURE)/run_all.py --full
 model-fine-freq:
 	$(PYTHON) $(MODEL_MEASURE)/fine_freq.py
+model-handoff:
+	$(PYTHON) $(MODEL_MEASURE)/handoff.py

@@ -44,6 +44,9 @@ class Settings:
     carrier_lock_start: float = params.CARRIER_LOCK_START
     carrier_lock_thresh: float = params.CARRIER_LOCK_THRESH
     carrier_fit_min: int = params.CARRIER_FIT_MIN
+    carrier_lock_rule: str = "first"      # "first": locked at any preamble symbol, "end": at the last
+    fit_span: str = "preamble"            # "preamble": symbols 1 to L-1, "lock": from the first lock
+    ambiguity_span: str = "lock"          # as fit_span, for the sum of z a
     capture_limit: float = params.CAPTURE_LIMIT
     pin_centre: bool = True
     load_fine: bool = True
@@ -394,7 +397,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
         locked |= newly
         if kind == KIND_PREAMBLE:
             theta_history[:, k] = measured
-            ambiguity_sum += np.where(locked, z * np.conj(decision), 0.0)
+            if settings.ambiguity_span == "lock":
+                ambiguity_sum += np.where(locked, z * np.conj(decision), 0.0)
+            elif k >= 1:
+                ambiguity_sum += z * np.conj(decision)
 
         # pilot blocks, in multiples of 2 pi / M
         if kind == KIND_PILOT:
@@ -417,7 +423,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
 
         # end of the preamble: fine frequency and the handoff checks
         if k == preamble - 1:
-            slope, points_fit = fine_fit(theta_history, lock_symbol)
+            # symbol 0's error is taken before the seed, so the whole-preamble fit starts at symbol 1
+            fit_from = lock_symbol if settings.fit_span == "lock" else np.ones(batch, dtype=np.int64)
+            slope, points_fit = fine_fit(theta_history, fit_from)
             fine = slope / (2 * np.pi)
             if settings.load_fine:
                 freq = slope.copy()
@@ -425,7 +433,13 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             reason = np.where((state == STATE_TIMING) & (reason == 0), REASON_TIMING, reason)
             reason = np.where((state == STATE_TRAINING) & (reason == 0), REASON_TRAINING,
                               reason)
-            lock_fail = ok & ~(locked & (points_fit >= settings.carrier_fit_min))
+            if settings.carrier_lock_rule == "end":
+                lock_now = lock_metric < settings.carrier_lock_thresh
+            else:
+                lock_now = locked
+            if settings.fit_span == "lock":
+                lock_now = lock_now & (points_fit >= settings.carrier_fit_min)
+            lock_fail = ok & ~lock_now
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
             freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)

@@ -1,0 +1,73 @@
+import argparse
+import sys
+
+from common import demod, np, receiver
+
+from cnrmodel.generator import BurstSpec, constellation
+
+HEAD = 16
+
+RULES = {
+    "end lock, fit and sum from lock": dict(carrier_lock_rule="end", fit_span="lock", ambiguity_span="lock"),
+    "first lock, fit and sum from lock": dict(carrier_lock_rule="first", fit_span="lock",
+                                              ambiguity_span="lock"),
+    "first lock, fit whole, sum from lock": dict(carrier_lock_rule="first", fit_span="preamble",
+                                                 ambiguity_span="lock"),
+    "first lock, fit and sum whole": dict(carrier_lock_rule="first", fit_span="preamble",
+                                          ambiguity_span="preamble"),
+    "end lock, fit whole, sum from lock": dict(carrier_lock_rule="end", fit_span="preamble",
+                                               ambiguity_span="lock"),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="end-of-preamble handoff rules: misses against wrong sectors")
+    parser.add_argument("--bursts", type=int, default=1000)
+    parser.add_argument("--preambles", type=int, nargs="*", default=[32, 64, 128])
+    parser.add_argument("--esn0", type=float, nargs="*", default=[3.0, 10.0])
+    parser.add_argument("--rules", nargs="*", default=list(RULES))
+    parser.add_argument("--seed", type=int, default=89)
+    args = parser.parse_args()
+
+    points = constellation("qpsk")
+    print(f"QPSK, {args.bursts} bursts per point, {HEAD} data symbols, frequency uniform over +-2 %, "
+          f"+-100 ppm, roll-off 0.25")
+    print("   L  Es/N0  rule                                   found   detector  training  carrier  "
+          "frequency  ambiguity  wrong sector  fine RMS")
+    for preamble in args.preambles:
+        for esn0 in args.esn0:
+            template = BurstSpec(modulation="qpsk", preamble=preamble, payload=HEAD, esn0_db=esn0,
+                                 rolloff=0.25)
+            for name in args.rules:
+                settings = demod.Settings(alpha=0.25, **RULES[name])
+                rng = np.random.default_rng(args.seed + preamble + int(esn0))
+                found = wrong = total = 0
+                reasons = np.zeros(16, dtype=np.int64)
+                errors = []
+                done = 0
+                while done < args.bursts:
+                    count = min(250, args.bursts - done)
+                    batch = receiver.make_batch(template, count, rng, freq_range=0.02, ppm_range=100.0)
+                    result = receiver.run_batch(batch, settings)
+                    passed = result.outcome == 0
+                    reasons += np.bincount(result.reason[~passed], minlength=16)
+                    found += int(np.sum(passed))
+                    truth = np.array([spec.freq for spec in batch.specs])
+                    errors.append((result.freq * 2.0 - truth)[result.search.found])
+                    # a found burst is in the wrong sector when its first 16 data symbols sit nearer
+                    # another QPSK rotation
+                    for row in np.flatnonzero(passed):
+                        sent = points[batch.truths[row].layout.data_index[:HEAD]]
+                        angle = np.angle(np.sum(result.detail.soft[row, :HEAD] * np.conj(sent)))
+                        wrong += int(abs(angle) > np.pi / 4)
+                    done += count
+                    total += count
+                rms = np.sqrt(np.mean(np.concatenate(errors) ** 2))
+                print(f"{preamble:4d}  {esn0:5.1f}  {name:37s}  {found / total:6.4f}  {reasons[1]:8d}  "
+                      f"{reasons[2] + reasons[3]:8d}  {reasons[4]:7d}  "
+                      f"{reasons[5]:9d}  {reasons[6]:9d}  {wrong:12d}  {100 * rms:7.4f} %")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
