@@ -266,6 +266,7 @@ module cnr_carrier #(
   wire [`CNR_SLIP_W-1:0] slips_next;
   wire [2:0] amb_position13;
   wire freq_used;
+  wire lock_flag;
 
   cnr_carrier_loop #(
       .THETA_W (THETA_W),
@@ -308,7 +309,8 @@ module cnr_carrier #(
       .theta_next     (theta_next),
       .slips_next     (slips_next),
       .amb_position13 (amb_position13),
-      .freq_used      (freq_used)
+      .freq_used      (freq_used),
+      .lock_flag      (lock_flag)
   );
 
   reg               loop_wr_en_reg;
@@ -377,7 +379,7 @@ module cnr_carrier #(
       .fit_r            (loop_wr_reg[M_R+:SUM_W]),
       .fit_t            (loop_wr_reg[M_T+:TRI_W]),
       .coarse           (loop_wr_reg[M_COARSE+:`CNR_PHASE_W]),
-      .locked           (loop_wr_reg[M_LOCKED]),
+      .locked           (loop_wr_reg[M_GEAR]),
       .fine             (fine),
       .freq_pass        (freq_pass),
       .lock_pass        (lock_pass)
@@ -399,7 +401,7 @@ module cnr_carrier #(
       .ctx13           (head_ctx_pipe[13]),
       .launch13        (record_pipe[13][R_LAUNCH]),
       .freq_used13     (freq_used),
-      .locked13        (loop_next[M_LOCKED]),
+      .locked13        (lock_flag),
       .slips13         (slips_next),
       .amb_position13  (amb_position13),
       .status_rd_en    (head_valid_pipe[STATUS_READ_STAGE]),

@@ -24,7 +24,6 @@ module cnr_carrier_fit #(
 );
 
   localparam integer WIDE = 40;
-  localparam [FIT_N_W-1:0] MIN_FIT = 9'd8;
 
   function [`CNR_PHASE_W-1:0] sat_phase;
     input signed [WIDE-1:0] value;
@@ -44,7 +43,6 @@ module cnr_carrier_fit #(
   // stages 14 to 18: fine frequency
   reg signed [        WIDE-1:0] fit_scaled_reg;
   reg signed [       TRI_W-1:0] fit_t_reg;
-  reg        [     FIT_N_W-1:0] fit_n_reg;
   reg                           lock_pass14_reg;
   reg signed [        WIDE-1:0] fit_num_reg;
   reg        [            25:0] fit_word;
@@ -74,10 +72,9 @@ module cnr_carrier_fit #(
         {1'b0, fit_n + 1'b1}
     );
     fit_t_reg <= fit_t;
-    fit_n_reg <= fit_n;
     fit_word_reg <= fit_word;
     coarse_pipe[14] <= coarse;
-    lock_pass14_reg <= locked && fit_n >= MIN_FIT;
+    lock_pass14_reg <= locked;
   end
 
   always @(posedge clk) begin
@@ -85,7 +82,7 @@ module cnr_carrier_fit #(
         {{(WIDE - TRI_W) {fit_t_reg[TRI_W-1]}}, fit_t_reg}
     );
     fit_word15_reg <= fit_word_reg;
-    lock_pass_pipe[15] <= lock_pass14_reg && fit_n_reg >= MIN_FIT;
+    lock_pass_pipe[15] <= lock_pass14_reg;
   end
 
   always @(*) begin

@@ -53,7 +53,8 @@ module cnr_carrier_loop #(
     output reg  [    THETA_W-1:0] theta_next,
     output reg  [`CNR_SLIP_W-1:0] slips_next,
     output wire [            2:0] amb_position13,
-    output wire                   freq_used
+    output wire                   freq_used,
+    output wire                   lock_flag
 );
 
   `include "cnr_carrier_ctx.vh"
@@ -245,9 +246,13 @@ module cnr_carrier_loop #(
   end
 
   // stage 13: snap, lock, fit sums
+  // the fit skips the seed symbol, whose error is taken before the seed, and the ambiguity sum starts
+  // at the first lock
   wire [M_W-1:0] loop13 = loop_pipe[13];
   wire lock_now = lock_metric_reg < cfg_cr_lock_thr;
-  wire fit13 = sym13 && (loop13[M_GEAR] || lock_now) && kind13 == `CNR_KIND_PREAMBLE;
+  wire preamble13 = sym13 && kind13 == `CNR_KIND_PREAMBLE;
+  wire fit13 = preamble13 && !seed13_reg;
+  wire amb13 = preamble13 && (loop13[M_GEAR] || lock_now);
   wire [SUM_W-1:0] phase_point_wide = {{(SUM_W - 16) {phase_point_reg[15]}}, phase_point_reg};
   wire [TRI_W-1:0] phase_point_tri = {{(TRI_W - 16) {phase_point_reg[15]}}, phase_point_reg};
   wire [TRI_W-1:0] fit_r_tri = {{(TRI_W - SUM_W) {loop13[M_R+SUM_W-1]}}, loop13[M_R+:SUM_W]};
@@ -279,8 +284,10 @@ module cnr_carrier_loop #(
       loop_next[M_NFIT+:FIT_N_W] = loop13[M_NFIT+:FIT_N_W] + 1'b1;
       loop_next[M_R+:SUM_W]      = loop13[M_R+:SUM_W] + phase_point_wide;
       loop_next[M_T+:TRI_W]      = loop13[M_T+:TRI_W] + fit_r_tri + phase_point_tri;
-      loop_next[M_AR+:AMB_W]     = amb_re_pipe_reg[13];
-      loop_next[M_AI+:AMB_W]     = amb_im_pipe_reg[13];
+    end
+    if (amb13) begin
+      loop_next[M_AR+:AMB_W] = amb_re_pipe_reg[13];
+      loop_next[M_AI+:AMB_W] = amb_im_pipe_reg[13];
     end
 
     // pilot blocks: running sum, sector, block history
@@ -315,6 +322,8 @@ module cnr_carrier_loop #(
     end
   end
 
+  // the ending burst's flag, taken before a launch on the same record clears the context
+  assign lock_flag = sym13 ? lock_now : loop13[M_LOCKED];
   assign amb_position13 = amb_position13_reg;
   assign freq_used = freq_used_reg;
 

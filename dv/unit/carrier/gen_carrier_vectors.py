@@ -42,6 +42,37 @@ def layout(rng, preamble, payload, mod, pilot_len, spacing):
     return kinds, known, truth
 
 
+def make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx):
+    noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
+    states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
+    return eqv.Burst(stream, kinds, known, mod, states, qidx=qidx, freq=coarse & 0xFFFF)
+
+
+def shared_launch(out_dir, seed=13):
+    """Two clean bursts in capture range, the second launched on the record that carries the
+    last symbol and the end of the first. Both must end found with the carrier locked."""
+    rng = np.random.default_rng(seed)
+    bursts = []
+    for qidx, coarse, residual in ((3, 200, 0.0005), (4, -200, -0.0005)):
+        kinds, known, truth = layout(rng, 64, 64, eqv.MOD_QPSK, 0, 32)
+        count = eqv.LEAD + 2 * len(truth)
+        phase = 0.5 + 2 * np.pi * residual * (np.arange(count) - eqv.LEAD) / 2.0
+        bursts.append(make_burst(rng, eqv.point(np.array(truth)), kinds, known, eqv.MOD_QPSK, coarse, phase,
+                                 20.0, qidx))
+    first, second = bursts
+    rows = eqv.visits(first, idle_after=0, pre_end=63)
+    rows[-1].update(launch=1, qidx=second.qidx, mod=second.mod, payload=len(second.kinds), freq=second.freq,
+                    state=eqv.STATE_TIMING)
+    blank = dict.fromkeys(eqv.FIELDS.split(), 0)
+    rows += [dict(blank, qidx=second.qidx, mod=second.mod, state=eqv.STATE_TIMING) for _ in range(2)]
+    rows += eqv.visits(second, idle_before=0, pre_end=63)[1:]
+    eqv.write_rows(os.path.join(out_dir, "shared_stim.txt"), rows)
+    with open(os.path.join(out_dir, "shared_exp.txt"), "w") as f:
+        for burst in bursts:
+            f.write(f"{burst.qidx} 1 1\n")
+
+
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
               spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3):
     rng = np.random.default_rng(seed)
@@ -63,10 +94,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
             if kinds[k] == eqv.KIND_PILOT:
                 phase[eqv.LEAD + 2 * k - 1:eqv.LEAD + 2 * k + 1] += pilot_turn
 
-    noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
-    stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
-    states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
-    burst = eqv.Burst(stream, kinds, known, mod, states, qidx=3, freq=coarse & 0xFFFF)
+    burst = make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx=3)
     rows = eqv.visits(burst, pre_end=preamble - 1)
     eqv.write_rows(os.path.join(out_dir, f"{name}_stim.txt"), rows)
 
@@ -109,6 +137,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
+    shared_launch(out_dir)
     make_case(out_dir, "plus2", eqv.MOD_QPSK, 655, 0.001)
     make_case(out_dir, "minus2", eqv.MOD_8PSK, -655, -0.001, seed=4)
     make_case(out_dir, "over", eqv.MOD_QPSK, 819, 0.0005, seed=5)

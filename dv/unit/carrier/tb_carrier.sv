@@ -266,6 +266,9 @@ module tb_carrier;
   reg                        end_clock;
   integer                    strobes_after_end;
   integer                    record_errors;
+  integer                    end_qidx_log      [0:3];
+  integer                    end_outcome_log   [0:3];
+  integer                    end_clock_log     [0:3];
 
   task automatic fail(input string reason);
     begin
@@ -391,6 +394,11 @@ module tb_carrier;
           strobe_count = strobe_count + 1;
         end
         if (sym_end) begin
+          if (end_count < 4) begin
+            end_qidx_log[end_count]    = {27'd0, sym_end_qidx};
+            end_outcome_log[end_count] = {30'd0, sym_outcome};
+            end_clock_log[end_count]   = {31'd0, sym_clock};
+          end
           end_count   = end_count + 1;
           end_outcome = sym_outcome;
           end_reason  = sym_reason;
@@ -482,6 +490,47 @@ module tb_carrier;
     end
   endtask
 
+  // the second burst launches on the end record of the first
+  task automatic run_shared_launch;
+    integer fd;
+    integer n;
+    integer b;
+    integer qidx;
+    integer found;
+    integer locked;
+    begin
+      load_rows({dir, "/shared_stim.txt"});
+      row_next = 0;
+      cycle = 0;
+      strobe_count = 0;
+      end_count = 0;
+      running = 1'b1;
+      while (row_next < row_count) @(posedge clk);
+      repeat (96) @(posedge clk);
+
+      fd = $fopen({dir, "/shared_exp.txt"}, "r");
+      if (fd == 0) begin
+        $display("FAIL %s: cannot open expectations", test);
+        $fatal(1);
+      end
+      $display("  shared: %0d strobes, %0d ends", strobe_count, end_count);
+      if (end_count != 2) fail($sformatf("%0d end records, expected 2", end_count));
+      for (b = 0; b < 2; b = b + 1) begin
+        n = $fscanf(fd, "%d %d %d", qidx, found, locked);
+        if (n != 3) fail("expectation line");
+        if (b < end_count) begin
+          $display("  burst %0d: queue index %0d, outcome %0d, carrier lock %0d", b, end_qidx_log[b],
+                   end_outcome_log[b], end_clock_log[b]);
+          if (end_qidx_log[b] != qidx) fail($sformatf("end %0d names queue index %0d", b, end_qidx_log[b]));
+          if ((end_outcome_log[b] == {30'd0, `CNR_OUT_FOUND}) != (found != 0))
+            fail($sformatf("burst %0d outcome %0d", b, end_outcome_log[b]));
+          if (end_clock_log[b] != locked) fail($sformatf("burst %0d carrier lock flag %0d", b, end_clock_log[b]));
+        end
+      end
+      $fclose(fd);
+    end
+  endtask
+
   initial begin
     failures = 0;
     running  = 1'b0;
@@ -491,7 +540,8 @@ module tb_carrier;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    run_case(test);
+    if (test == "shared") run_shared_launch();
+    else run_case(test);
     if (failures == 0) begin
       $display("PASS %s", test);
       $finish;
