@@ -15,14 +15,18 @@ Missed targets
    * - Target
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make test-model-detect-32``)
-     - 76.0 % of bursts found in the reference model against 99 %. Of the 72 misses in 300 bursts, 23 fail the
-       carrier lock and 12 the capture check at the end of the 32-symbol preamble, and 19 have no peak. 64- and
-       128-symbol preambles both reach 99.7 %.
+     - 84.7 % of bursts found in the reference model against 99 %. Of the 46 misses in 300 bursts, 19 have no
+       peak, 9 end in training, 3 fail the carrier lock, 1 the capture check and 14 the ambiguity check at the
+       end of the 32-symbol preamble. Over 1,000 bursts (``make model-handoff``) the detector alone loses
+       7.2 % and the timing and training tests 2.4 %, so no end-of-preamble rule can bring 32-symbol preambles
+       to 99 % with the reset ETA table. 64- and 128-symbol preambles both reach 99.7 %.
    * - Capture limit at 3 dB (``make test-model-capture``)
-     - At L = 64 and 3 dB, 0.5 % of bursts at +2.5 % and 2.5 % at -2.5 % are found instead of missed, because
-       the fine frequency estimate has 0.080 to 0.105 % RMS error there. It fits the loop phase plus the detector
-       error over the preamble symbols from the carrier lock on, not over the whole preamble. At 10 dB every
-       burst at 2.5 % is missed and every burst at 2.0 % found.
+     - At L = 64 and 3 dB (200 bursts per point), 1 burst at -2.5 % is found instead of missed and 3 at +2.5 %
+       are missed for a reason other than frequency. At 2.0 % one burst at each sign is missed, the one at -2.0 % by
+the capture check. The
+       fine frequency is fitted over the whole preamble and has 0.064 to 0.076 % RMS error there, against the
+       0.054 % that the architecture's budget expects at the bound. At 10 dB every burst at 2.5 % is missed
+       and every burst at 2.0 % found.
    * - Implementation loss of 8PSK without pilots (``make test-model-loss-8psk``)
      - SER 1.01e-2 at theory + 0.5 dB against 1e-2 in the reference model (with 1-symbol pilots every 16
        symbols: 9.8e-3, met). QPSK meets the target with and without pilots.
@@ -80,15 +84,6 @@ Missing features and weaknesses
    * - Soft buffer size
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
-   * - Carrier lock at the end of the preamble
-     - The handoff check of the RTL takes the carrier lock as it stands at the last preamble symbol, the
-       reference model as latched at the first lock. At 3 dB the lock metric crosses CR_LOCK back and forth,
-       so a burst that locked once but not at its last preamble symbol is missed (CARRIER) by the RTL and
-       found by the model. No test holds such a burst, and the documents do not yet say which rule holds.
-   * - Carrier lock flag of a burst ended by the next launch
-     - When the next burst's launch shares the end record of the burst before it, the carrier loop clears its
-       context for the launch before the lock flag is taken, so by the RTL that burst's descriptor reports the
-       loop unlocked. The testbench does not compare the flag with the model.
    * - Reads past the end of an array
      - The synthesis read check (``make elab``) warns of two indexed reads whose index can pass the end of
        the array: the early context word and window padding in ``cnr_eq.v``. Simulation would give X there

@@ -204,12 +204,12 @@ then added. The lock metric ``M += 2^-3 (min(e^2, 65535 / 2^16) - M)`` starts
 at 65535 / 2^16, the largest value it holds, and latches lock the first time
 it falls below CARRIER_LOCK_THRESH, which switches the gains from the next
 symbol on. The fine frequency is the least-squares slope of the measured phase
-theta + e (theta before the symbol's update) over the preamble symbols from the
-lock symbol to the last. It replaces f for the first payload symbol, and coarse
-plus fine is reported. At the end of the preamble:
+theta + e (theta before the symbol's update) over preamble symbols 1 to L - 1.
+It replaces f for the first payload symbol, and coarse plus fine is reported.
+At the end of the preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
-2. the loop must be locked with at least 8 fit symbols (else missed, carrier);
+2. the lock must have latched at some preamble symbol (else missed, carrier);
 3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT (else missed, frequency);
 4. the 1/8-cycle sector of sum z a over the preamble symbols from the lock
    symbol on must be 0 (else missed, ambiguity).
@@ -441,7 +441,7 @@ of that target.
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0002 to +0.0011
    * - found >= 99 %
      - QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length
-     - L = 128: 99.7 % (one ambiguity). L = 64: 99.7 % (one ambiguity). L = 32: 76.0 % (missed)
+     - L = 128: 99.7 % (one ambiguity). L = 64: 99.7 % (one ambiguity). L = 32: 84.7 % (missed)
    * - false detections <= 2 per 10^6 positions
      - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
@@ -453,10 +453,10 @@ of that target.
      - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
-     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 and 100 % found at 2.0 %, 0.5 and 2.5 % found at 2.5 % (missed). Frequency error 0.031 to 0.034 % RMS at 10 dB, 0.080 to 0.105 % at 3 dB
+     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
    * - capture limit, L = 32
      - 3 dB, 200 bursts per point
-     - 2.0 %: 58 to 60.5 % found. 2.5 %: 14 to 20 % found. Frequency error 0.56 to 1.28 % RMS
+     - 2.0 %: 67.5 to 74 % found. 2.5 %: 6 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
      - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
@@ -470,13 +470,13 @@ of that target.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 76 % of bursts at 3 dB with +-2 % of
-  frequency offset. Of the 72 misses in 300 bursts, 23 fail the carrier lock
-  (fewer than 8 fit symbols or no lock by the end of the preamble), 19 have no
-  peak, 12 fail the capture check, 9 the training and 9 the ambiguity check.
-- The fine frequency is a fit over the locked part of the preamble only, so at
-  3 dB it is two to ten times noisier than a fit over the whole preamble. At
-  L = 64 and 2.5 % up to 2.5 % of bursts pass the capture check.
+- A 32-symbol preamble is found in 84.7 % of bursts at 3 dB with +-2 % of
+  frequency offset. Of the 46 misses in 300 bursts, 19 have no peak, 14 fail
+  the ambiguity check, 9 the training, 3 the carrier lock and 1 the capture
+  check.
+- The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
+  and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
+  bursts pass the capture check.
 - The 8PSK implementation loss without pilots is at the limit (SER 1.010e-2 at
   theory + 0.5 dB in 40 bursts), so ``make test-model-loss-8psk`` fails.
 - A half-symbol echo moves the estimated arrival towards the echo, because the
