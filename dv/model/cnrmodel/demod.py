@@ -46,7 +46,8 @@ class Settings:
     carrier_fit_min: int = params.CARRIER_FIT_MIN
     carrier_lock_rule: str = "first"      # "first": locked at any preamble symbol, "end": at the last
     fit_span: str = "preamble"            # "preamble": symbols 1 to L-1, "lock": from the first lock
-    ambiguity_span: str = "lock"          # as fit_span, for the sum of z a
+    ambiguity_span: str = "lock"          # as fit_span, for the sum of z a, or "half": the last L/2 symbols
+    ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
     pin_centre: bool = True
     load_fine: bool = True
@@ -399,7 +400,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             theta_history[:, k] = measured
             if settings.ambiguity_span == "lock":
                 ambiguity_sum += np.where(locked, z * np.conj(decision), 0.0)
-            elif k >= 1:
+            elif k >= (preamble // 2 if settings.ambiguity_span == "half" else 1):
                 ambiguity_sum += z * np.conj(decision)
 
         # pilot blocks, in multiples of 2 pi / M
@@ -435,6 +436,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
                               reason)
             if settings.carrier_lock_rule == "end":
                 lock_now = lock_metric < settings.carrier_lock_thresh
+            elif settings.carrier_lock_rule == "none":
+                lock_now = np.ones(batch, dtype=bool)
             else:
                 lock_now = locked
             if settings.fit_span == "lock":
@@ -445,7 +448,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)
             reason = np.where(freq_fail & (reason == 0), REASON_FREQUENCY, reason)
             ok &= ~freq_fail
-            ambiguity = np.round(np.angle(ambiguity_sum) / sector_step).astype(np.int64) % 8
+            if settings.ambiguity_sector == "modulation":
+                ambiguity = np.round(np.angle(ambiguity_sum) / slip_step).astype(np.int64) % order
+            else:
+                ambiguity = np.round(np.angle(ambiguity_sum) / sector_step).astype(np.int64) % 8
             amb_fail = ok & (ambiguity != 0)
             reason = np.where(amb_fail & (reason == 0), REASON_AMBIGUITY, reason)
             state = np.where(reason == 0, STATE_PAYLOAD, state)

@@ -7,16 +7,18 @@ from cnrmodel.generator import BurstSpec, constellation
 
 HEAD = 16
 
+EIGHTH = dict(ambiguity_sector="eighth")
+MODULATION = dict(ambiguity_sector="modulation")
+
+# lock test, fit span, ambiguity sum and its sectors
 RULES = {
-    "end lock, fit and sum from lock": dict(carrier_lock_rule="end", fit_span="lock", ambiguity_span="lock"),
-    "first lock, fit and sum from lock": dict(carrier_lock_rule="first", fit_span="lock",
-                                              ambiguity_span="lock"),
-    "first lock, fit whole, sum from lock": dict(carrier_lock_rule="first", fit_span="preamble",
-                                                 ambiguity_span="lock"),
-    "first lock, fit and sum whole": dict(carrier_lock_rule="first", fit_span="preamble",
-                                          ambiguity_span="preamble"),
-    "end lock, fit whole, sum from lock": dict(carrier_lock_rule="end", fit_span="preamble",
-                                               ambiguity_span="lock"),
+    "A": dict(carrier_lock_rule="end", fit_span="lock", ambiguity_span="lock", **EIGHTH),
+    "B": dict(carrier_lock_rule="first", fit_span="lock", ambiguity_span="lock", **EIGHTH),
+    "C": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="lock", **EIGHTH),
+    "D": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="preamble", **EIGHTH),
+    "E": dict(carrier_lock_rule="end", fit_span="preamble", ambiguity_span="lock", **MODULATION),
+    "F": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="lock", **MODULATION),
+    "G": dict(carrier_lock_rule="none", fit_span="preamble", ambiguity_span="half", **MODULATION),
 }
 
 
@@ -32,7 +34,7 @@ def main():
     points = constellation("qpsk")
     print(f"QPSK, {args.bursts} bursts per point, {HEAD} data symbols, frequency uniform over +-2 %, "
           f"+-100 ppm, roll-off 0.25")
-    print("   L  Es/N0  rule                                   found   detector  training  carrier  "
+    print("   L  Es/N0  rule  found   detector  training  carrier  "
           "frequency  ambiguity  wrong sector  fine RMS")
     for preamble in args.preambles:
         for esn0 in args.esn0:
@@ -63,7 +65,7 @@ def main():
                     done += count
                     total += count
                 rms = np.sqrt(np.mean(np.concatenate(errors) ** 2))
-                print(f"{preamble:4d}  {esn0:5.1f}  {name:37s}  {found / total:6.4f}  {reasons[1]:8d}  "
+                print(f"{preamble:4d}  {esn0:5.1f}  {name:4s}  {found / total:6.4f}  {reasons[1]:8d}  "
                       f"{reasons[2] + reasons[3]:8d}  {reasons[4]:7d}  "
                       f"{reasons[5]:9d}  {reasons[6]:9d}  {wrong:12d}  {100 * rms:7.4f} %")
     return 0
