@@ -123,9 +123,9 @@ module cnr_carrier_detect #(
   // stage 10: phase error, sectors
   reg signed [WIDE-1:0] diag_prod;
   reg        [     1:0] sector_mode;
-  // the known preamble fixes the absolute phase, so the seed and the ambiguity check both use 1/8-cycle
-  // sectors whatever the modulation
-  wire       [     1:0] amb_mode = 2'd2;
+  // the seed takes 1/8-cycle sectors whatever the modulation, the ambiguity check the modulation's own
+  // multiples of 2 pi / M, since a smaller residual is pulled in by the payload's decisions
+  reg        [     1:0] amb_mode;
   // at the seed the sum holds one symbol, so its sector is taken from the low bits, because the top bits
   // keep too few of them to place a symbol near a sector edge
   wire       [  SW-1:0] amb_sector_re = loop_state[M_SEEDED] ? amb_re[AMB_W-1-:SW] : amb_re[SW:1];
@@ -138,6 +138,7 @@ module cnr_carrier_detect #(
       `CNR_MOD_QPSK: sector_mode = 2'd3;
       default:       sector_mode = 2'd2;
     endcase
+    amb_mode = loop_state[M_SEEDED] ? sector_mode : 2'd2;
   end
 
   always @(posedge clk) begin
