@@ -15,15 +15,15 @@ Missed targets
    * - Target
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make test-model-detect-32``)
-     - 84.7 % of bursts found in the reference model against 99 %. Of the 46 misses in 300 bursts, 19 have no
-       peak, 9 end in training, 3 fail the carrier lock, 1 the capture check and 14 the ambiguity check at the
-       end of the 32-symbol preamble. Over 1,000 bursts (``make model-handoff``) the detector alone loses
-       7.2 % and the timing and training tests 2.4 %, so no end-of-preamble rule can bring 32-symbol preambles
-       to 99 % with the reset ETA table. 64- and 128-symbol preambles both reach 99.7 %.
+     - 89.3 % of bursts found in the reference model against 99 %. Of the 32 misses in 300 bursts, 19 have no
+       peak, 9 end in training, 3 fail the carrier lock and 1 the capture check at the end of the 32-symbol
+       preamble. Over 1,000 bursts (``make model-handoff``) the detector alone loses 7.2 % and the timing and
+       training tests 2.4 %, so no end-of-preamble rule can bring 32-symbol preambles to 99 % with the reset
+       ETA table. 64- and 128-symbol preambles are all found in 300 bursts each.
    * - Capture limit at 3 dB (``make test-model-capture``)
-     - At L = 64 and 3 dB (200 bursts per point), 1 burst at -2.5 % is found instead of missed and 3 at +2.5 %
-       are missed for a reason other than frequency. At 2.0 % one burst at each sign is missed, the one at -2.0 % by
-the capture check. The
+     - At L = 64 and 3 dB (200 bursts per point), 1 burst at -2.5 % is found instead of missed (SER 0.71), and
+       at +2.5 % 3 bursts are missed for another reason than frequency (no peak, training and ambiguity). At
+       2.0 % one burst of each sign is missed, at +2.0 % in training and at -2.0 % by the capture check. The
        fine frequency is fitted over the whole preamble and has 0.064 to 0.076 % RMS error there, against the
        0.054 % that the architecture's budget expects at the bound. At 10 dB every burst at 2.5 % is missed
        and every burst at 2.0 % found.

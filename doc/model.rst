@@ -211,16 +211,15 @@ At the end of the preamble:
 1. the state must be tracking (else missed, timing or training reason);
 2. the lock must have latched at some preamble symbol (else missed, carrier);
 3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT (else missed, frequency);
-4. the 1/8-cycle sector of sum z a over the preamble symbols from the lock
-   symbol on must be 0 (else missed, ambiguity).
+4. the phase of sum z a over the preamble symbols from the lock symbol on,
+   rounded to a multiple of 2 pi / M, must be 0 (else missed, ambiguity).
 
 At the end of each pilot block the phase of the block's sum z p is rounded to
 a multiple of 2 pi / M, with M = 2, 4 and 8 for BPSK, QPSK and 8PSK. A slip is
 declared when the same non-zero multiple is seen at two consecutive blocks, or
 when a block of at least two pilots gives a non-zero multiple. Then theta moves
 by that multiple of 2 pi / M, the slip count increments and the block history
-is cleared. The seed and the ambiguity check keep their 1/8-cycle sectors for
-every modulation.
+is cleared. The seed keeps its 1/8-cycle sectors for every modulation.
 
 Detection threshold
 -------------------
@@ -441,7 +440,7 @@ of that target.
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0002 to +0.0011
    * - found >= 99 %
      - QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length
-     - L = 128: 99.7 % (one ambiguity). L = 64: 99.7 % (one ambiguity). L = 32: 84.7 % (missed)
+     - L = 128: 100 %. L = 64: 100 %. L = 32: 89.3 % (missed)
    * - false detections <= 2 per 10^6 positions
      - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
@@ -456,7 +455,7 @@ of that target.
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
    * - capture limit, L = 32
      - 3 dB, 200 bursts per point
-     - 2.0 %: 67.5 to 74 % found. 2.5 %: 6 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
+     - 2.0 %: 70 to 78.5 % found. 2.5 %: 7 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
      - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
@@ -470,10 +469,9 @@ of that target.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 84.7 % of bursts at 3 dB with +-2 % of
-  frequency offset. Of the 46 misses in 300 bursts, 19 have no peak, 14 fail
-  the ambiguity check, 9 the training, 3 the carrier lock and 1 the capture
-  check.
+- A 32-symbol preamble is found in 89.3 % of bursts at 3 dB with +-2 % of
+  frequency offset. Of the 32 misses in 300 bursts, 19 have no peak, 9 fail
+  the training, 3 the carrier lock and 1 the capture check.
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.
