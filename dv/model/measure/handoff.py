@@ -1,7 +1,7 @@
 import argparse
 import sys
 
-from common import demod, np, receiver
+from common import demod, np, receiver, verdict
 
 from cnrmodel.generator import BurstSpec, constellation
 
@@ -20,6 +20,8 @@ RULES = {
     "F": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="lock", **MODULATION),
     "G": dict(carrier_lock_rule="none", fit_span="preamble", ambiguity_span="half", **MODULATION),
 }
+IN_FORCE = "F"
+WITHOUT_LOCK = ("G",)
 
 
 def main():
@@ -31,6 +33,8 @@ def main():
     parser.add_argument("--seed", type=int, default=89)
     args = parser.parse_args()
 
+    defaults = demod.Settings()
+    ok = all(getattr(defaults, key) == value for key, value in RULES[IN_FORCE].items())
     points = constellation("qpsk")
     print(f"QPSK, {args.bursts} bursts per point, {HEAD} data symbols, frequency uniform over +-2 %, "
           f"+-100 ppm, roll-off 0.25")
@@ -40,6 +44,7 @@ def main():
         for esn0 in args.esn0:
             template = BurstSpec(modulation="qpsk", preamble=preamble, payload=HEAD, esn0_db=esn0,
                                  rolloff=0.25)
+            found_by_rule = {}
             for name in args.rules:
                 settings = demod.Settings(alpha=0.25, **RULES[name])
                 rng = np.random.default_rng(args.seed + preamble + int(esn0))
@@ -65,10 +70,14 @@ def main():
                     done += count
                     total += count
                 rms = np.sqrt(np.mean(np.concatenate(errors) ** 2))
+                found_by_rule[name] = found
                 print(f"{preamble:4d}  {esn0:5.1f}  {name:4s}  {found / total:6.4f}  {reasons[1]:8d}  "
                       f"{reasons[2] + reasons[3]:8d}  {reasons[4]:7d}  "
                       f"{reasons[5]:9d}  {reasons[6]:9d}  {wrong:12d}  {100 * rms:7.4f} %")
-    return 0
+            if IN_FORCE in found_by_rule:
+                ok &= all(found_by_rule[IN_FORCE] >= found for name, found in found_by_rule.items()
+                          if name not in WITHOUT_LOCK)
+    return verdict(ok, f"the model's rule {IN_FORCE} finds at least as many bursts as every rule with a lock test")
 
 
 if __name__ == "__main__":
