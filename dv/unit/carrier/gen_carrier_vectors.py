@@ -74,7 +74,8 @@ def shared_launch(out_dir, seed=13):
 
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
-              spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3):
+              spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3, phase0=1.0, ambiguous=False,
+              open_loop=False):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -84,7 +85,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     symbols = eqv.point(np.array(truth))
     count = eqv.LEAD + 2 * len(symbols)
     t = (np.arange(count) - eqv.LEAD) / 2.0
-    phase = 1.0 + 2 * np.pi * residual * t
+    phase = phase0 + 2 * np.pi * residual * t
     if step_at is not None:
         phase = phase + np.where(np.arange(count) >= eqv.LEAD + 2 * step_at - 1, step, 0.0)
 
@@ -100,10 +101,12 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
 
     # expected outcome
     fine = residual / 2 * 65536
-    found = abs(coarse + fine) <= CAPTURE_LIMIT
+    found = abs(coarse + fine) <= CAPTURE_LIMIT and not ambiguous
     classes = [IGNORE if kind == eqv.KIND_PREAMBLE else CARE for kind in kinds]
     if pilot_turn is not None:
         classes = [IGNORE if kind != eqv.KIND_DATA else CARE for kind in kinds]
+    if open_loop:
+        classes = [IGNORE] * len(kinds)
 
     # a step is a slip when it rounds to a non-zero multiple of 2 pi / M
     order = {eqv.MOD_QPSK: 4, eqv.MOD_8PSK: 8}[mod]
@@ -128,7 +131,8 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
         for k in range(snap + 1, min(snap + 3, len(kinds))):
             classes[k] = IGNORE
     with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
-        f.write(f"{int(found)} {5 if not found else 0} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
+        reason = 0 if found else (6 if ambiguous else 5)
+        f.write(f"{int(found)} {reason} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
                 f"{kinds.count(eqv.KIND_DATA)} {offset}\n")
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
@@ -155,6 +159,13 @@ def main():
               step=np.pi / 2, seed=11)
     make_case(out_dir, "qslip1", eqv.MOD_QPSK, 100, 0.0, pilot_len=1, spacing=16, step_at=64 + 100,
               step=np.pi / 2, seed=12)
+
+    # open loop: the seed leaves about 15 degrees and the phase drifts 30 more over the preamble, so the
+    # locked preamble sits about 30 degrees off, inside a QPSK sector but past an 8PSK sector edge
+    drift = 30 / 360 / 63
+    start = np.deg2rad(58)
+    make_case(out_dir, "openq", eqv.MOD_QPSK, 100, drift, phase0=start, open_loop=True, seed=14)
+    make_case(out_dir, "open8", eqv.MOD_8PSK, 100, drift, phase0=start, open_loop=True, ambiguous=True, seed=15)
 
 
 if __name__ == "__main__":

@@ -180,16 +180,26 @@ module tb_carrier;
   wire [    `CNR_FRAME_LO_W-1:0] sym_arrival_lo;
   wire [`CNR_ARRIVAL_FRAC_W-1:0] sym_arrival_frac;
 
+  // the open-loop cases hold the phase at its seed, nearly stop the equalizer's adaptation and lock at
+  // once, so the ambiguity sum keeps the stimulus' residual. Their payload keeps that residual, so the
+  // equalizer's freeze flag is not checked there.
+  reg        open_loop = 1'b0;
+  reg [15:0] cr_kp_acq = 16'd1252;
+  reg [15:0] cr_ki_acq = 16'd10681;
+  reg [15:0] cr_kp_trk = 16'd469;
+  reg [15:0] cr_ki_trk = 16'd1602;
+  reg [15:0] cr_lock_thr = 16'd3932;
+
   cnr_carrier #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_cr_kp_acq    (16'd1252),
-      .cfg_cr_ki_acq    (16'd10681),
-      .cfg_cr_kp_trk    (16'd469),
-      .cfg_cr_ki_trk    (16'd1602),
-      .cfg_cr_lock_thr  (16'd3932),
+      .cfg_cr_kp_acq    (cr_kp_acq),
+      .cfg_cr_ki_acq    (cr_ki_acq),
+      .cfg_cr_kp_trk    (cr_kp_trk),
+      .cfg_cr_ki_trk    (cr_ki_trk),
+      .cfg_cr_lock_thr  (cr_lock_thr),
       .cfg_capture_limit(16'd737),
       .tm_valid         (tm_valid),
       .tm_carrier       (tm_carrier),
@@ -405,7 +415,7 @@ module tb_carrier;
           end_slips   = sym_slips;
           end_fine    = sym_fine_freq;
           end_clock   = sym_clock;
-          if (sym_end_qidx != 5'd3 || !sym_tlock || sym_frozen) record_errors = record_errors + 1;
+          if (sym_end_qidx != 5'd3 || !sym_tlock || (sym_frozen && !open_loop)) record_errors = record_errors + 1;
           if (sym_outcome == `CNR_OUT_FOUND && !(sym_strobe && sym_last) && sym_arrival_lo != 16'h0abc) begin
             record_errors = record_errors + 1;
           end
@@ -537,6 +547,16 @@ module tb_carrier;
     tm_valid = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "plus2";
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (test == "openq" || test == "open8") begin
+      open_loop = 1'b1;
+      cfg_lms_mu_train = 4'd15;
+      cfg_lms_mu_dd    = 4'd15;
+      cr_kp_acq   = 16'd0;
+      cr_ki_acq   = 16'd0;
+      cr_kp_trk   = 16'd0;
+      cr_ki_trk   = 16'd0;
+      cr_lock_thr = 16'hffff;
+    end
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
