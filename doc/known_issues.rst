@@ -145,29 +145,10 @@ Failing tests
        windows, at 900 frames they fill and hold the command stream as specified, and both runs miss the
        same bursts. With 32-symbol preambles the found bursts also show frequencies up to 44 LSB from the
        model's.
-   * - ``test-top-clock_offset_top``
-     - The +100 ppm burst, whose symbols 249 and 250 lie three samples apart, passes every check. The
-       -100 ppm burst, whose symbols 250 and 251 lie one sample apart, keeps its 600 symbols, its ``tlast``
-       and its arrival, but reports frequency -304 against the model's -289 (tolerance 8), and 68 of its
-       soft values differ by 2 or 3 LSB from the first symbol on, as the frequency difference predicts.
-   * - ``test-top-slip_8psk_top``
-     - The pi/4 steps on carriers 7 and 8 are each counted as one slip, as the slip rule and the model
-       give. One soft value of carrier 7, the eighth data symbol after the pilot block that undoes the slip,
-       is -19 against the model's -17.46 in I.
-   * - ``test-top-truncated_top``
-     - The 2,000-symbol burst at 1,000 ppm ends with 3 erasures, its ``tlast`` and the truncated bit, and
-       the later burst is found. The earlier burst reports frequency 158 against the model's 168 (tolerance
-       8), as the 720 ppm burst of ``test-top-back_to_back_top`` does.
-   * - ``test-top-sweep_c16_top``, ``-c64``, ``-p64``, ``-p256``, ``-f4``, ``-f6``
-     - In every build each burst is found with its exact count, ``tlast`` and arrival, and the 256-symbol
-       preamble of the MAX_PREAMBLE 256 build passes in full. The first burst of carrier 5 (QPSK at
-       +1.7 %, the earlier of the back-to-back pair) reports frequency 557 against the model's 542 to 546
-       (tolerance 8). The default build gives 557 for the same scenario, so the difference does not come
-       from the build. In the MAX_PREAMBLE 64 build, whose preamble tables differ, the 8PSK burst also
-       reports 325 against 311 and 42 of its soft values differ by 2 LSB.
    * - ``test-top-isolation_c64_top``
-     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. 34
-       soft values on 7 of the 126 neighbour bursts differ from the model by 2 or 3 LSB.
+     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. Two
+       soft values of a neighbour burst (carrier 27, command 95, symbols 1 and 4) lie 2 LSB outside the bound:
+       (24, 29) against the model's (25.263, 27.377), and (-25, -26) against (-26.138, -24.422).
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
        128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above.
@@ -195,16 +176,28 @@ Missing features and weaknesses
    * - SER intervals
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
-   * - Window-to-descriptor proof (``make formal-bc``)
-     - Bounded model checking reaches depth 16, 13 cycles after reset at 4 carriers, which covers intake,
-       validation and early flushes but no launched burst. The unbounded proof did not finish within 20
-       minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
-       every simulation of burst control.
    * - Clock margin (``make synth``, ``make synth-units``)
      - The whole block meets 600 MHz at the slow corner with 63 ps to spare by the layout estimate of
        synthesis, on the timing unit's Gardner error times Ki. Units synthesized alone have less: the timing
        unit 4 ps, the output unit 1 ps, and the acquisition unit misses by 9 ps in its frequency estimator.
        Layout has not been run, so no routed slack exists.
+   * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
+     - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
+       output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
+       on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and ready
+       sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step 48)
+       but no second launch on that carrier, because the overlap rule puts the next peak at least
+       2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). k-induction
+       at depth 6 fails its induction step on a state that reset cannot reach, and PDR was undecided after
+       9 minutes 30 seconds (20 minutes with fair lanes). The window bound (96 cycles in the harness build) is
+       checked only under random stimulus, where the longest time seen was 70 cycles. The same properties
+       run as assertions under random stimulus and in every top-level test.
+   * - Counter load at a command handshake
+     - Burst control converts a command's start with the counter offset of the cycle after the handshake, not
+       of the handshake cycle that doc/interface.rst names. When a counter load takes effect in that cycle, the
+       window moves by the change of the offset. A check of the converted start in the random harness runs of
+       ``dv/formal/bc_out`` (seed 1, 400,000 cycles, loads of -4 to 3 frames) saw 27 such commands. No project
+       test covers it yet.
    * - Place and route
      - ``make pnr`` and the netlist checks of a release are not built.
    * - Simulator runs of the tests
