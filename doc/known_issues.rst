@@ -97,7 +97,7 @@ Failing tests
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
        One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
-       the bound: symbol 4092 is (16, 26) against the model's (17.270, 22.930), whose rounded value (17, 23)
+       the bound: symbol 4092 is (16, 26) against the model's (17.264, 22.944), whose rounded value (17, 23)
        allows 1 LSB, so its Q rail is 2 LSB beyond the bound. It is the last symbol delivered before the next
        burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
        model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does
@@ -146,9 +146,9 @@ Failing tests
        same bursts. With 32-symbol preambles the found bursts also show frequencies up to 44 LSB from the
        model's.
    * - ``test-top-isolation_c64_top``
-     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. Two
-       soft values of a neighbour burst (carrier 27, command 95, symbols 1 and 4) lie 2 LSB outside the bound:
-       (24, 29) against the model's (25.263, 27.377), and (-25, -26) against (-26.138, -24.422).
+     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. One
+       soft value of a neighbour burst lies 2 LSB outside the bound: symbol 6 of command 95 (carrier 27) is
+       (-20, -29) against the model's (-21.536, -28.355).
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
        128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above.
