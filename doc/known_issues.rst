@@ -151,7 +151,11 @@ Failing tests
        (-20, -29) against the model's (-21.536, -28.355).
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
-       128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above.
+       128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above. With the
+       end-of-preamble rule of doc/units.rst the same run found 90.6 %, 100 % and 100 % in the RTL and in the
+       model, and it still fails, with 71 soft-value and descriptor mismatches against the model and a bench
+       time-out. On the current tree the run stops before the bench with an AttributeError, because
+       ``dv/tb/run_top.py`` now reads a ``jobs`` option that ``dv/targets/run_targets.py`` does not pass.
    * - ``test-targets-loss-8psk``
      - The reduced run's SER without pilots is 1.013e-2 over 49,152 symbols against 1e-2 (model on the same
        bursts: 9.97e-3).
