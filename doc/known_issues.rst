@@ -18,7 +18,11 @@ Missed targets
      - The RTL finds 72.2 % of 1,000 bursts (Wilson interval 69.3 to 74.9 %) against 99 %. The reference model
        finds 70.8 % of the same bursts (before the carrier lock metric was capped as the RTL caps it) and 76.0 % of its own (``make test-model-detect-32``). 64- and 128-symbol
        preambles reach 99.5 % and 99.6 % in the RTL. A second run on other bursts (``--seed 202``) gave 70.5 %,
-       99.3 % and 99.8 %. The misses are broken down below.
+       99.3 % and 99.8 %. The misses are broken down below. These runs predate the end-of-preamble rule in
+       doc/units.rst. With that rule the reference model finds 89.3 % of 32-symbol preambles and all 64- and
+       128-symbol ones (300 bursts each, ``make test-model-detect-32``, ``-64``, ``-128``), and over 1,000
+       bursts (``make model-handoff``) its detector alone loses 7.2 % and the timing and training tests 2.4 %,
+       so no end-of-preamble rule can bring 32-symbol preambles to 99 % with the reset ETA table.
    * - Capture limit at 3 dB (``make targets-capture``)
      - At L = 64 and 3 dB the RTL finds 99.0 % of bursts at +2.0 % and 98.0 % at -2.0 % (200 each), and 3.0 %
        of bursts at +2.5 % and at -2.5 %, which it then misdecodes (SER 0.78 to 0.81). The descriptor's
@@ -30,6 +34,11 @@ Missed targets
        ``test-top-frequency_top``). At 10 dB every figure is met in both. With 32-symbol preambles, reported
        only, the RTL finds 99.0 % at 2.0 % and 4.0 % at 2.5 % at 10 dB, and about half at 2.0 % at 3 dB. Two
        runs of the same bursts, the second with the model, gave the same RTL figures.
+       These RTL runs also predate the whole-preamble fit. With it, the reference model at L = 64 and 3 dB
+       (``make test-model-capture``, 200 bursts per point) finds 1 burst at -2.5 % (SER 0.71) and misses 3 at
+       +2.5 % for another reason than frequency (no peak, training and ambiguity), and at 2.0 % it misses one
+       burst of each sign, at +2.0 % in training and at -2.0 % by the capture check. Its fine frequency has
+       0.064 to 0.076 % RMS error there.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
      - The RTL reaches SER 1.114e-2 (Wilson interval 1.103e-2 to 1.126e-2, 2,949,120 symbols) at theory + 0.5
        dB against 1e-2. One burst of 1,440 slips by pi/4 early in its payload and keeps the offset, which
@@ -70,6 +79,12 @@ capture 42, ambiguity 21), and at 64 and 128 symbols a few training and carrier 
 set per preamble length would therefore recover most of the 32-symbol misses
 but not reach the target.
 
+These figures were taken with the earlier rules (the RTL's lock at the last preamble symbol, the fit from the
+first lock and 1/8-cycle ambiguity sectors). doc/units.rst gives the rule now in force and its measured trade,
+under which the model on its own 1,000 bursts at L = 32 and 3 dB misses 72 in the detector, 24 in timing and
+training, 20 in the carrier lock, 2 in the capture check and 1 in the ambiguity check (``make
+model-handoff``, rule F).
+
 Failing tests
 -------------
 
@@ -82,7 +97,7 @@ Failing tests
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
        One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
-       the bound: symbol 4092 is (16, 26) against the model's (17.270, 22.930), whose rounded value (17, 23)
+       the bound: symbol 4092 is (16, 26) against the model's (17.264, 22.944), whose rounded value (17, 23)
        allows 1 LSB, so its Q rail is 2 LSB beyond the bound. It is the last symbol delivered before the next
        burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
        model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does
@@ -130,12 +145,16 @@ Failing tests
        symbol 1 (53726 against 55875 in units of 2^-16), so the fine frequency is fitted over 25 symbols
        instead of 21. Both leads give the same result.
    * - ``test-top-isolation_c64_top``
-     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. Two
-       soft values of a neighbour burst (carrier 27, command 95, symbols 1 and 4) lie 2 LSB outside the bound:
-       (24, 29) against the model's (25.263, 27.377), and (-25, -26) against (-26.138, -24.422).
+     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. One
+       soft value of a neighbour burst lies 2 LSB outside the bound: symbol 6 of command 95 (carrier 27) is
+       (-20, -29) against the model's (-21.536, -28.355).
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
-       128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above.
+       128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above. With the
+       end-of-preamble rule of doc/units.rst the same run found 90.6 %, 100 % and 100 % in the RTL and in the
+       model, and it still fails, with 71 soft-value and descriptor mismatches against the model and a bench
+       time-out. On the current tree the run stops before the bench with an AttributeError, because
+       ``dv/tb/run_top.py`` now reads a ``jobs`` option that ``dv/targets/run_targets.py`` does not pass.
    * - ``test-targets-loss-8psk``
      - The reduced run's SER without pilots is 1.013e-2 over 49,152 symbols against 1e-2 (model on the same
        bursts: 9.97e-3).
@@ -209,15 +228,6 @@ Missing features and weaknesses
    * - Soft buffer size
      - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
        ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
-   * - Carrier lock at the end of the preamble
-     - The handoff check of the RTL takes the carrier lock as it stands at the last preamble symbol, the
-       reference model as latched at the first lock. At 3 dB the lock metric crosses CR_LOCK back and forth,
-       so a burst that locked once but not at its last preamble symbol is missed (CARRIER) by the RTL and
-       found by the model. No test holds such a burst, and the documents do not yet say which rule holds.
-   * - Carrier lock flag of a burst ended by the next launch
-     - When the next burst's launch shares the end record of the burst before it, the carrier loop clears its
-       context for the launch before the lock flag is taken, so by the RTL that burst's descriptor reports the
-       loop unlocked. The testbench does not compare the flag with the model.
    * - Two windows ending in one clock
      - Windows of different carriers end in different slots, and burst control ends at most one
        window of a carrier per visit, so no test produces this case at the ports. The closest is

@@ -42,8 +42,40 @@ def layout(rng, preamble, payload, mod, pilot_len, spacing):
     return kinds, known, truth
 
 
+def make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx):
+    noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
+    states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
+    return eqv.Burst(stream, kinds, known, mod, states, qidx=qidx, freq=coarse & 0xFFFF)
+
+
+def shared_launch(out_dir, seed=13):
+    """Two clean bursts in capture range, the second launched on the record that carries the
+    last symbol and the end of the first. Both must end found with the carrier locked."""
+    rng = np.random.default_rng(seed)
+    bursts = []
+    for qidx, coarse, residual in ((3, 200, 0.0005), (4, -200, -0.0005)):
+        kinds, known, truth = layout(rng, 64, 64, eqv.MOD_QPSK, 0, 32)
+        count = eqv.LEAD + 2 * len(truth)
+        phase = 0.5 + 2 * np.pi * residual * (np.arange(count) - eqv.LEAD) / 2.0
+        bursts.append(make_burst(rng, eqv.point(np.array(truth)), kinds, known, eqv.MOD_QPSK, coarse, phase,
+                                 20.0, qidx))
+    first, second = bursts
+    rows = eqv.visits(first, idle_after=0, pre_end=63)
+    rows[-1].update(launch=1, qidx=second.qidx, mod=second.mod, payload=len(second.kinds), freq=second.freq,
+                    state=eqv.STATE_TIMING)
+    blank = dict.fromkeys(eqv.FIELDS.split(), 0)
+    rows += [dict(blank, qidx=second.qidx, mod=second.mod, state=eqv.STATE_TIMING) for _ in range(2)]
+    rows += eqv.visits(second, idle_before=0, pre_end=63)[1:]
+    eqv.write_rows(os.path.join(out_dir, "shared_stim.txt"), rows)
+    with open(os.path.join(out_dir, "shared_exp.txt"), "w") as f:
+        for burst in bursts:
+            f.write(f"{burst.qidx} 1 1\n")
+
+
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
-              spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3):
+              spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3, phase0=1.0, ambiguous=False,
+              open_loop=False):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -53,7 +85,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     symbols = eqv.point(np.array(truth))
     count = eqv.LEAD + 2 * len(symbols)
     t = (np.arange(count) - eqv.LEAD) / 2.0
-    phase = 1.0 + 2 * np.pi * residual * t
+    phase = phase0 + 2 * np.pi * residual * t
     if step_at is not None:
         phase = phase + np.where(np.arange(count) >= eqv.LEAD + 2 * step_at - 1, step, 0.0)
 
@@ -63,19 +95,18 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
             if kinds[k] == eqv.KIND_PILOT:
                 phase[eqv.LEAD + 2 * k - 1:eqv.LEAD + 2 * k + 1] += pilot_turn
 
-    noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
-    stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
-    states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
-    burst = eqv.Burst(stream, kinds, known, mod, states, qidx=3, freq=coarse & 0xFFFF)
+    burst = make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx=3)
     rows = eqv.visits(burst, pre_end=preamble - 1)
     eqv.write_rows(os.path.join(out_dir, f"{name}_stim.txt"), rows)
 
     # expected outcome
     fine = residual / 2 * 65536
-    found = abs(coarse + fine) <= CAPTURE_LIMIT
+    found = abs(coarse + fine) <= CAPTURE_LIMIT and not ambiguous
     classes = [IGNORE if kind == eqv.KIND_PREAMBLE else CARE for kind in kinds]
     if pilot_turn is not None:
         classes = [IGNORE if kind != eqv.KIND_DATA else CARE for kind in kinds]
+    if open_loop:
+        classes = [IGNORE] * len(kinds)
 
     # a step is a slip when it rounds to a non-zero multiple of 2 pi / M
     order = {eqv.MOD_QPSK: 4, eqv.MOD_8PSK: 8}[mod]
@@ -100,7 +131,8 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
         for k in range(snap + 1, min(snap + 3, len(kinds))):
             classes[k] = IGNORE
     with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
-        f.write(f"{int(found)} {5 if not found else 0} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
+        reason = 0 if found else (6 if ambiguous else 5)
+        f.write(f"{int(found)} {reason} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
                 f"{kinds.count(eqv.KIND_DATA)} {offset}\n")
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
@@ -109,6 +141,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
+    shared_launch(out_dir)
     make_case(out_dir, "plus2", eqv.MOD_QPSK, 655, 0.001)
     make_case(out_dir, "minus2", eqv.MOD_8PSK, -655, -0.001, seed=4)
     make_case(out_dir, "over", eqv.MOD_QPSK, 819, 0.0005, seed=5)
@@ -126,6 +159,13 @@ def main():
               step=np.pi / 2, seed=11)
     make_case(out_dir, "qslip1", eqv.MOD_QPSK, 100, 0.0, pilot_len=1, spacing=16, step_at=64 + 100,
               step=np.pi / 2, seed=12)
+
+    # open loop: the seed leaves about 15 degrees and the phase drifts 30 more over the preamble, so the
+    # locked preamble sits about 30 degrees off, inside a QPSK sector but past an 8PSK sector edge
+    drift = 30 / 360 / 63
+    start = np.deg2rad(58)
+    make_case(out_dir, "openq", eqv.MOD_QPSK, 100, drift, phase0=start, open_loop=True, seed=14)
+    make_case(out_dir, "open8", eqv.MOD_8PSK, 100, drift, phase0=start, open_loop=True, ambiguous=True, seed=15)
 
 
 if __name__ == "__main__":

@@ -180,16 +180,26 @@ module tb_carrier;
   wire [    `CNR_FRAME_LO_W-1:0] sym_arrival_lo;
   wire [`CNR_ARRIVAL_FRAC_W-1:0] sym_arrival_frac;
 
+  // the open-loop cases hold the phase at its seed, nearly stop the equalizer's adaptation and lock at
+  // once, so the ambiguity sum keeps the stimulus' residual. Their payload keeps that residual, so the
+  // equalizer's freeze flag is not checked there.
+  reg        open_loop = 1'b0;
+  reg [15:0] cr_kp_acq = 16'd1252;
+  reg [15:0] cr_ki_acq = 16'd10681;
+  reg [15:0] cr_kp_trk = 16'd469;
+  reg [15:0] cr_ki_trk = 16'd1602;
+  reg [15:0] cr_lock_thr = 16'd3932;
+
   cnr_carrier #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_cr_kp_acq    (16'd1252),
-      .cfg_cr_ki_acq    (16'd10681),
-      .cfg_cr_kp_trk    (16'd469),
-      .cfg_cr_ki_trk    (16'd1602),
-      .cfg_cr_lock_thr  (16'd3932),
+      .cfg_cr_kp_acq    (cr_kp_acq),
+      .cfg_cr_ki_acq    (cr_ki_acq),
+      .cfg_cr_kp_trk    (cr_kp_trk),
+      .cfg_cr_ki_trk    (cr_ki_trk),
+      .cfg_cr_lock_thr  (cr_lock_thr),
       .cfg_capture_limit(16'd737),
       .tm_valid         (tm_valid),
       .tm_carrier       (tm_carrier),
@@ -266,6 +276,9 @@ module tb_carrier;
   reg                        end_clock;
   integer                    strobes_after_end;
   integer                    record_errors;
+  integer                    end_qidx_log      [0:3];
+  integer                    end_outcome_log   [0:3];
+  integer                    end_clock_log     [0:3];
 
   task automatic fail(input string reason);
     begin
@@ -391,13 +404,18 @@ module tb_carrier;
           strobe_count = strobe_count + 1;
         end
         if (sym_end) begin
+          if (end_count < 4) begin
+            end_qidx_log[end_count]    = {27'd0, sym_end_qidx};
+            end_outcome_log[end_count] = {30'd0, sym_outcome};
+            end_clock_log[end_count]   = {31'd0, sym_clock};
+          end
           end_count   = end_count + 1;
           end_outcome = sym_outcome;
           end_reason  = sym_reason;
           end_slips   = sym_slips;
           end_fine    = sym_fine_freq;
           end_clock   = sym_clock;
-          if (sym_end_qidx != 5'd3 || !sym_tlock || sym_frozen) record_errors = record_errors + 1;
+          if (sym_end_qidx != 5'd3 || !sym_tlock || (sym_frozen && !open_loop)) record_errors = record_errors + 1;
           if (sym_outcome == `CNR_OUT_FOUND && !(sym_strobe && sym_last) && sym_arrival_lo != 16'h0abc) begin
             record_errors = record_errors + 1;
           end
@@ -482,16 +500,68 @@ module tb_carrier;
     end
   endtask
 
+  // the second burst launches on the end record of the first
+  task automatic run_shared_launch;
+    integer fd;
+    integer n;
+    integer b;
+    integer qidx;
+    integer found;
+    integer locked;
+    begin
+      load_rows({dir, "/shared_stim.txt"});
+      row_next = 0;
+      cycle = 0;
+      strobe_count = 0;
+      end_count = 0;
+      running = 1'b1;
+      while (row_next < row_count) @(posedge clk);
+      repeat (96) @(posedge clk);
+
+      fd = $fopen({dir, "/shared_exp.txt"}, "r");
+      if (fd == 0) begin
+        $display("FAIL %s: cannot open expectations", test);
+        $fatal(1);
+      end
+      $display("  shared: %0d strobes, %0d ends", strobe_count, end_count);
+      if (end_count != 2) fail($sformatf("%0d end records, expected 2", end_count));
+      for (b = 0; b < 2; b = b + 1) begin
+        n = $fscanf(fd, "%d %d %d", qidx, found, locked);
+        if (n != 3) fail("expectation line");
+        if (b < end_count) begin
+          $display("  burst %0d: queue index %0d, outcome %0d, carrier lock %0d", b, end_qidx_log[b],
+                   end_outcome_log[b], end_clock_log[b]);
+          if (end_qidx_log[b] != qidx) fail($sformatf("end %0d names queue index %0d", b, end_qidx_log[b]));
+          if ((end_outcome_log[b] == {30'd0, `CNR_OUT_FOUND}) != (found != 0))
+            fail($sformatf("burst %0d outcome %0d", b, end_outcome_log[b]));
+          if (end_clock_log[b] != locked) fail($sformatf("burst %0d carrier lock flag %0d", b, end_clock_log[b]));
+        end
+      end
+      $fclose(fd);
+    end
+  endtask
+
   initial begin
     failures = 0;
     running  = 1'b0;
     tm_valid = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "plus2";
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (test == "openq" || test == "open8") begin
+      open_loop = 1'b1;
+      cfg_lms_mu_train = 4'd15;
+      cfg_lms_mu_dd    = 4'd15;
+      cr_kp_acq   = 16'd0;
+      cr_ki_acq   = 16'd0;
+      cr_kp_trk   = 16'd0;
+      cr_ki_trk   = 16'd0;
+      cr_lock_thr = 16'hffff;
+    end
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    run_case(test);
+    if (test == "shared") run_shared_launch();
+    else run_case(test);
     if (failures == 0) begin
       $display("PASS %s", test);
       $finish;
