@@ -78,6 +78,7 @@ module cnr_acq #(
   wire [        2*C_W*NUM_SEG-1:0] corr;
   wire [                  S_W-1:0] power_tag;
   wire [                  S_W-1:0] power_hold;
+  wire [                  S_W-1:0] power_prior;
   wire [                  E_W-1:0] energy;
   wire [                  T_W-1:0] thresh;
   wire                             pass;
@@ -133,6 +134,8 @@ module cnr_acq #(
   );
 
   cnr_acq_corr #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CAR_W),
       .MAX_PREAMBLE(MAX_PREAMBLE),
       .ETA_ENTRIES (ETA_ENTRIES),
       .HIST_W      (HIST_W),
@@ -145,18 +148,23 @@ module cnr_acq #(
       .E_W         (E_W),
       .T_W         (T_W)
   ) u_corr (
-      .clk           (clk),
-      .cfg_eta       (cfg_eta),
-      .in_samples    (samples),
-      .in_signs      (signs),
-      .in_seg_tag    (seg_tag),
-      .in_seg_hold   (seg_hold),
-      .out_corr      (corr),
-      .out_power_tag (power_tag),
-      .out_power_hold(power_hold),
-      .out_energy    (energy),
-      .out_thresh    (thresh),
-      .out_pass      (pass)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_eta        (cfg_eta),
+      .in_valid       (valid_pipe_reg[2]),
+      .in_carrier     (carrier_pipe_reg[2*`CNR_CAR_W+:CAR_W]),
+      .in_sample_valid(sample_valid_pipe_reg[2]),
+      .in_samples     (samples),
+      .in_signs       (signs),
+      .in_seg_tag     (seg_tag),
+      .in_seg_hold    (seg_hold),
+      .out_corr       (corr),
+      .out_power_tag  (power_tag),
+      .out_power_hold (power_hold),
+      .out_power_prior(power_prior),
+      .out_energy     (energy),
+      .out_thresh     (thresh),
+      .out_pass       (pass)
   );
 
   cnr_acq_track #(
@@ -185,6 +193,7 @@ module cnr_acq #(
       .corr           (corr),
       .power_tag      (power_tag),
       .power_hold     (power_hold),
+      .power_prior    (power_prior),
       .energy         (energy),
       .thresh         (thresh),
       .pass           (pass),

@@ -1,6 +1,8 @@
 `include "cnr_defs.vh"
 
 module cnr_acq_corr #(
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer CAR_W = $clog2(NUM_CARRIERS),
     parameter integer MAX_PREAMBLE = 128,
     parameter integer ETA_ENTRIES = MAX_PREAMBLE / 8 + 1,
     parameter integer HIST_W = 6,
@@ -14,8 +16,14 @@ module cnr_acq_corr #(
     parameter integer T_W = E_W + 3
 ) (
     input wire clk,
+    input wire rst_n,
 
     input wire [`CNR_ETA_W*ETA_ENTRIES-1:0] cfg_eta,
+
+    // stage 3 record
+    input wire                  in_valid,
+    input wire [     CAR_W-1:0] in_carrier,
+    input wire                  in_sample_valid,
 
     // stage 1
     input wire [2*HIST_W*MAX_PREAMBLE-1:0] in_samples,
@@ -29,6 +37,7 @@ module cnr_acq_corr #(
     // stage 9 + LEVELS
     output reg [S_W-1:0] out_power_tag,
     output reg [S_W-1:0] out_power_hold,
+    output reg [S_W-1:0] out_power_prior,
     output reg [E_W-1:0] out_energy,
     output reg [T_W-1:0] out_thresh,
     output reg           out_pass
@@ -42,6 +51,11 @@ module cnr_acq_corr #(
   localparam integer SEG_E_W = SQ_W + 4;
   localparam integer E_HI_W = E_W - `CNR_ETA_W;
   localparam integer CMP_W = (S_W > T_W) ? S_W : T_W;
+
+  // record, stages 4 to 6
+  reg     [                      2:0] valid_pipe_reg;
+  reg     [                      2:0] sample_valid_pipe_reg;
+  reg     [              3*CAR_W-1:0] carrier_pipe_reg;
 
   // stage 2
   reg     [      2*4*A_W*NUM_SEG-1:0] pair_reg;
@@ -71,11 +85,14 @@ module cnr_acq_corr #(
   reg     [              NUM_SEG-1:0] mask_hold_reg;
   wire    [          P_W*NUM_SEG-1:0] power_tag_terms;
   wire    [          P_W*NUM_SEG-1:0] power_hold_terms;
+  wire    [          P_W*NUM_SEG-1:0] prior_power;
+  wire    [          P_W*NUM_SEG-1:0] power_prior_terms;
   wire    [      SEG_E_W*NUM_SEG-1:0] energy_terms;
 
   // stage 6 + LEVELS
   wire    [                  S_W-1:0] power_tag_sum;
   wire    [                  S_W-1:0] power_hold_sum;
+  wire    [                  S_W-1:0] power_prior_sum;
   wire    [                  E_W-1:0] energy_sum;
   reg     [`CNR_ETA_W*(LEVELS+1)-1:0] eta_pipe_reg;
   wire    [           `CNR_ETA_W-1:0] eta_at_sum;
@@ -85,12 +102,14 @@ module cnr_acq_corr #(
   reg     [    `CNR_ETA_W+E_HI_W-1:0] product_hi_reg;
   reg     [                  S_W-1:0] power_tag7_reg;
   reg     [                  S_W-1:0] power_hold7_reg;
+  reg     [                  S_W-1:0] power_prior7_reg;
   reg     [                  E_W-1:0] energy7_reg;
 
   // stage 8 + LEVELS
   reg     [                  T_W-1:0] thresh8_reg;
   reg     [                  S_W-1:0] power_tag8_reg;
   reg     [                  S_W-1:0] power_hold8_reg;
+  reg     [                  S_W-1:0] power_prior8_reg;
   reg     [                  E_W-1:0] energy8_reg;
 
   reg     [           `CNR_ETA_W-1:0] eta_select;
@@ -172,6 +191,7 @@ module cnr_acq_corr #(
 
       assign power_tag_terms[k*P_W+:P_W] = power_reg[k*P_W+:P_W] & {P_W{mask_tag_reg[k]}};
       assign power_hold_terms[k*P_W+:P_W] = power_reg[k*P_W+:P_W] & {P_W{mask_hold_reg[k]}};
+      assign power_prior_terms[k*P_W+:P_W] = prior_power[k*P_W+:P_W] & {P_W{mask_tag_reg[k]}};
       assign energy_terms[k*SEG_E_W+:SEG_E_W] = seg_energy_reg[k*SEG_E_W+:SEG_E_W] & {SEG_E_W{mask_tag_reg[k]}};
     end
 
@@ -212,6 +232,34 @@ module cnr_acq_corr #(
   endgenerate
 
   assign out_corr = corr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe_reg <= 3'b000;
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[1:0], in_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    sample_valid_pipe_reg <= {sample_valid_pipe_reg[1:0], in_sample_valid};
+    carrier_pipe_reg      <= {carrier_pipe_reg[2*CAR_W-1:0], in_carrier};
+  end
+
+  // segment powers of the carrier's previous sample, read at stage 5 and written at stage 6
+  cnr_context_ram #(
+      .WIDTH       (P_W * NUM_SEG),
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_prior (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (valid_pipe_reg[1]),
+      .rd_carrier(carrier_pipe_reg[CAR_W+:CAR_W]),
+      .rd_data   (prior_power),
+      .wr_en     (valid_pipe_reg[2] && sample_valid_pipe_reg[2]),
+      .wr_carrier(carrier_pipe_reg[2*CAR_W+:CAR_W]),
+      .wr_data   (power_reg)
+  );
 
   // threshold factor for the tagged preamble length
   always @(*) begin
@@ -254,6 +302,17 @@ module cnr_acq_corr #(
 
   cnr_acq_sum #(
       .COUNT (NUM_SEG),
+      .IN_W  (P_W),
+      .OUT_W (S_W),
+      .LEVELS(LEVELS)
+  ) u_power_prior (
+      .clk     (clk),
+      .in_data (power_prior_terms),
+      .out_data(power_prior_sum)
+  );
+
+  cnr_acq_sum #(
+      .COUNT (NUM_SEG),
       .IN_W  (SEG_E_W),
       .OUT_W (E_W),
       .LEVELS(LEVELS)
@@ -280,6 +339,7 @@ module cnr_acq_corr #(
     product_hi_reg  <= eta_at_sum * energy_sum[E_W-1:`CNR_ETA_W];
     power_tag7_reg  <= power_tag_sum;
     power_hold7_reg <= power_hold_sum;
+    power_prior7_reg <= power_prior_sum;
     energy7_reg     <= energy_sum;
   end
 
@@ -289,6 +349,7 @@ module cnr_acq_corr #(
         {{(T_W - 19) {1'b0}}, product_lo_reg[31:13]} + {{(T_W - 1) {1'b0}}, |product_lo_reg[12:0]};
     power_tag8_reg <= power_tag7_reg;
     power_hold8_reg <= power_hold7_reg;
+    power_prior8_reg <= power_prior7_reg;
     energy8_reg <= energy7_reg;
   end
 
@@ -297,6 +358,7 @@ module cnr_acq_corr #(
     out_thresh <= thresh8_reg;
     out_power_tag <= power_tag8_reg;
     out_power_hold <= power_hold8_reg;
+    out_power_prior <= power_prior8_reg;
     out_energy <= energy8_reg;
   end
 

@@ -32,6 +32,7 @@ module cnr_acq_track #(
     // stage LATENCY
     input wire [S_W-1:0] power_tag,
     input wire [S_W-1:0] power_hold,
+    input wire [S_W-1:0] power_prior,
     input wire [E_W-1:0] energy,
     input wire [T_W-1:0] thresh,
     input wire           pass,
@@ -75,8 +76,7 @@ module cnr_acq_track #(
   localparam integer W_THRESH = W_PASS + 1;
   localparam integer W_ENERGY = W_THRESH + T_W;
   localparam integer W_BEFORE = W_ENERGY + E_W;
-  localparam integer W_BEFORE_OK = W_BEFORE + S_W;
-  localparam integer W_AFTER = W_BEFORE_OK + 1;
+  localparam integer W_AFTER = W_BEFORE + S_W;
   localparam integer W_AFTER_OK = W_AFTER + S_W;
   localparam integer W_RUNNER = W_AFTER_OK + 1;
   localparam integer W_OLDER = W_RUNNER + S_W;
@@ -138,7 +138,6 @@ module cnr_acq_track #(
   wire                      far;
   wire                      adjacent;
   wire [           S_W-1:0] after_final;
-  wire [           S_W-1:0] before_final;
   wire                      flip;
 
   always @(posedge clk) begin
@@ -293,8 +292,8 @@ module cnr_acq_track #(
       stats_next[W_PASS] = pass;
       stats_next[W_THRESH+:T_W] = thresh;
       stats_next[W_ENERGY+:E_W] = energy;
-      stats_next[W_BEFORE+:S_W] = last1;
-      stats_next[W_BEFORE_OK] = !update_first;
+      // the first candidate's neighbour before the window is the previous sample at this window's length
+      stats_next[W_BEFORE+:S_W] = update_first ? power_prior : last1;
       stats_next[W_AFTER_OK] = 1'b0;
       stats_next[W_RUNNER+:S_W] = older;
     end else begin
@@ -314,8 +313,7 @@ module cnr_acq_track #(
   end
 
   // window end, the neighbour after the last candidate is this visit's power at the held length
-  assign after_final  = stats[W_AFTER_OK] ? stats[W_AFTER+:S_W] : power_hold;
-  assign before_final = stats[W_BEFORE_OK] ? stats[W_BEFORE+:S_W] : after_final;
+  assign after_final = stats[W_AFTER_OK] ? stats[W_AFTER+:S_W] : power_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -335,7 +333,7 @@ module cnr_acq_track #(
     end_thresh   <= stats[W_THRESH+:T_W];
     end_runner   <= runner;
     end_energy   <= stats[W_ENERGY+:E_W];
-    end_before   <= before_final;
+    end_before   <= stats[W_BEFORE+:S_W];
     end_after    <= after_final;
   end
 

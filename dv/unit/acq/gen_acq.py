@@ -150,10 +150,11 @@ def search(carrier, window, shift):
     signs = 1.0 - 2.0 * carrier.preamble
     length = 8 * window.segments
     count = 2 * window.width
-    candidates = window.start + np.arange(count + 1)
+    # candidates -1 .. count, the neighbours on both sides of the window included
+    candidates = window.start - 1 + np.arange(count + 2)
     index = candidates[:, None] + 2 * np.arange(MAX_PREAMBLE)[None, :]
     taps = np.where(index >= 0, hist[np.clip(index, 0, None)], 0)
-    corr = (taps[:, :length] * signs[:length]).reshape(count + 1, window.segments, 8).sum(axis=2)
+    corr = (taps[:, :length] * signs[:length]).reshape(count + 2, window.segments, 8).sum(axis=2)
     corr = np.round(corr.real).astype(np.int64) + 1j * np.round(corr.imag).astype(np.int64)
     power = (corr.real.astype(np.int64) ** 2 + corr.imag.astype(np.int64) ** 2).sum(axis=1)
     energy = (taps[:, :length].real.astype(np.int64) ** 2 + taps[:, :length].imag.astype(np.int64) ** 2).sum(axis=1)
@@ -161,14 +162,14 @@ def search(carrier, window, shift):
     thresh = (eta * 8 * energy + 65535) // 65536
     passed = power >= thresh
 
-    best = 0
-    for j in range(1, count):
+    best = 1
+    for j in range(2, count + 1):
         if (passed[j] and not passed[best]) or (passed[j] == passed[best] and power[j] > power[best]):
             best = j
-    far = [power[j] for j in range(count) if abs(j - best) > 2]
+    far = [power[j] for j in range(1, count + 1) if abs(j - best) > 2]
     runner = max(far) if far else 0
     after = power[best + 1]
-    before = power[best - 1] if best > 0 else after
+    before = power[best - 1]
 
     peak = power[best]
     found = bool(passed[best])
@@ -189,9 +190,9 @@ def search(carrier, window, shift):
     amplitude = math.sqrt(excess / (56.0 * window.segments)) * (1 << shift)
     gain = min(65535.0, 2.0 ** 24 / amplitude)
 
-    return dict(found=found, index=best, peak=int(peak), thresh=int(thresh[best]), runner=int(runner),
+    return dict(found=found, index=best - 1, peak=int(peak), thresh=int(thresh[best]), runner=int(runner),
                 energy=int(energy[best]), before=int(before), after=int(after), frac=frac, freq=freq,
-                gain=gain, passing=int(passed[:count].sum()))
+                gain=gain, passing=int(passed[1:count + 1].sum()))
 
 
 class Scenario:
@@ -313,6 +314,32 @@ def scenario_abutting(rng, frames):
     return scenario, bursts
 
 
+def scenario_edge(rng, frames):
+    """Peaks on a window's first and last candidates, alone and between abutting windows of other lengths."""
+    scenario = Scenario(frames, rng)
+    cases = {
+        # carrier: (windows, bursts, expected peak candidate per window, idle fraction)
+        3: ([Window(40, 8, 8, 0)], [Burst(40.3, 8, 10.0, 0.004, 0.5)], [0], 0.0),
+        4: ([Window(40, 8, 8, 0)], [Burst(39.6, 8, 10.0, -0.006, 1.5)], [0], 0.0),
+        5: ([Window(40, 8, 8, 0)], [Burst(55.3, 8, 10.0, 0.002, 2.5)], [15], 0.0),
+        6: ([Window(40, 32, 4, 0), Window(104, 1, 16, 1)], [Burst(103.6, 16, 10.0, 0.003, 0.7)], [63, 0], 0.0),
+        7: ([Window(60, 1, 4, 2), Window(62, 1, 16, 3), Window(64, 1, 8, 4)],
+            [Burst(61.7, 16, 10.0, -0.004, 4.0)], [1, 0, None], 0.0),
+        8: ([Window(50, 4, 8, 5)], [Burst(49.7, 8, 10.0, 0.005, 3.0)], [0], 0.3),
+    }
+    for number in range(NUM_CARRIERS):
+        windows, bursts, peaks, idle = cases.get(number, ([], [], [], 0.0))
+        mask = valid_mask(rng, frames, idle) if idle else np.ones(frames, dtype=bool)
+        carrier = build_carrier(rng, int(mask.sum()), windows, bursts)
+        for window, peak in zip(windows, peaks):
+            result = search(carrier, window, SHIFT)
+            if peak is not None and (not result["found"] or result["index"] != peak):
+                raise SystemExit("edge scenario: carrier %d window %d peaks at %d, not %d"
+                                 % (number, window.qidx, result["index"], peak))
+        scenario.add(number, carrier, mask)
+    return scenario
+
+
 def scenario_isolation(rng, frames, busy, seed_carrier):
     scenario = Scenario(frames, rng)
     number = 9
@@ -394,7 +421,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--test", required=True,
-                        choices=["random", "bursts", "abutting", "isolation", "throughput", "false_alarm"])
+                        choices=["random", "bursts", "abutting", "edge", "isolation", "throughput", "false_alarm"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--positions", type=int, default=1_000_000)
     args = parser.parse_args()
@@ -417,6 +444,8 @@ def main():
                 raise SystemExit("abutting scenario: model frequency %.5f for %.5f"
                                  % (result["freq"] / 65536.0, burst.freq))
         summary = write_test(out, [scenario])
+    elif args.test == "edge":
+        summary = write_test(out, [scenario_edge(rng, 700)])
     elif args.test == "isolation":
         alone, number = scenario_isolation(rng, 1400, False, 77)
         busy, _ = scenario_isolation(rng, 1400, True, 77)
