@@ -1,0 +1,18 @@
+TARGETS_DIR := dv/targets
+TARGETS_FIGURES := arrival detect false-alarm loss-qpsk loss-8psk capture
+TARGETS_VERILATOR_FLAGS ?=
+TARGETS_RUN = $(PYTHON) $(TARGETS_DIR)/run_targets.py \
+	$(if $(TARGETS_VERILATOR_FLAGS),--verilator-flags='$(TARGETS_VERILATOR_FLAGS)')
+
+.PHONY: targets $(addprefix targets-,$(TARGETS_FIGURES)) $(addprefix test-targets-,$(TARGETS_FIGURES))
+
+# the specification's counts in the simulator, outside CI. SIM_TOP_CMD comes from tools/
+targets: $(addprefix targets-,$(TARGETS_FIGURES))
+
+$(addprefix targets-,$(TARGETS_FIGURES)): targets-%:
+	$(TARGETS_RUN) --build $(BUILD)/tb-sim --tool sim --sim-cmd '$(SIM_TOP_CMD)' \
+		--error-pattern '$(SIM_ERROR_PATTERN)' --full $*
+
+# reduced counts in Verilator, in the test list
+$(addprefix test-targets-,$(TARGETS_FIGURES)): test-targets-%:
+	$(TARGETS_RUN) --build $(BUILD)/tb-verilator $*
