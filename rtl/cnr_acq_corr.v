@@ -21,9 +21,9 @@ module cnr_acq_corr #(
     input wire [`CNR_ETA_W*ETA_ENTRIES-1:0] cfg_eta,
 
     // stage 3 record
-    input wire                  in_valid,
-    input wire [     CAR_W-1:0] in_carrier,
-    input wire                  in_sample_valid,
+    input wire             in_valid,
+    input wire [CAR_W-1:0] in_carrier,
+    input wire             in_sample_valid,
 
     // stage 1
     input wire [2*HIST_W*MAX_PREAMBLE-1:0] in_samples,
@@ -335,12 +335,12 @@ module cnr_acq_corr #(
 
   // threshold eta * 8 * E, split so that no product exceeds 16 x 16
   always @(posedge clk) begin
-    product_lo_reg  <= eta_at_sum * energy_sum[`CNR_ETA_W-1:0];
-    product_hi_reg  <= eta_at_sum * energy_sum[E_W-1:`CNR_ETA_W];
-    power_tag7_reg  <= power_tag_sum;
-    power_hold7_reg <= power_hold_sum;
+    product_lo_reg   <= eta_at_sum * energy_sum[`CNR_ETA_W-1:0];
+    product_hi_reg   <= eta_at_sum * energy_sum[E_W-1:`CNR_ETA_W];
+    power_tag7_reg   <= power_tag_sum;
+    power_hold7_reg  <= power_hold_sum;
     power_prior7_reg <= power_prior_sum;
-    energy7_reg     <= energy_sum;
+    energy7_reg      <= energy_sum;
   end
 
   // rounded up, so that S >= thresh is exactly S * 2^16 >= eta * 8 * E
