@@ -87,18 +87,6 @@ Failing tests
        burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
        model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does
        not explain the whole difference.
-   * - ``test-top-abutting_top``
-     - The directed abutting windows on carrier 2 (64 then 4 symbols wide, preambles of 32 and 64
-       symbols) match the model in arrival, frequency and soft symbols. On carrier 3 the second
-       burst (128-symbol preamble, 1-symbol window after a 64-symbol one) peaks on its window's
-       first candidate. The RTL reports fractional timing 0 there against the model's 45/128, so
-       its arrival is 5/256 symbol off the model's (tolerance 4) and 18 soft values differ by
-       2 LSB. ``test-top-window_edge_top`` shows the same fault without an abutting window.
-   * - ``test-top-window_edge_top``
-     - A peak on the first candidate of a window gets fractional timing 0 in the RTL, while the
-       model takes the parabola through the candidate before the window (carriers 3 and 4, model
-       45/128 for both). A peak on the last candidate, whose neighbour after the window is
-       evaluated, matches the model (carrier 5).
    * - ``test-top-framing_top``
      - Wrong slot indices, idle slots, both counter loads and the realign give the required
        descriptors, gap flags and drop count. After the realign, the sample counter reads one
