@@ -445,11 +445,6 @@ module cnr_tb #(
   longint write_taken_cycle;
   longint read_taken_cycle;
 
-  always @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) write_taken_cycle <= cycle;
-    if (s_axil_arvalid && s_axil_arready) read_taken_cycle <= cycle;
-  end
-
   task automatic write_read(input logic [15:0] addr, input logic [31:0] data,
                             input logic [31:0] mask);
     logic [31:0] first_value;
@@ -489,9 +484,7 @@ module cnr_tb #(
   endtask
 
   // handshake clocks of register requests and of one watched command
-  longint      write_taken_cycle;
   longint      write_taken_stream;
-  longint      read_taken_cycle;
   int          watched_command = -1;
   longint      watched_command_cycle;
   logic [15:0] load_high_written;
