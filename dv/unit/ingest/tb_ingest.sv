@@ -165,7 +165,7 @@ module tb_ingest;
     totals_fd = $fopen({dir, "/ingest_totals.txt"}, "r");
     if (stim_fd == 0 || expect_fd == 0 || totals_fd == 0) begin
       $display("FAIL ingest: vector files missing in %s", dir);
-      $finish(1);
+      $fatal(1);
     end
     void'($fscanf(totals_fd, "%h %h %h\n", expect_records, expect_drops, expect_events));
 
@@ -218,7 +218,7 @@ module tb_ingest;
       $finish(0);
     end else begin
       $display("FAIL ingest: %0d mismatches", errors);
-      $finish(1);
+      $fatal(1);
     end
   end
 

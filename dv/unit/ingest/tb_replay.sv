@@ -238,7 +238,7 @@ module tb_replay;
     expect_fd = $fopen({dir, "/replay_expect.txt"}, "r");
     if (stim_fd == 0 || expect_fd == 0) begin
       $display("FAIL replay: vector files missing in %s", dir);
-      $finish(1);
+      $fatal(1);
     end
 
     repeat (4) @(posedge clk);
@@ -309,7 +309,7 @@ module tb_replay;
       $finish(0);
     end else begin
       $display("FAIL replay: %0d mismatches", errors);
-      $finish(1);
+      $fatal(1);
     end
   end
 
