@@ -193,8 +193,10 @@ module cnr_ingest #(
   assign match = beat_valid_reg && (beat_slot_reg == slot_this);
   assign drop = active && beat_valid_reg && !match;
 
-  // a realigned frame starts a new frame index unless the old count already did
-  assign frame_start = running_reg && (realign_now || (slot_reg == {`CNR_CAR_W{1'b0}}));
+  // a realignment starts a new frame only where its slot wraps past the expected one, so a
+  // stream that kept its alignment keeps its frame index
+  assign frame_start = running_reg && ((slot_reg == {`CNR_CAR_W{1'b0}}) ||
+                                       (realign_now && (beat_slot_reg < slot_reg)));
   assign frame_this = frame_reg + {{(FRAME_W - 1) {1'b0}}, frame_start};
   assign load_apply = load_pending_reg && (frame_start || first_now);
   assign count_this = load_apply ? load_value_reg : count_reg + {{(FRAME_W - 1) {1'b0}}, frame_start};

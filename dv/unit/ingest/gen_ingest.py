@@ -65,7 +65,8 @@ class Ingest:
         slot = slot_in if align else self.slot
         if align:
             self.realign_pending = False
-        start = self.running and (again or self.slot == 0)
+        # a new frame begins where the slot sequence passes slot 0, also at a realignment
+        start = self.running and (self.slot == 0 or (again and slot_in < self.slot))
         self.frame = (self.frame + int(start)) & MASK48
         if self.load_pending and (start or first):
             self.count = self.load_value
@@ -114,6 +115,8 @@ def main():
     lead = 13
     slip_at = lead + 90 * NUM + 5
     realign_at = slip_at + 3 * NUM + 9
+    # a second realignment while the stream keeps its alignment
+    realign_kept_at = lead + 120 * NUM + 11
     shift_changes = (lead + 150 * NUM, lead + 190 * NUM)
     source_slot = 5
     rows = []
@@ -131,7 +134,7 @@ def main():
             user = (slot_src + 9) % NUM
         if present and t == lead + 60 * NUM + 20:
             user = NUM + 3
-        realign = int(t == realign_at)
+        realign = int(t in (realign_at, realign_kept_at))
         load = int(t in (lead + 20 * NUM + 7, lead + 50 * NUM, lead + 50 * NUM + 3))
         load_value = {lead + 20 * NUM + 7: 1_000_000_000_000,
                       lead + 50 * NUM: 77,
