@@ -23,6 +23,8 @@ module cnr_bc_intake #(
 
     // allocation at the handshake
     output wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
+    output wire                              taken_valid,
+    output wire [                CIDX_W-1:0] taken_carrier,
 
     // verdict
     output wire                    vrd_valid,
@@ -88,6 +90,8 @@ module cnr_bc_intake #(
   wire accept_range = accept && !cmd_in_range;
 
   assign s_axis_cmd_tready = cmd_ready;
+  assign taken_valid = i1_valid_reg;
+  assign taken_carrier = i1_carrier_reg;
   assign stat_cmd = stat_cmd_reg;
 
   genvar g;

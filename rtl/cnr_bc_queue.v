@@ -18,6 +18,8 @@ module cnr_bc_queue #(
 
     // intake
     input  wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
+    input  wire                              taken_valid,
+    input  wire [                CIDX_W-1:0] taken_carrier,
     input  wire                              vrd_valid,
     input  wire [                CIDX_W-1:0] vrd_carrier,
     input  wire [                   QBITS:0] vrd_ptr,
@@ -173,6 +175,16 @@ module cnr_bc_queue #(
     end
   endgenerate
 
+  // a flush or realign request reaches the queue the cycle after it takes effect, so the
+  // command taken in that cycle is left out of it
+  wire [NUM_CARRIERS-1:0] taken_here;
+
+  generate
+    for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_taken
+      assign taken_here[g] = taken_valid && (taken_carrier == g[CIDX_W-1:0]);
+    end
+  endgenerate
+
   // an entry from the verdict pointer up to the intake pointer still waits for its verdict
   function pending;
     input [QBITS-1:0] qidx;
@@ -282,12 +294,13 @@ module cnr_bc_queue #(
           report_ptr_reg[c] <= report_ptr_reg[c] + 1'b1;
         end
         if (flush_mask[c]) begin
-          demod_ptr_reg[c] <= intake_ptr[c];
+          demod_ptr_reg[c] <= intake_ptr[c] - {{(PTR_W - 1) {1'b0}}, taken_here[c]};
           open_ptr_reg[c] <= window_tail_reg[c];
           eval_ptr_reg[c] <= window_tail_reg[c];
           flush_realign_reg[c] <= realign_event;
           flush_count_reg[c] <= intake_ptr[c] - report_ptr_reg[c] -
-              {{(PTR_W - 1) {1'b0}}, grant_valid && (grant_carrier == c[CIDX_W-1:0])};
+              {{(PTR_W - 1) {1'b0}}, grant_valid && (grant_carrier == c[CIDX_W-1:0])} -
+              {{(PTR_W - 1) {1'b0}}, taken_here[c]};
         end else begin
           if (window_push && (vrd_carrier == c[CIDX_W-1:0])) begin
             window_tail_reg[c] <= window_tail_reg[c] + 1'b1;

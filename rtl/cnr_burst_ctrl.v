@@ -154,6 +154,8 @@ module cnr_burst_ctrl #(
   wire [NUM_CARRIERS*PTR_W-1:0] intake_ptr_flat;
   wire [NUM_CARRIERS-1:0] queue_full;
   wire [NUM_CARRIERS-1:0] flush_mask;
+  wire taken_valid;
+  wire [CIDX_W-1:0] taken_carrier;
 
   // intake and validation
   wire vrd_valid;
@@ -200,6 +202,8 @@ module cnr_burst_ctrl #(
       .queue_full       (queue_full),
       .stat_cmd         (stat_cmd),
       .intake_ptr_flat  (intake_ptr_flat),
+      .taken_valid      (taken_valid),
+      .taken_carrier    (taken_carrier),
       .vrd_valid        (vrd_valid),
       .vrd_carrier      (vrd_carrier),
       .vrd_ptr          (vrd_ptr),
@@ -397,6 +401,8 @@ module cnr_burst_ctrl #(
       .queue_full         (queue_full),
       .carrier_busy       (carrier_busy),
       .intake_ptr_flat    (intake_ptr_flat),
+      .taken_valid        (taken_valid),
+      .taken_carrier      (taken_carrier),
       .vrd_valid          (vrd_valid),
       .vrd_carrier        (vrd_carrier),
       .vrd_ptr            (vrd_ptr),
