@@ -128,7 +128,9 @@ module cnr_bc_release #(
   end
 
   reg out_valid_reg;
-  wire can_issue = !out_valid_reg || rel_ready;
+  // a descriptor is read out only once descriptor assembly is empty, so every descriptor that
+  // is not yet offered at the port still sits in its queue entry for a flush to reach
+  wire can_issue = !out_valid_reg && rel_ready;
   wire [REQ_W-1:0] pick = found_upper ? pick_upper : pick_any;
   wire issue = can_issue && (|request);
   wire pick_range = (pick == RANGE_INDEX);

@@ -76,8 +76,9 @@ module cnr_output_desc (
   reg                            stat_aborted_reg;
   reg                            stat_overflow_reg;
 
+  // ready only while empty, so that no descriptor waits here behind the one at the port
   assign rel_ready = rst_n && fifo_in_ready &&
-      ({1'b0, fifo_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg} < DEPTH[3:0]);
+      ({1'b0, fifo_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg} == 4'd0);
   assign rel_take = rel_valid && rel_ready;
 
   // every field but the arrival time
