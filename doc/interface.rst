@@ -260,13 +260,16 @@ table write and a command for that carrier   a write while the carrier has an un
                                              the command is accepted as usual
 flush and a command for the same carrier     a command accepted in the cycle of the flush or later is not
 in one cycle                                 flushed
-flush and a burst's last symbol              a burst whose tlast beat is already in the soft buffer is not
-                                             cut, it ends found
 realign and a window being searched          the window ends aborted (REALIGN), even if a peak was found
 flush or realign and a window with an        every window accepted before the flush cycle and not yet
 outcome                                      released ends aborted with FLUSH (or REALIGN), and the later
-                                             of two such requests gives the reason. A launched burst still
-                                             delivers its soft symbols or abort beat before its descriptor
+                                             of two such requests gives the reason. The one exception is
+                                             the next row. A launched burst still delivers its soft
+                                             symbols or abort beat before its descriptor
+flush or realign and a burst's last symbol   a found burst whose tlast beat is in the soft buffer and not
+                                             yet sent when the request takes effect is not cut, it ends
+                                             found. A later request that finds its tlast sent and its
+                                             descriptor not released ends it aborted like any other window
 two windows ending in one clock              acquisition estimates are pipelined, each window keeps its own
                                              results
 descriptors of several carriers ready        released round robin, order between carriers is free

@@ -145,6 +145,7 @@ module cnr_bc_queue #(
   localparam integer FIRST_W = F_LATE + 1;
 
   integer c;
+  integer e;
   genvar g;
 
   // queue pointers, in command order per carrier
@@ -163,6 +164,11 @@ module cnr_bc_queue #(
   reg [2:0] pre_reg[0:ENTRIES-1];
   reg [1:0] post_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] gap_reg;
+
+  // a found burst whose tlast beat waits in the soft buffer, and an entry cut by a flush or
+  // realign since it was taken, which a burst waiting for its tlast never is
+  reg [ENTRIES-1:0] tail_found_reg;
+  reg [ENTRIES-1:0] cut_reg;
 
   generate
     for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_carrier
@@ -250,6 +256,7 @@ module cnr_bc_queue #(
       wire [2:0] pre = pre_reg[addr];
       wire [1:0] post = post_reg[addr];
       wire flushed = (flush_count_reg[g] != {PTR_W{1'b0}});
+      wire cut = flushed && cut_reg[addr];
       wire searched = !waiting && (post == POST_NONE);
       wire unfinished = searched && (pre <= PRE_FOUND);
       wire done = !waiting && ((post == POST_RETIRED) || (searched && (pre >= PRE_INTAKE)));
@@ -258,14 +265,14 @@ module cnr_bc_queue #(
       wire retired = !waiting && (post == POST_RETIRED);
       assign report_qidx_flat[g*QBITS+:QBITS] = report_ptr_reg[g][QBITS-1:0];
       assign head_ready[g] = (report_ptr_reg[g] != demod_ptr_reg[g]) &&
-          (done || (flushed && unfinished));
-      assign head_outcome_flat[g*`CNR_OUT_W+:`CNR_OUT_W] = ((no_peak || overlap) && !flushed) ?
+          (done || (cut && unfinished));
+      assign head_outcome_flat[g*`CNR_OUT_W+:`CNR_OUT_W] = ((no_peak || overlap) && !cut) ?
           `CNR_OUT_MISSED : `CNR_OUT_ABORTED;
-      assign head_reason_flat[g*`CNR_RSN_W+:`CNR_RSN_W] = flushed ?
+      assign head_reason_flat[g*`CNR_RSN_W+:`CNR_RSN_W] = cut ?
           (flush_realign_reg[g] ? `CNR_RSN_REALIGN : `CNR_RSN_FLUSH) :
           no_peak ? `CNR_RSN_NO_PEAK : overlap ? `CNR_RSN_OVERLAP : `CNR_RSN_LATE;
-      assign head_reason_ram[g] = !flushed && searched && (pre == PRE_INTAKE);
-      assign head_status_outcome[g] = !flushed && retired;
+      assign head_reason_ram[g] = !cut && searched && (pre == PRE_INTAKE);
+      assign head_status_outcome[g] = !cut && retired;
       assign head_status_ok[g] = retired;
       assign head_acq_ok[g] = retired || (searched && ((pre == PRE_FOUND) || (pre >= PRE_NO_PEAK)));
       assign head_gap[g] = gap_reg[addr];
@@ -459,6 +466,33 @@ module cnr_bc_queue #(
     end
     if (ret_tail_hit) begin
       post_reg[ret_addr] <= POST_RETIRED;
+    end
+  end
+
+  wire [QBITS-1:0] taken_qidx = intake_ptr[taken_carrier][QBITS-1:0] - 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_found_reg <= {ENTRIES{1'b0}};
+      cut_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (vrd_valid) begin
+        tail_found_reg[vrd_addr] <= 1'b0;
+      end
+      if (ret_status_hit) begin
+        tail_found_reg[ret_addr] <= (ret_outcome == `CNR_OUT_FOUND);
+      end
+      if (ret_tail_hit) begin
+        tail_found_reg[ret_addr] <= 1'b0;
+      end
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (flush_mask[e>>QBITS] && !tail_found_reg[e]) begin
+          cut_reg[e] <= 1'b1;
+        end
+      end
+      if (taken_valid) begin
+        cut_reg[{taken_carrier, taken_qidx}] <= 1'b0;
+      end
     end
   end
 
