@@ -224,6 +224,7 @@ module tb_bc;
     int exp_reason;
     bit final_known;
     bit need_tlast;
+    bit status_in;
     bit flushed;
     bit opened;
     bit started;
@@ -682,6 +683,7 @@ module tb_bc;
             if (wins[r.id].flushed) finalize(r.id, 0, 0);
             else finalize(r.id, r.outcome, r.reason);
             wins[r.id].need_tlast = (r.outcome == `CNR_OUT_FOUND);
+            wins[r.id].status_in = 1;
           end else begin
             wins[r.id].need_tlast = 0;
           end
@@ -753,14 +755,21 @@ module tb_bc;
 
   task automatic flush(input bit all, input int car, input bit realign);
     @(posedge clk);
+    request(all, car, realign, wins.size());
+  endtask
+
+  // flush or realign every window before the given one, in the model and at the ports
+  task automatic request(input bit all, input int car, input bit realign, input int newest);
     for (int c = 0; c < N; c++) begin
       if (realign || all || c == car) begin
         foreach (unreported[c][i]) begin
-          id_flush(unreported[c][i], realign);
+          if (unreported[c][i] < newest) id_flush(unreported[c][i], realign);
         end
-        wait_open[c].delete();
-        opened_list[c].delete();
-        demod_list[c].delete();
+        while (wait_open[c].size() != 0 && wait_open[c][0] < newest) void'(wait_open[c].pop_front());
+        while (opened_list[c].size() != 0 && opened_list[c][0] < newest)
+          void'(opened_list[c].pop_front());
+        while (demod_list[c].size() != 0 && demod_list[c][0] < newest)
+          void'(demod_list[c].pop_front());
         armed[c] = 0;
         if (active_burst[c] >= 0) want_abort[c] = 1;
       end
@@ -775,6 +784,8 @@ module tb_bc;
   endtask
 
   function automatic void id_flush(input int id, input bit realign);
+    // a found burst that waits only for its tlast report is not cut
+    if (wins[id].status_in && wins[id].need_tlast && !wins[id].flushed) return;
     wins[id].flushed = 1;
     wins[id].final_known = 0;
     finalize(id, `CNR_OUT_ABORTED, realign ? `CNR_RSN_REALIGN : `CNR_RSN_FLUSH);
@@ -991,6 +1002,51 @@ module tb_bc;
     send_simple(14, 3000, 2, 10, 1, 0, id);
     wait_frames(10);
     flush(0, 0, 1);
+    drain(3000);
+    finish_test();
+    total_errors += errors;
+
+    // flush and realign meeting a missed window that waits for release, a found burst that
+    // waits for its tlast report, and a command taken the cycle before the request arrives
+    begin_test("flush_meeting");
+    rel_stall = 1'b1;
+    wait_frames(2);
+    send_simple(1, 40, 2, 10, 0, 0, id);
+    send_simple(1, 60, 2, 10, 0, 0, id);
+    wait_frames(60 + 4 + 2 * MP + 20);
+    if (!wins[id].final_known) fail("second missed window has no outcome before the flush");
+    flush(0, 1, 0);
+    wait_frames(5);
+    flush(0, 0, 1);
+    wait_frames(5);
+    rel_stall = 1'b0;
+    hold_tlast = 1'b1;
+    test_base = longint'(frame_index);
+    send_simple(2, 40, 2, 10, 1, 0, id);
+    begin
+      int limit;
+      limit = 0;
+      while (!wins[id].status_in && limit < (40 + D + 200) * N) begin
+        @(posedge clk);
+        limit++;
+      end
+      if (!wins[id].status_in) fail("found burst has no status report");
+    end
+    flush(0, 2, 0);
+    wait_frames(5);
+    hold_tlast = 1'b0;
+    test_base = longint'(frame_index);
+    send_simple(3, 200, 2, 10, 1, 0, id);
+    begin
+      int newest;
+      newest = wins.size();
+      fork
+        send_simple(3, 260, 2, 10, 1, 0, id);
+      join_none
+      do @(posedge clk); while (!(s_axis_cmd_tvalid && s_axis_cmd_tready));
+      request(0, 3, 0, newest);
+      wait fork;
+    end
     drain(3000);
     finish_test();
     total_errors += errors;
