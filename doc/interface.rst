@@ -78,7 +78,8 @@ expected slot then receives a zero sample, and the gap flag is set in the descri
 that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
 takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
 every carrier ends aborted with reason REALIGN (14). A flush through the registers ends the unreported windows
-of its carrier, or of every carrier, aborted with reason FLUSH (13).
+of its carrier, or of every carrier, aborted with reason FLUSH (13). A flush takes effect in the apply cycle of
+its CONTROL write, and a realignment in the cycle after the beat that it aligns to.
 
 Commands
 --------
@@ -195,6 +196,10 @@ Descriptors
 
 Every window ends in exactly one descriptor. Per carrier, descriptors leave in command order, and the
 descriptor of a found burst follows its ``tlast`` beat. Across carriers the order is free.
+
+A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
+released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
+the only one released, and every later window still has its outcome open to a flush or realignment.
 
 ============ ========= ==============================================================================
 Bits         Field     Meaning
