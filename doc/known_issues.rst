@@ -56,28 +56,6 @@ Failing tests
        model takes the parabola through the candidate before the window (carriers 3 and 4, model
        45/128 for both). A peak on the last candidate, whose neighbour after the window is
        evaluated, matches the model (carrier 5).
-   * - ``test-top-framing_top``
-     - Wrong slot indices, idle slots, both counter loads and the realign give the required
-       descriptors, gap flags and drop count. After the realign, the sample counter reads one
-       more than the frame count (4312 against 4311), although the stream kept its alignment,
-       and burst 902, commanded after the realign, reports arrival 627261 against 627135 in the
-       model and 627136 in the truth (1/256 symbol), one frame late.
-   * - ``test-top-realign_meeting_top``
-     - Windows 2002, 2003, 2101 and 2102 end missed while the descriptor sink is stalled and
-       wait behind 2001 for release. A flush of their carrier and a realign do not change them,
-       and they are sent missed (NO_PEAK) instead of aborted with the reason of the later
-       request. The window searched at the realign ends REALIGN as required, and so does burst
-       2201, whose soft symbols were all sent before the realign. Bursts 302 and 2104, commanded
-       after the realign, report arrivals one frame late, as in ``test-top-framing_top``.
-   * - ``test-top-flush_meeting_top``
-     - Burst 502, accepted in the apply cycle of a flush of carrier 5, is flushed (aborted FLUSH
-       with no soft symbols) instead of found. Burst 1401, whose last symbol has waited in the
-       stalled soft buffer for about 70 frames at the flush of carrier 14, sends all 40 beats
-       with ``tlast`` but reports aborted FLUSH instead of found. Window 601, accepted the cycle
-       before the flush, ends FLUSH as required. Note that doc/interface.rst gives two outcomes
-       for burst 1401: the row on a burst's last symbol says it ends found, while the row on a
-       window with an outcome ends every window not yet released aborted. The test follows the
-       row that names the case.
    * - ``test-top-queue_min_lead_top``, ``test-top-queue_max_lead_top``
      - Shortest bursts (32-symbol preamble, 1 data symbol, 4-symbol guard) every 74 frames on four
        carriers: 92 of 96 end missed with reason TIMING, where the model finds all 96. Only the last burst
