@@ -77,7 +77,8 @@ A beat whose ``tuser`` differs from the expected slot is dropped and counted in 
 expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
 that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
 takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
-every carrier ends aborted with reason REALIGN (14). A flush through the registers ends the unreported windows
+every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
+expected slot or the expected slot is 0, so a stream that kept its alignment keeps its frame index. A flush through the registers ends the unreported windows
 of its carrier, or of every carrier, aborted with reason FLUSH (13). A flush takes effect in the apply cycle of
 its CONTROL write, and a realignment in the cycle after the beat that it aligns to.
 

@@ -107,7 +107,10 @@ Missing features and weaknesses
      - Bounded model checking reaches depth 16, 13 cycles after reset at 4 carriers, which covers intake,
        validation and early flushes but no launched burst. The unbounded proof did not finish within 20
        minutes. The same properties run as assertions under random stimulus (6 seeds of 400,000 cycles) and in
-       every simulation of burst control.
+       every simulation of burst control. Burst control now reads a descriptor out only while the release
+       sink is ready, but the sink of the liveness task in dv/formal/bc is forced ready only after a
+       descriptor has waited two cycles, so that task can hold every descriptor back and break its age
+       bound. It needs a sink that is ready within a bound by itself, and it was not run.
    * - Clock margin (``make synth``, ``make synth-units``)
      - The whole block meets 600 MHz at the slow corner with 63 ps to spare by the layout estimate of
        synthesis, on the timing unit's Gardner error times Ki. Units synthesized alone have less: the timing
