@@ -77,8 +77,10 @@ A beat whose ``tuser`` differs from the expected slot is dropped and counted in 
 expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
 that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
 takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
-every carrier ends aborted with reason REALIGN (14). A flush through the registers ends the unreported windows
-of its carrier, or of every carrier, aborted with reason FLUSH (13).
+every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
+expected slot or the expected slot is 0, so a stream that kept its alignment keeps its frame index. A flush through the registers ends the unreported windows
+of its carrier, or of every carrier, aborted with reason FLUSH (13). A flush takes effect in the apply cycle of
+its CONTROL write, and a realignment in the cycle after the beat that it aligns to.
 
 Commands
 --------
@@ -196,6 +198,10 @@ Descriptors
 Every window ends in exactly one descriptor. Per carrier, descriptors leave in command order, and the
 descriptor of a found burst follows its ``tlast`` beat. Across carriers the order is free.
 
+A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
+released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
+the only one released, and every later window still has its outcome open to a flush or realignment.
+
 ============ ========= ==============================================================================
 Bits         Field     Meaning
 ============ ========= ==============================================================================
@@ -260,13 +266,16 @@ table write and a command for that carrier   a write while the carrier has an un
                                              the command is accepted as usual
 flush and a command for the same carrier     a command accepted in the cycle of the flush or later is not
 in one cycle                                 flushed
-flush and a burst's last symbol              a burst whose tlast beat is already in the soft buffer is not
-                                             cut, it ends found
 realign and a window being searched          the window ends aborted (REALIGN), even if a peak was found
 flush or realign and a window with an        every window accepted before the flush cycle and not yet
 outcome                                      released ends aborted with FLUSH (or REALIGN), and the later
-                                             of two such requests gives the reason. A launched burst still
-                                             delivers its soft symbols or abort beat before its descriptor
+                                             of two such requests gives the reason. The one exception is
+                                             the next row. A launched burst still delivers its soft
+                                             symbols or abort beat before its descriptor
+flush or realign and a burst's last symbol   a found burst whose tlast beat is in the soft buffer and not
+                                             yet sent when the request takes effect is not cut, it ends
+                                             found. A later request that finds its tlast sent and its
+                                             descriptor not released ends it aborted like any other window
 two windows ending in one clock              acquisition estimates are pipelined, each window keeps its own
                                              results
 descriptors of several carriers ready        released round robin, order between carriers is free

@@ -102,28 +102,6 @@ Failing tests
        burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
        model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does
        not explain the whole difference.
-   * - ``test-top-framing_top``
-     - Wrong slot indices, idle slots, both counter loads and the realign give the required
-       descriptors, gap flags and drop count. After the realign, the sample counter reads one
-       more than the frame count (4312 against 4311), although the stream kept its alignment,
-       and burst 902, commanded after the realign, reports arrival 627261 against 627135 in the
-       model and 627136 in the truth (1/256 symbol), one frame late.
-   * - ``test-top-realign_meeting_top``
-     - Windows 2002, 2003, 2101 and 2102 end missed while the descriptor sink is stalled and
-       wait behind 2001 for release. A flush of their carrier and a realign do not change them,
-       and they are sent missed (NO_PEAK) instead of aborted with the reason of the later
-       request. The window searched at the realign ends REALIGN as required, and so does burst
-       2201, whose soft symbols were all sent before the realign. Bursts 302 and 2104, commanded
-       after the realign, report arrivals one frame late, as in ``test-top-framing_top``.
-   * - ``test-top-flush_meeting_top``
-     - Burst 502, accepted in the apply cycle of a flush of carrier 5, is flushed (aborted FLUSH
-       with no soft symbols) instead of found. Burst 1401, whose last symbol has waited in the
-       stalled soft buffer for about 70 frames at the flush of carrier 14, sends all 40 beats
-       with ``tlast`` but reports aborted FLUSH instead of found. Window 601, accepted the cycle
-       before the flush, ends FLUSH as required. Note that doc/interface.rst gives two outcomes
-       for burst 1401: the row on a burst's last symbol says it ends found, while the row on a
-       window with an outcome ends every window not yet released aborted. The test follows the
-       row that names the case.
    * - ``test-top-queue_min_lead_top``, ``test-top-queue_max_lead_top``
      - Shortest bursts (32-symbol preamble, 1 data symbol, 4-symbol guard) every 74 frames on four
        carriers: all 96 are found with their data symbol and ``tlast``, and 95 match the model. The last burst
@@ -185,7 +163,10 @@ Missing features and weaknesses
        at depth 6 fails its induction step on a state that reset cannot reach, and PDR was undecided after
        9 minutes 30 seconds (20 minutes with fair lanes). The window bound (96 cycles in the harness build) is
        checked only under random stimulus, where the longest time seen was 70 cycles. The same properties
-       run as assertions under random stimulus and in every top-level test.
+       run as assertions under random stimulus and in every top-level test. The ``live`` task of ``dv/formal/bc``, which ``make
+       formal-bc`` does not run, forces its descriptor sink ready only after a descriptor has waited two
+       cycles. Burst control now releases a descriptor only while descriptor assembly is empty, so that task
+       needs a sink that is ready within a bound by itself. It was not run.
    * - Counter load at a command handshake
      - Burst control converts a command's start with the counter offset of the cycle after the handshake, not
        of the handshake cycle that doc/interface.rst names. When a counter load takes effect in that cycle, the
