@@ -142,7 +142,7 @@ module tb_mf;
     rolloff_fd = $fopen({dir, "/mf_rolloff.txt"}, "r");
     if (stim_fd == 0 || expect_fd == 0 || rolloff_fd == 0) begin
       $display("FAIL mf: vector files missing in %s", dir);
-      $finish(1);
+      $fatal(1);
     end
     void'($fscanf(rolloff_fd, "%h\n", cfg_rolloff));
 
@@ -188,7 +188,7 @@ module tb_mf;
       $finish(0);
     end else begin
       $display("FAIL mf: %0d mismatches", errors);
-      $finish(1);
+      $fatal(1);
     end
   end
 

@@ -909,7 +909,7 @@ module tb_output;
       end
       default: begin
         $display("FAIL %s: unknown test", test_name);
-        $finish(1);
+        $fatal(1);
       end
     endcase
 
