@@ -216,7 +216,7 @@ module cnr_window_sva #(
   wire p_desc_quiet = !(desc_fire && desc_count == '0) || (!desc_found && desc_erasures == '0);
   wire p_abort_beat = !(soft_fire && soft_abort) ||
       (m_axis_soft_tlast && !soft_erasure && m_axis_soft_tdata == '0);
-  wire p_soft_carrier = !m_axis_soft_tvalid || (soft_carrier < `CNR_CAR_W'(NUM_CARRIERS));
+  wire p_soft_carrier = !m_axis_soft_tvalid || ({1'b0, soft_carrier} < (`CNR_CAR_W + 1)'(NUM_CARRIERS));
   wire p_window_bound = (BOUND == 0) || !late;
 
   logic streams_owned;
