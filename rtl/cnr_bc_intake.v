@@ -145,6 +145,7 @@ module cnr_bc_intake #(
   reg [PTR_W-1:0] i1_ptr_reg;
   reg [`CNR_CMD_W-1:0] i1_cmd_reg;
   reg i1_disabled_reg;
+  reg [`CNR_FRAME_W-1:0] i1_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -160,6 +161,7 @@ module cnr_bc_intake #(
       i1_ptr_reg <= intake_ptr_reg[cmd_cidx];
       i1_cmd_reg <= s_axis_cmd_tdata;
       i1_disabled_reg <= !cfg_enable[cmd_cidx];
+      i1_offset_reg <= counter_offset;
     end
   end
 
@@ -183,10 +185,10 @@ module cnr_bc_intake #(
       i1_bad_pilot_len || i1_bad_payload || i1_bad_space;
 
   // start on the internal index, low half
-  wire [HALF_W:0] i1_start_low = {1'b0, i1_start[HALF_W-1:0]} - {1'b0, counter_offset[HALF_W-1:0]};
+  // the offset is taken at the handshake because a counter load can change it in the next cycle
+  wire [HALF_W:0] i1_start_low = {1'b0, i1_start[HALF_W-1:0]} - {1'b0, i1_offset_reg[HALF_W-1:0]};
 
-  // stage 2: high half of the start and low half of the lead, on offset and frame index taken in
-  // stage 1
+  // stage 2: high half of the start and low half of the lead, on the frame index taken in stage 1
   reg i2_valid_reg;
   reg [CIDX_W-1:0] i2_carrier_reg;
   reg [PTR_W-1:0] i2_ptr_reg;
@@ -220,7 +222,7 @@ module cnr_bc_intake #(
       i2_field_bad_reg <= i1_field_bad;
       i2_disabled_reg <= i1_disabled_reg;
       i2_start_low_reg <= i1_start_low;
-      i2_offset_high_reg <= counter_offset[`CNR_FRAME_W-1:HALF_W];
+      i2_offset_high_reg <= i1_offset_reg[`CNR_FRAME_W-1:HALF_W];
       i2_frame_low_reg <= frame_index[HALF_W-1:0];
       i2_frame_high_reg <= frame_index[`CNR_FRAME_W-1:HALF_W];
     end

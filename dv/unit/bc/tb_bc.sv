@@ -342,12 +342,14 @@ module tb_bc;
   logic [`CNR_CMD_W-1:0] cmd_words[$];
   int cmd_pushed;
   int cmd_done;
+  logic [`CNR_FRAME_W-1:0] cmd_offset[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s_axis_cmd_tvalid <= 1'b0;
     end else begin
       if (s_axis_cmd_tvalid && s_axis_cmd_tready) begin
+        cmd_offset[cmd_done] = counter_offset;
         cmd_done++;
         void'(cmd_words.pop_front());
       end
@@ -396,7 +398,8 @@ module tb_bc;
     end
     if (wait_count > max_wait) max_wait = wait_count;
     x.start_cmd = word[55:8];
-    x.s_int = (x.start_cmd - counter_offset) & 48'hFFFF_FFFF_FFFF;
+    x.s_int = (x.start_cmd - cmd_offset[ticket]) & 48'hFFFF_FFFF_FFFF;
+    cmd_offset.delete(ticket);
     id = wins.size();
     if (car >= N) begin
       range_tags.push_back(x.tag);
@@ -848,6 +851,7 @@ module tb_bc;
 
   int id;
   int total_errors;
+  int load_steps[3] = '{3, -4, 1};
 
   initial begin
     rst_n = 1'b0;
@@ -1060,6 +1064,20 @@ module tb_bc;
     send_simple(15, 200, 2, 10, 1, 1, id);
     wait_frames(20);
     counter_offset = counter_offset - 48'd300000;
+    drain(3000);
+    finish_test();
+    total_errors += errors;
+
+    // counter load that takes effect in the cycle after a command's handshake
+    begin_test("counter_load_handshake");
+    foreach (load_steps[i]) begin
+      fork
+        send_simple(4 + i, 120 + 40 * i, 2, 10, 1, 0, id);
+      join_none
+      do @(posedge clk); while (!(s_axis_cmd_tvalid && s_axis_cmd_tready));
+      counter_offset <= counter_offset + 48'(load_steps[i]);
+      wait fork;
+    end
     drain(3000);
     finish_test();
     total_errors += errors;
