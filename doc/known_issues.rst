@@ -167,12 +167,6 @@ Missing features and weaknesses
        formal-bc`` does not run, forces its descriptor sink ready only after a descriptor has waited two
        cycles. Burst control now releases a descriptor only while descriptor assembly is empty, so that task
        needs a sink that is ready within a bound by itself. It was not run.
-   * - Counter load at a command handshake
-     - Burst control converts a command's start with the counter offset of the cycle after the handshake, not
-       of the handshake cycle that doc/interface.rst names. When a counter load takes effect in that cycle, the
-       window moves by the change of the offset. A check of the converted start in the random harness runs of
-       ``dv/formal/bc_out`` (seed 1, 400,000 cycles, loads of -4 to 3 frames) saw 27 such commands. No project
-       test covers it yet.
    * - Layout of the output unit (``make pnr``)
      - The router leaves 412 violations, nearly all on M4 at the pins of 15 of the 24 ``fakeregfile_128x64``
        macros (soft ring and end records), so extraction refuses the layout and no routed slack is reported.
