@@ -15,14 +15,12 @@ Missed targets
    * - Target
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make targets-detect``)
-     - The RTL finds 72.2 % of 1,000 bursts (Wilson interval 69.3 to 74.9 %) against 99 %. The reference model
-       finds 70.8 % of the same bursts (before the carrier lock metric was capped as the RTL caps it) and 76.0 % of its own (``make test-model-detect-32``). 64- and 128-symbol
-       preambles reach 99.5 % and 99.6 % in the RTL. A second run on other bursts (``--seed 202``) gave 70.5 %,
-       99.3 % and 99.8 %. The misses are broken down below. These runs predate the end-of-preamble rule in
-       doc/units.rst. With that rule the reference model finds 89.3 % of 32-symbol preambles and all 64- and
-       128-symbol ones (300 bursts each, ``make test-model-detect-32``, ``-64``, ``-128``), and over 1,000
-       bursts (``make model-handoff``) its detector alone loses 7.2 % and the timing and training tests 2.4 %,
-       so no end-of-preamble rule can bring 32-symbol preambles to 99 % with the reset ETA table.
+     - The RTL finds 91.1 % of 1,000 bursts (Wilson interval 89.2 to 92.7 %) against 99 %, with the
+       end-of-preamble rule of doc/units.rst. The reference model finds 92.0 % of the same bursts and 89.3 % of
+       its own (``make test-model-detect-32``). 64- and 128-symbol preambles reach 99.7 % in the RTL. Before
+       that rule the RTL found 72.2 % and 70.5 % in two runs. The misses are broken down below. The detector
+       alone loses 4.7 % of the bursts, so no end-of-preamble rule can bring 32-symbol preambles to 99 % with
+       the reset ETA table.
    * - Capture limit at 3 dB (``make targets-capture``)
      - At L = 64 and 3 dB the RTL finds 99.0 % of bursts at +2.0 % and 98.0 % at -2.0 % (200 each), and 3.0 %
        of bursts at +2.5 % and at -2.5 %, which it then misdecodes (SER 0.78 to 0.81). The descriptor's
@@ -56,34 +54,24 @@ Detection misses by cause
 
 Misses of ``make targets-detect`` at Es/N0 3 dB, 1,000 bursts per preamble length, in the RTL (from the
 descriptor's reason) and in the reference model on the same bursts. A detector miss is a window without a
-passing candidate (NO_PEAK). No burst was found more than one sample from its true arrival.
+passing candidate (NO_PEAK).
 
 ====== ============= ======== ======== ======== ======== ======== ========= =====
 L      Found         Detector Timing   Training Carrier  Capture  Ambiguity Total
 ====== ============= ======== ======== ======== ======== ======== ========= =====
-32     RTL 72.2 %    47       0        25       152      35       19        278
-32     model 70.8 %  50       0        10       199      25       8         292
-64     RTL 99.5 %    0        0        0        0        0        5         5
-64     model 99.6 %  0        0        0        0        0        4         4
-128    RTL 99.6 %    0        0        0        0        0        4         4
-128    model 99.6 %  0        0        0        0        0        4         4
+32     RTL 91.1 %    47       0        24       15       2        1         89
+32     model 92.0 %  50       0        10       18       2        0         80
+64     RTL 99.7 %    0        0        0        0        0        3         3
+64     model 99.8 %  0        0        0        0        0        2         2
+128    RTL 99.7 %    0        0        0        0        0        3         3
+128    model 99.7 %  0        0        0        0        0        3         3
 ====== ============= ======== ======== ======== ======== ======== ========= =====
 
-At L = 32 the RTL and the model miss 225 bursts in common, 183 of them for the same cause. The threshold for
-K = 4 alone loses 4.7 % of the bursts, more than the 1 % that the target allows, so no lock criterion can
-bring 32-symbol preambles to 99 % with the reset ETA table. The carrier lock test at the end of the preamble
-is the largest cause, 15 % of bursts in the RTL and 20 % in the model, followed by the capture check, the
-equalizer's training test and the ambiguity check. At 64 and 128 symbols the only misses are ambiguity
-failures, in both. The second run shows the same order at L = 32 (detector 51, training 38, carrier 143,
-capture 42, ambiguity 21), and at 64 and 128 symbols a few training and carrier failures besides. Criteria
-set per preamble length would therefore recover most of the 32-symbol misses
-but not reach the target.
-
-These figures were taken with the earlier rules (the RTL's lock at the last preamble symbol, the fit from the
-first lock and 1/8-cycle ambiguity sectors). doc/units.rst gives the rule now in force and its measured trade,
-under which the model on its own 1,000 bursts at L = 32 and 3 dB misses 72 in the detector, 24 in timing and
-training, 20 in the carrier lock, 2 in the capture check and 1 in the ambiguity check (``make
-model-handoff``, rule F).
+At L = 32 the detector is now the largest cause, followed by the equalizer's training test, where the RTL
+misses 14 more bursts than the model. The earlier rules (the lock at the last preamble symbol, the fit from
+the first lock and 1/8-cycle ambiguity sectors) lost 152 bursts in the carrier lock, 35 in the capture check
+and 19 in the ambiguity check on the same bursts. doc/units.rst gives the rule now in force and its measured
+trade.
 
 Failing tests
 -------------
