@@ -22,32 +22,22 @@ Missed targets
        alone loses 4.7 % of the bursts, so no end-of-preamble rule can bring 32-symbol preambles to 99 % with
        the reset ETA table.
    * - Capture limit at 3 dB (``make targets-capture``)
-     - At L = 64 and 3 dB the RTL finds 99.0 % of bursts at +2.0 % and 98.0 % at -2.0 % (200 each), and 3.0 %
-       of bursts at +2.5 % and at -2.5 %, which it then misdecodes (SER 0.78 to 0.81). The descriptor's
-       frequency has 0.11 to 0.13 % RMS error there against the 0.054 % in the architecture's budget. The
-       found bursts at 2.0 % have an SER of 0.31 and 0.33 against 0.174 (theory 0.5 dB lower), because 30 to
-       37 % of them lose the carrier in the payload. The model on the same bursts finds 98.5 % and 97.5 % at
-       2.0 %, with SER 0.28 and 0.30, and 1.0 % and 1.5 % at 2.5 %, so the RTL finds twice as many bursts
-       beyond the limit, as its fine frequency estimate differs from the model's (see
-       ``test-top-frequency_top``). At 10 dB every figure is met in both. With 32-symbol preambles, reported
-       only, the RTL finds 99.0 % at 2.0 % and 4.0 % at 2.5 % at 10 dB, and about half at 2.0 % at 3 dB. Two
-       runs of the same bursts, the second with the model, gave the same RTL figures.
-       These RTL runs also predate the whole-preamble fit. With it, the reference model at L = 64 and 3 dB
-       (``make test-model-capture``, 200 bursts per point) finds 1 burst at -2.5 % (SER 0.71) and misses 3 at
-       +2.5 % for another reason than frequency (no peak, training and ambiguity), and at 2.0 % it misses one
-       burst of each sign, at +2.0 % in training and at -2.0 % by the capture check. Its fine frequency has
-       0.064 to 0.076 % RMS error there.
+     - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
+       with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
+       error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.253
+       and 0.239, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
+       check. At 10 dB every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
+       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 78.0 % and 75.5 % are found at +-2.0 % and
+       5.5 % and 6.0 % at +-2.5 % (fine frequency 0.16 to 0.18 % RMS). Before the whole-preamble fit the RTL
+       found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
-     - The RTL reaches SER 1.114e-2 (Wilson interval 1.103e-2 to 1.126e-2, 2,949,120 symbols) at theory + 0.5
-       dB against 1e-2. One burst of 1,440 slips by pi/4 early in its payload and keeps the offset, which
-       pilots would have caught. Without it the SER is 1.048e-2. On 480 other bursts that the model also ran
-       (``dv/targets/run_targets.py loss-8psk --size 20``), the model has 1.027e-2 and the RTL 1.049e-2, 0.46
-       errors more per burst (standard error 0.11), and neither slips. In a 144-burst run one burst slipped
-       by pi/4 in the RTL only. So the model misses the target on these bursts too, and the RTL adds about
-       2 % more errors and rare slips. With 1-symbol pilots every 16 symbols the RTL reaches 1.017e-2 (Wilson
-       interval 0.998e-2 to 1.037e-2, undecided), and the RTL and the model agree on the same bursts (1.028e-2
-       and 1.033e-2). On its own bursts the model reaches 1.01e-2 without pilots and 9.8e-3 with them
-       (``make test-model-loss-8psk``). QPSK meets the target in the RTL and the model.
+     - The RTL reaches SER 1.042e-2 (Wilson interval 1.031e-2 to 1.054e-2, 2,949,120 symbols, 1,440 bursts) at
+       theory + 0.5 dB against 1e-2. With 1-symbol pilots every 16 symbols it reaches 1.016e-2 (interval
+       0.997e-2 to 1.036e-2, 983,040 symbols), which the interval does not decide. On its own bursts the model
+       reaches 1.01e-2 without pilots and 9.97e-3 with them (``make test-model-loss-8psk``). Before the
+       end-of-preamble rule now in force the RTL reached 1.114e-2, with one burst of 1,440 that slipped by
+       pi/4 early in its payload and kept the offset. QPSK meets the target in the RTL (SER 9.21e-4) and the
+       model.
 
 Detection misses by cause
 -------------------------
