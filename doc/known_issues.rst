@@ -93,18 +93,16 @@ Failing tests
        soft value of a neighbour burst lies 2 LSB outside the bound: symbol 6 of command 95 (carrier 27) is
        (-20, -29) against the model's (-21.536, -28.355).
    * - ``test-targets-detect``
-     - The reduced detection run (32 bursts per length) finds 75.0 % of 32-symbol preambles, and 96.9 % of
-       128-symbol ones, where one burst fails the ambiguity check. The full run's figures are above. With the
-       end-of-preamble rule of doc/units.rst the same run found 90.6 %, 100 % and 100 % in the RTL and in the
-       model, and it still fails, with 71 soft-value and descriptor mismatches against the model and a bench
-       time-out. On the current tree the run stops before the bench with an AttributeError, because
-       ``dv/tb/run_top.py`` now reads a ``jobs`` option that ``dv/targets/run_targets.py`` does not pass.
+     - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
+       model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
    * - ``test-targets-loss-8psk``
-     - The reduced run's SER without pilots is 1.013e-2 over 49,152 symbols against 1e-2 (model on the same
-       bursts: 9.97e-3).
+     - The reduced run's SER without pilots is 1.021e-2 over 49,152 symbols (Wilson interval 0.936e-2 to
+       1.114e-2) against 1e-2, and the model's on the same bursts 9.95e-3. The run passes only when the
+       interval shows the target met.
    * - ``test-targets-capture``
-     - In the reduced run (4 bursts per point) at L = 64 and 3 dB, 3 of 4 bursts at +2 % are found, the found
-       bursts at 2 % are decoded at SER 0.31 and 0.59 against 0.174, and 1 of 4 at +2.5 % is found.
+     - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
+       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.43
+       against 0.174 (the model 0.435 on the same bursts).
 
 Missing features and weaknesses
 -------------------------------
