@@ -11,7 +11,7 @@ CARRIER_TESTS := plus2 minus2 over slip2 slip1 clean qturn1 qturn2 qslip2 qslip1
 .PHONY: test-carrier
 test-carrier:
 	@mkdir -p $(CARRIER_BUILD)
-	@$(PYTHON) $(CARRIER_UNIT)/gen_carrier_vectors.py $(CARRIER_BUILD)/vec
+	@$(if $(VECTORS_READY),,$(PYTHON) $(CARRIER_UNIT)/gen_carrier_vectors.py $(CARRIER_BUILD)/vec)
 	@$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) --top-module tb_carrier -Mdir $(CARRIER_BUILD)/obj \
 	  -o tb_carrier $(CARRIER_UNIT)/tb_carrier.sv $(CARRIER_SOURCES) > $(CARRIER_BUILD)/build.log 2>&1 \
 	  || { echo "FAIL carrier build"; cat $(CARRIER_BUILD)/build.log; exit 1; }

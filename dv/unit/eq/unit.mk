@@ -11,7 +11,7 @@ define eq_bench
 	@mkdir -p $(1)
 	@status=0; \
 	for taps in $(EQ_TAP_BUILDS); do \
-	  $(PYTHON) $(EQ_UNIT)/gen_eq_vectors.py $(1)/vec$$taps $$taps || exit 1; \
+	  $(if $(VECTORS_READY),,$(PYTHON) $(EQ_UNIT)/gen_eq_vectors.py $(1)/vec$$taps $$taps || exit 1;) \
 	  $(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -GFF_TAPS=$$taps --top-module tb_eq \
 	    -Mdir $(1)/obj$$taps -o tb_eq $(EQ_UNIT)/tb_eq.sv $(EQ_SOURCES) > $(1)/build$$taps.log 2>&1 \
 	    || { echo "FAIL eq build with $$taps taps"; cat $(1)/build$$taps.log; exit 1; }; \
