@@ -5,6 +5,9 @@ Only rows of units listed in the joined-units file run. A mutant is killed when
 its test fails at run time and says so (a FAIL line, a failed assertion or the
 cycle watchdog). Any other failure, such as a copy that does not build, is no
 kill and is reported as such.
+
+The catching test of a row is a make target, optionally followed by make
+variables that select its cases (for example ``test-output OUTPUT_TESTS=retire_order``).
 """
 import argparse
 import concurrent.futures
@@ -12,14 +15,80 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent / "equiv"))
 from prove import apply_row  # noqa: E402
 
 # a verdict of a test; a bench's report of a failed build is none
 KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b)|Assertion failed|watchdog", re.MULTILINE)
+
+# make variables that list a bench's cases; empty, the bench only generates its vectors and builds
+CASE_VARIABLES = {
+    "test-acq": "ACQ_TESTS",
+    "test-carrier": "CARRIER_TESTS",
+    "test-eq": "EQ_TESTS",
+    "test-output": "OUTPUT_TESTS",
+    "test-regs": "REGS_TESTS",
+    "test-timing": "TIMING_CASES",
+}
+
+# benches whose generator a row can skip when it is given the shared vectors
+SHARED_VECTORS = ("test-carrier", "test-eq", "test-regs", "test-timing")
+
+# every row of a bench compiles the same paths, so the compile cache hits on all unchanged C++
+REPOSITORY_ENTRIES = ("Makefile", "dv", "sw", "tools")
+
+
+def parse_test(field):
+    words = field.split()
+    if not words or not all(re.fullmatch(r"[A-Z][A-Z0-9_]*=\S*", w) for w in words[1:]):
+        raise ValueError("catching test not understood: " + field)
+    return words[0], words[1:]
+
+
+def make_tree(work):
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copytree("rtl", work / "rtl")
+    for entry in REPOSITORY_ENTRIES:
+        (work / entry).symlink_to(pathlib.Path(entry).resolve())
+
+
+def run_make(work, arguments, log, timeout, environment):
+    """Run make in a tree and return its exit code (None on time-out) with wall and processor seconds."""
+    start = time.time()
+    with open(log, "w") as out:
+        process = subprocess.Popen(["make", "--no-print-directory", "RTL_DIR=rtl", "BUILD=build"] + arguments,
+                                   cwd=work, stdout=out, stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), time.time() - start, cpu
+
+
+def copy_vectors(source, target):
+    """Copy a bench's generated files, leaving out its builds and logs."""
+    for path in source.rglob("*"):
+        relative = path.relative_to(source)
+        if relative.parts[0].startswith("obj") or path.suffix == ".log" or path.is_dir():
+            continue
+        (target / relative).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(path, target / relative)
 
 
 def main():
@@ -29,7 +98,8 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    # a row mostly keeps one core busy, so two run side by side even on two cores
+    parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2))
     args = parser.parse_args()
 
     rows = [r.split("\t") for r in pathlib.Path(args.table).read_text().splitlines()[1:] if r.strip()]
@@ -48,46 +118,75 @@ def main():
     if not selected:
         print("no mutant rows of joined units")
         return 1
+    tests = {r[0]: parse_test(r[8]) for r in selected}
+
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    environment = dict(os.environ)
+    make_variables = []
+    if shutil.which("ccache"):
+        environment.update(CCACHE_DIR=str(build / "ccache"), CCACHE_BASEDIR=str(build), CCACHE_NOHASHDIR="1",
+                           CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+        make_variables.append("OBJCACHE=ccache")
+    else:
+        print("no ccache: every row compiles its bench in full")
+
+    # each bench with several rows: vectors once, and one build of the RTL as it is to fill the compile cache
+    counts = {}
+    for target, _ in tests.values():
+        counts[target] = counts.get(target, 0) + 1
+    shared = sorted(t for t, n in counts.items() if n > 1 and t in CASE_VARIABLES)
+
+    def prepare(target):
+        work = build / "shared" / target
+        make_tree(work)
+        code, wall, cpu = run_make(work, [target, CASE_VARIABLES[target] + "="] + make_variables,
+                                   work / "make.log", args.timeout, environment)
+        print("shared %-14s %6.0f s wall %6.0f s cpu %s" % (target, wall, cpu, "" if code == 0 else "FAILED"),
+              flush=True)
+        return target, code == 0
 
     def run(row):
-        ident, test = row[0], row[8]
-        work = pathlib.Path(args.build) / ident
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree("rtl", work / "rtl")
+        ident = row[0]
+        target, variables = tests[ident]
+        work = build / ident
+        make_tree(work)
         if not apply_row(row, work / "rtl"):
-            return row, "gone", "line gone"
-        try:
-            result = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + str(work / "rtl"),
-                                     "BUILD=" + str(work / "build")],
-                                    capture_output=True, text=True, timeout=args.timeout)
-            output = result.stdout + result.stderr
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            output, code = "wall-clock time-out", None
-        (work / "test.log").write_text(output)
+            return row, "gone", "line gone", 0, 0
+        if target in prepared and target in SHARED_VECTORS:
+            unit_build = build / "shared" / target / "build"
+            copy_vectors(unit_build, work / "build")
+            variables = variables + ["VECTORS_READY=1"]
+        code, wall, cpu = run_make(work, [target] + variables + make_variables, work / "test.log", args.timeout,
+                                   environment)
+        output = (work / "test.log").read_text(errors="replace")
         if code is None:
-            return row, "broken", "no kill (wall-clock time-out)"
+            return row, "broken", "no kill (wall-clock time-out)", wall, cpu
         if code != 0 and KILL_PATTERN.search(output):
-            return row, "killed", "killed"
+            return row, "killed", "killed", wall, cpu
         if code != 0:
-            return row, "broken", "no kill (failed without a test verdict, see log)"
+            return row, "broken", "no kill (failed without a test verdict, see log)", wall, cpu
         proof = pathlib.Path(__file__).resolve().parent / "equiv" / (ident + ".eqy")
         if proof.exists():
             result = subprocess.run([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
-                                     str(pathlib.Path(args.build) / "equiv")],
+                                     str(build / "equiv")],
                                     capture_output=True, text=True)
             (work / "equiv.log").write_text(result.stdout + result.stderr)
             if result.returncode == 0:
-                return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident
+                return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident, wall, cpu
         if ident in waived:
-            return row, "waived", "survived, waived: " + waived[ident]
-        return row, "survived", "SURVIVED"
+            return row, "waived", "survived, waived: " + waived[ident], wall, cpu
+        return row, "survived", "SURVIVED", wall, cpu
 
     survivors, broken, killed, proved = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, verdict in pool.map(run, selected):
+        prepared = {t for t, ok in pool.map(prepare, shared) if ok}
+        for target in sorted(set(shared) - prepared):
+            print("shared build of %s failed, see %s" % (target, build / "shared" / target / "make.log"))
+        for row, status, verdict, wall, cpu in pool.map(run, selected):
             ident, unit, kind, name, number, test = row[0], row[1], row[2], row[3], row[4], row[8]
-            print("%s %-10s %-8s %s:%s %s -> %s" % (ident, unit, kind, name, number, test, verdict), flush=True)
+            print("%s %-10s %-8s %s:%s %s -> %s (%.0f s wall, %.0f s cpu)"
+                  % (ident, unit, kind, name, number, test, verdict, wall, cpu), flush=True)
             if status == "killed":
                 killed.append(ident)
             elif status == "survived":
@@ -99,7 +198,7 @@ def main():
 
     print("mutants: %d killed, %d proved equivalent, %d survived, %d without a verdict"
           % (len(killed), len(proved), len(survivors), len(broken)))
-    return 1 if survivors or broken else 0
+    return 1 if survivors or broken or set(shared) - prepared else 0
 
 
 if __name__ == "__main__":
