@@ -183,7 +183,10 @@ def main():
         prepared = {t for t, ok in pool.map(prepare, shared) if ok}
         for target in sorted(set(shared) - prepared):
             print("shared build of %s failed, see %s" % (target, build / "shared" / target / "make.log"))
-        for row, status, verdict, wall, cpu in pool.map(run, selected):
+        # rows with a proof first, because a survivor's proof is the longest step
+        proofs = pathlib.Path(__file__).resolve().parent / "equiv"
+        ordered = sorted(selected, key=lambda row: not (proofs / (row[0] + ".eqy")).exists())
+        for row, status, verdict, wall, cpu in pool.map(run, ordered):
             ident, unit, kind, name, number, test = row[0], row[1], row[2], row[3], row[4], row[8]
             print("%s %-10s %-8s %s:%s %s -> %s (%.0f s wall, %.0f s cpu)"
                   % (ident, unit, kind, name, number, test, verdict, wall, cpu), flush=True)
