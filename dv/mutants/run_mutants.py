@@ -59,12 +59,11 @@ def make_tree(work):
         (work / entry).symlink_to(pathlib.Path(entry).resolve())
 
 
-def run_make(work, arguments, log, timeout, environment):
-    """Run make in a tree and return its exit code (None on time-out) with wall and processor seconds."""
+def run_timed(command, log, timeout, environment=None, cwd=None):
+    """Run a command and return its exit code (None on time-out) with wall and processor seconds."""
     start = time.time()
     with open(log, "w") as out:
-        process = subprocess.Popen(["make", "--no-print-directory", "RTL_DIR=rtl", "BUILD=build"] + arguments,
-                                   cwd=work, stdout=out, stderr=subprocess.STDOUT, env=environment,
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
         expired = threading.Event()
 
@@ -72,13 +71,20 @@ def run_make(work, arguments, log, timeout, environment):
             expired.set()
             os.killpg(process.pid, signal.SIGKILL)
 
-        timer = threading.Timer(timeout, expire)
-        timer.start()
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
         _, status, usage = os.wait4(process.pid, 0)
-        timer.cancel()
+        if timer:
+            timer.cancel()
         process.returncode = os.waitstatus_to_exitcode(status)
     cpu = usage.ru_utime + usage.ru_stime
     return (None if expired.is_set() else process.returncode), time.time() - start, cpu
+
+
+def run_make(work, arguments, log, timeout, environment):
+    command = ["make", "--no-print-directory", "RTL_DIR=rtl", "BUILD=build"] + arguments
+    return run_timed(command, log, timeout, environment, work)
 
 
 def copy_vectors(source, target):
@@ -168,11 +174,10 @@ def main():
             return row, "broken", "no kill (failed without a test verdict, see log)", wall, cpu
         proof = pathlib.Path(__file__).resolve().parent / "equiv" / (ident + ".eqy")
         if proof.exists():
-            result = subprocess.run([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
-                                     str(build / "equiv")],
-                                    capture_output=True, text=True)
-            (work / "equiv.log").write_text(result.stdout + result.stderr)
-            if result.returncode == 0:
+            code, proof_wall, proof_cpu = run_timed([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
+                                                     str(build / "equiv")], work / "equiv.log", None)
+            wall, cpu = wall + proof_wall, cpu + proof_cpu
+            if code == 0:
                 return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident, wall, cpu
         if ident in waived:
             return row, "waived", "survived, waived: " + waived[ident], wall, cpu
