@@ -4,6 +4,7 @@
 import argparse
 import json
 import pathlib
+import shlex
 import sys
 import time
 
@@ -85,7 +86,7 @@ def run(args, name, case, vectors, with_model, started):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("figure", choices=sorted(FIGURES))
+    parser.add_argument("figure", nargs="?", choices=sorted(FIGURES))
     parser.add_argument("--full", action="store_true", help="the specification's counts")
     parser.add_argument("--size", type=int,
                         help="override the run's size: bursts (arrival), bursts per length (detect), "
@@ -107,8 +108,22 @@ def main():
                         "number of cores)")
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
+    parser.add_argument("--build-only", action="store_true", help="make the Verilator bench build of the "
+                        "runs and run nothing")
     args = parser.parse_args()
     build_root = pathlib.Path(args.build).resolve()
+
+    if args.build_only:
+        try:
+            run_top.build_verilator(bench_test("build", 0), None, build_root, {},
+                                    shlex.split(args.verilator_flags), args.jobs)
+        except run_top.TestError as error:
+            print(f"FAIL targets build: {error}")
+            return 1
+        print("bench build up to date")
+        return 0
+    if not args.figure:
+        parser.error("a figure is needed")
 
     plan_of, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
     size = args.size or (full_size if args.full else reduced_size)

@@ -4,7 +4,8 @@ TARGETS_VERILATOR_FLAGS ?=
 TARGETS_RUN = $(PYTHON) $(TARGETS_DIR)/run_targets.py $(if $(TB_JOBS),--jobs $(TB_JOBS)) \
 	$(if $(TARGETS_VERILATOR_FLAGS),--verilator-flags='$(TARGETS_VERILATOR_FLAGS)')
 
-.PHONY: targets $(addprefix targets-,$(TARGETS_FIGURES)) $(addprefix test-targets-,$(TARGETS_FIGURES))
+.PHONY: targets $(addprefix targets-,$(TARGETS_FIGURES)) $(addprefix test-targets-,$(TARGETS_FIGURES)) \
+  test-targets-build
 
 # the specification's counts in the simulator, outside CI. SIM_TOP_CMD comes from tools/
 targets: $(addprefix targets-,$(TARGETS_FIGURES))
@@ -16,3 +17,7 @@ $(addprefix targets-,$(TARGETS_FIGURES)): targets-%:
 # reduced counts in Verilator, in the test list
 $(addprefix test-targets-,$(TARGETS_FIGURES)): test-targets-%:
 	$(TARGETS_RUN) --build $(BUILD)/tb-verilator $*
+
+# the Verilator bench build of the reduced runs, which the test runner makes before them
+test-targets-build:
+	$(TARGETS_RUN) --build $(BUILD)/tb-verilator --build-only

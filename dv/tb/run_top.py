@@ -7,6 +7,8 @@ them into the bench's files, and this script builds and runs the bench.
 """
 
 import argparse
+import fcntl
+import hashlib
 import os
 import pathlib
 import shlex
@@ -52,6 +54,11 @@ SETTING_DEFAULTS = {
 
 RUN_TIMEOUT_S = 3600
 
+# Verilator puts most of a clock domain into a few functions of 10,000 statements and more, and the
+# compiler needs minutes for each. Split, and compiled at -O1, a build takes a fifth of the
+# processor time and the tests run as fast as at the default -Os.
+BUILD_FLAGS = ["--output-split-cfuncs", "1000", "-MAKEFLAGS", "OPT_FAST=-O1"]
+
 
 class TestError(Exception):
     pass
@@ -94,6 +101,37 @@ def parse_test(name):
         raise TestError(f"{path.name}: no case")
     test["events"].sort(key=lambda event: event[0])
     return test
+
+
+def reference_of(name):
+    try:
+        reference = parse_test(name)["identical_to"]
+    except TestError:
+        return None
+    return reference[0] if reference else None
+
+
+def build_name(params):
+    return f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
+
+
+def cores():
+    return len(os.sched_getaffinity(0)) or 2
+
+
+class Locked:
+    """An exclusive lock on a file, held by one process at a time."""
+
+    def __init__(self, path):
+        self.path = path
+
+    def __enter__(self):
+        self.handle = open(self.path, "w")
+        fcntl.flock(self.handle, fcntl.LOCK_EX)
+        return self
+
+    def __exit__(self, *error):
+        self.handle.close()
 
 
 def run_logged(command, log, cwd=ROOT, env=None, timeout=RUN_TIMEOUT_S):
@@ -169,21 +207,25 @@ def plusargs(test, files, outdir):
 
 
 def build_verilator(test, dut, build_root, built, extra_flags=(), jobs=None):
-    params = test["params"]
-    tag = f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
+    tag = build_name(test["params"])
     if dut:
         tag += "_shell"
+    # other options, coverage among them, get a folder of their own
+    if extra_flags:
+        tag += "_" + hashlib.sha1(" ".join(extra_flags).encode()).hexdigest()[:8]
     if tag in built:
         return built[tag]
     objdir = build_root / f"obj_{tag}"
     objdir.mkdir(parents=True, exist_ok=True)
-    flist = file_list(test, dut, objdir)
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-               "--x-initial", "unique", "--x-assign", "unique",
-               "--top-module", "cnr_tb", "-O2", "-j", str(jobs or os.cpu_count() or 2),
-               "-Mdir", str(objdir), "-o", "Vcnr_tb", "-f", str(flist)]
-    command += extra_flags
-    code = run_logged(command, objdir / "build.log")
+    # tests of one build may start together: one builds, the others wait and find it up to date
+    with Locked(objdir / "build.lock"):
+        flist = file_list(test, dut, objdir)
+        command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+                   "--x-initial", "unique", "--x-assign", "unique",
+                   "--top-module", "cnr_tb", "-O2", "-j", str(jobs or cores()),
+                   "-Mdir", str(objdir), "-o", "Vcnr_tb", "-f", str(flist)]
+        command += BUILD_FLAGS + list(extra_flags)
+        code = run_logged(command, objdir / "build.log")
     if code != 0:
         raise TestError(f"Verilator build failed (see {(objdir / 'build.log').relative_to(ROOT)})")
     built[tag] = objdir / "Vcnr_tb"
@@ -254,6 +296,34 @@ def compare_identical(test, build_root):
     return problems
 
 
+def run_key(test, args, binary):
+    """What a Verilator run's outputs depend on, so that a later call can reuse them."""
+    digest = hashlib.sha256()
+    stat = binary.stat()
+    # where a run writes its coverage data changes none of its outputs
+    extra = [word for word in shlex.split(args.plusargs) if not word.startswith("+verilator+coverage+file+")]
+    digest.update(f"{binary} {stat.st_mtime_ns} {stat.st_size} {test['seed']} {extra}".encode())
+    sources = [TEST_DIR / f"{test['name']}.tb", CASE_DIR / f"{test['case']}.json", TB_DIR / "tb_vectors.py"]
+    sources += sorted((MODEL_DIR / tb_vectors.MODEL_PACKAGE).glob("*.py"))
+    for path in sources:
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def earlier_run(name, args, build_root, built):
+    """True when the outputs of test name under build_root came from the same binary and inputs."""
+    if args.tool != "verilator" or args.vectors:
+        return False
+    test = parse_test(name)
+    if args.seed is not None:
+        test["seed"] = args.seed
+    stamp = build_root / name / "run.key"
+    if not stamp.exists():
+        return False
+    binary = build_verilator(test, args.dut, build_root, built, shlex.split(args.verilator_flags), args.jobs)
+    return stamp.read_text().strip() == run_key(test, args, binary)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("tests", nargs="+")
@@ -273,6 +343,8 @@ def main():
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
     parser.add_argument("--plusargs", default="",
                         help="extra plusargs for every run, with {test} and {outdir} filled in")
+    parser.add_argument("--build-only", action="store_true", help="make the bench builds of the tests "
+                        "and run none")
     args = parser.parse_args()
 
     if args.error_pattern is None and args.tool == "verilator":
@@ -283,12 +355,18 @@ def main():
     results = {}
     order = list(args.tests)
     for name in list(order):
-        try:
-            reference = parse_test(name)["identical_to"]
-        except TestError:
+        reference = reference_of(name)
+        if args.build_only or not reference or reference in order[:order.index(name)]:
             continue
-        if reference and reference[0] not in order[:order.index(name)]:
-            order.insert(order.index(name), reference[0])
+        try:
+            reused = earlier_run(reference, args, build_root, built)
+        except (TestError, OSError) as error:
+            print(f"{reference}: earlier run not reusable ({error})")
+            reused = False
+        if reused:
+            print(f"{name}: compared with the earlier run of {reference}, same binary and inputs")
+        else:
+            order.insert(order.index(name), reference)
 
     for name in order:
         if name in results:
@@ -297,7 +375,19 @@ def main():
             test = parse_test(name)
             if args.seed is not None:
                 test["seed"] = args.seed
-            line = run_test(test, args, build_root, built)
+            if args.build_only:
+                if args.tool == "verilator":
+                    build_verilator(test, args.dut, build_root, built, shlex.split(args.verilator_flags),
+                                    args.jobs)
+                continue
+            stamp = build_root / name / "run.key"
+            stamp.unlink(missing_ok=True)
+            with Locked(build_root / f"{name}.lock"):
+                line = run_test(test, args, build_root, built)
+                if args.tool == "verilator" and not args.vectors:
+                    binary = build_verilator(test, args.dut, build_root, built,
+                                             shlex.split(args.verilator_flags), args.jobs)
+                    stamp.write_text(run_key(test, args, binary) + "\n")
             # compared whatever the run's own verdict, so a failure elsewhere hides no difference
             if test["identical_to"]:
                 problems = compare_identical(test, build_root)
@@ -307,9 +397,15 @@ def main():
                     line += "; " + "; ".join(problems)
         except (TestError, OSError, ValueError) as error:
             line = f"FAIL {name}: {error}"
+            if args.build_only:
+                print(line, flush=True)
+                return 1
         results[name] = line
         print(line, flush=True)
 
+    if args.build_only:
+        print("bench builds up to date")
+        return 0
     passed = sum(line.startswith("PASS") for line in results.values())
     failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")

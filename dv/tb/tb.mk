@@ -11,11 +11,13 @@ TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py $(if $(TB_SEED),--seed $(TB_SEED)) $(if 
 TB_SOURCES := $(addprefix $(TB_DIR)/,cnr_tb_source.sv cnr_tb_cmd_driver.sv cnr_tb_sink.sv \
 	cnr_tb_axis_check.sv cnr_tb_scoreboard.sv cnr_tb_probe.sv cnr_tb.sv)
 
-.PHONY: test-top sim-top lint-tb
+TB_VERILATOR_RUN = $(TB_RUN) --tool verilator --build $(BUILD)/tb-verilator
+
+.PHONY: test-top sim-top lint-tb tb-build
 
 # the CI set, in Verilator from random initial state with assertions on
 test-top:
-	$(TB_RUN) --tool verilator --build $(BUILD)/tb-verilator $(TB_TESTS)
+	$(TB_VERILATOR_RUN) $(TB_TESTS)
 
 # the same tests in the simulator, whose command line SIM_TOP_CMD comes from tools/
 sim-top:
@@ -28,4 +30,8 @@ lint-tb:
 
 # one top-level test by name, as the test list runs them
 test-top-%:
-	$(TB_RUN) --tool verilator --build $(BUILD)/tb-verilator $*
+	$(TB_VERILATOR_RUN) $*
+
+# the Verilator bench builds of the tests in TB_TESTS, which the test runner makes before the tests
+tb-build:
+	$(TB_VERILATOR_RUN) --build-only $(TB_TESTS)
