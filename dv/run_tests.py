@@ -5,12 +5,12 @@ A target passes when make exits 0. A target listed in the known-failures file
 still runs; its failure is reported but does not fail the run. A missing
 target, a crash or a time-out is a failure.
 
-Targets run in parallel. Top-level tests and the target runs on the RTL share one
-bench build per parameter set, so they run one after another in a single chain,
-beside the other targets.
+Targets run in parallel. Every top-level bench build is made once by a step of
+its own before the tests that use it, and a test compared with another runs
+after it. Each target's line gives its wall time and the processor time of its
+make call and everything that call ran.
 """
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import subprocess
@@ -18,7 +18,9 @@ import sys
 import threading
 import time
 
-SERIAL_PREFIXES = ("test-top-", "test-targets-")
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+import run_top  # noqa: E402
 
 
 def read_list(path):
@@ -42,29 +44,75 @@ def read_known(path):
     return known
 
 
-def chains(targets):
-    serial = []
-    groups = []
-    for target in targets:
-        if not target.startswith(SERIAL_PREFIXES):
-            groups.append([target])
-            continue
-        if not serial:
-            groups.insert(0, serial)
-        serial.append(target)
-    return groups
+class Job:
+    def __init__(self, name, make_args, order, counted=True, rank=2):
+        self.name = name
+        self.make_args = make_args
+        self.order = order
+        self.counted = counted
+        self.after = set()
+        self.rank = rank
 
 
-def run_target(target, logs, timeout):
-    log = logs / (target + ".log")
-    start = time.time()
+def build_of(test):
     try:
-        with open(log, "w") as out:
-            rc = subprocess.run(["make", "--no-print-directory", target], stdout=out,
-                                stderr=subprocess.STDOUT, timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
+        return run_top.build_name(run_top.parse_test(test)["params"])
+    except run_top.TestError:
+        return None
+
+
+# earlier ranks start first: bench builds, then the long target runs on the RTL, then the rest
+RANKS = (("test-targets-", 1), ("test-top-", 2), ("test-model-", 3))
+
+
+def plan(targets):
+    """One job per target, plus one build step per top-level bench build."""
+    jobs = {}
+    builds = {}
+    for order, target in enumerate(targets):
+        rank = next((value for prefix, value in RANKS if target.startswith(prefix)), 2)
+        job = Job(target, [target], order, rank=rank)
+        if target.startswith("test-top-"):
+            test = target[len("test-top-"):]
+            build = build_of(test)
+            if build:
+                step = f"tb-build-{build}"
+                if step not in builds:
+                    builds[step] = Job(step, ["tb-build", f"TB_TESTS={test}"], order, counted=False, rank=0)
+                job.after.add(step)
+            reference = run_top.reference_of(test)
+            if reference and f"test-top-{reference}" in targets:
+                job.after.add(f"test-top-{reference}")
+        elif target.startswith("test-targets-"):
+            if "tb-build-targets" not in builds:
+                builds["tb-build-targets"] = Job("tb-build-targets", ["test-targets-build"], order,
+                                                 counted=False, rank=0)
+            job.after.add("tb-build-targets")
+        jobs[target] = job
+    jobs.update(builds)
+    return jobs
+
+
+def run_make(job, logs, timeout):
+    log = logs / (job.name + ".log")
+    start = time.time()
+    with open(log, "w") as out:
+        process = subprocess.Popen(["make", "--no-print-directory"] + job.make_args, stdout=out,
+                                   stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, process.kill)
+        timer.start()
+        # the child's usage covers every process below it that was waited for
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    rc = process.returncode
+    if rc < 0 and time.time() - start >= timeout:
         rc = "timeout"
-    return rc, time.time() - start, log
+    return rc, time.time() - start, usage.ru_utime + usage.ru_stime, log
+
+
+def default_jobs():
+    return int(os.environ.get("TEST_JOBS") or len(os.sched_getaffinity(0)) or 2)
 
 
 def main():
@@ -72,11 +120,14 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--logs", required=True)
+    parser.add_argument("--only", nargs="*", help="run only these targets of the list")
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", os.cpu_count() or 2)))
+    parser.add_argument("--jobs", type=int, default=default_jobs())
     args = parser.parse_args()
 
     targets = read_list(args.list)
+    if args.only is not None:
+        targets = [target for target in targets if target in args.only]
     known = read_known(args.known)
     logs = pathlib.Path(args.logs)
     logs.mkdir(parents=True, exist_ok=True)
@@ -84,34 +135,82 @@ def main():
         print("no tests listed in " + args.list)
         return 1
 
+    jobs = plan(targets)
     results = {}
-    lock = threading.Lock()
+    lock = threading.Condition()
+    waiting = dict(jobs)
+    running = set()
+    started = time.time()
+    cpu_total = [0.0]
 
-    def report(target, rc, seconds, log):
-        with lock:
-            results[target] = rc
-            if rc == 0:
-                note = " (listed as a known issue, now passes)" if target in known else ""
-                print("PASS %-28s %6.1f s%s" % (target, seconds, note), flush=True)
-            elif target in known:
-                print("FAIL %-28s %6.1f s known issue: %s" % (target, seconds, known[target]), flush=True)
-            else:
-                print("FAIL %-28s %6.1f s exit %s, log %s" % (target, seconds, rc, log))
-                for line in log.read_text(errors="replace").splitlines()[-15:]:
-                    print("     | " + line)
-                sys.stdout.flush()
+    def report(job, rc, seconds, cpu, log):
+        results[job.name] = rc
+        cpu_total[0] += cpu
+        times = "%7.1f s %7.1f s cpu" % (seconds, cpu)
+        if not job.counted:
+            state = "done" if rc == 0 else "FAIL"
+            print("%s %-34s %s (bench build)" % (state, job.name, times), flush=True)
+            if rc != 0:
+                print("     | see " + str(log), flush=True)
+            return
+        if rc == 0:
+            note = " (listed as a known issue, now passes)" if job.name in known else ""
+            print("PASS %-34s %s%s" % (job.name, times, note), flush=True)
+        elif job.name in known:
+            print("FAIL %-34s %s known issue: %s" % (job.name, times, known[job.name]), flush=True)
+        else:
+            print("FAIL %-34s %s exit %s, log %s" % (job.name, times, rc, log))
+            for line in log.read_text(errors="replace").splitlines()[-15:]:
+                print("     | " + line)
+            sys.stdout.flush()
 
-    def run_chain(chain):
-        for target in chain:
-            report(target, *run_target(target, logs, args.timeout))
+    def next_job():
+        ready = [job for job in waiting.values() if not job.after & (set(waiting) | running)]
+        if not ready:
+            return None
+        job = min(ready, key=lambda item: (item.rank, item.order))
+        del waiting[job.name]
+        running.add(job.name)
+        return job
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for future in [pool.submit(run_chain, chain) for chain in chains(targets)]:
-            future.result()
+    def failed_build(job):
+        return next((name for name in job.after if not jobs[name].counted and results.get(name) != 0), None)
+
+    def run(job, build):
+        if build:
+            # its tests would only repeat the failing build
+            return "build", 0.0, 0.0, logs / (build + ".log")
+        return run_make(job, logs, args.timeout)
+
+    def worker():
+        while True:
+            with lock:
+                job = next_job()
+                while job is None and waiting and running:
+                    lock.wait()
+                    job = next_job()
+                if job is None:
+                    return
+                build = failed_build(job)
+            outcome = ("crash", 0.0, 0.0, logs / (job.name + ".log"))
+            try:
+                outcome = run(job, build)
+            finally:
+                with lock:
+                    report(job, *outcome)
+                    running.discard(job.name)
+                    lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     passed = [t for t in targets if results.get(t) == 0]
     failed = [t for t in targets if results.get(t) != 0]
     unexpected = [t for t in failed if t not in known]
+    print("%.1f s wall, %.1f s processor time in the targets" % (time.time() - started, cpu_total[0]))
     if unexpected:
         print("failures not listed as known issues: " + " ".join(unexpected))
     elif failed:
