@@ -23,8 +23,10 @@ lint:
 	  $(VERILATOR) --lint-only -Wall $(RTL_DIR)/lint_waivers.vlt -F $(RTL_DIR)/cnr_rx_32.f --top-module cnr_rx $$g; \
 	done
 
+# the benches build with coverage, and make coverage reports their data
 test:
-	@$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --logs $(BUILD)/logs
+	@$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --logs $(BUILD)/logs \
+	  --coverage $(BUILD)/coverage
 
 formal:
 	@$(PYTHON) dv/run_tests.py --list dv/formal.txt --known dv/known_failures.txt --logs $(BUILD)/logs
@@ -37,6 +39,13 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# a bench's Verilator command, rewritten only when it changes, so that a binary made by a file rule is
+# built again when coverage is switched on or off
+.PHONY: FORCE
+%/verilator.cmd: FORCE
+	@mkdir -p $(@D)
+	@echo '$(VERILATOR)' | cmp -s - $@ || echo '$(VERILATOR)' > $@
 
 include tools/tools.mk
 -include $(wildcard dv/unit/*/unit.mk)

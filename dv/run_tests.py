@@ -19,7 +19,8 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
-sys.path.insert(0, str(ROOT / "dv" / "tb"))
+sys.path[:0] = [str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "coverage")]
+import collect  # noqa: E402
 import run_top  # noqa: E402
 
 
@@ -65,13 +66,16 @@ def build_of(test):
 RANKS = (("test-targets-", 1), ("test-top-", 2), ("test-model-", 3))
 
 
-def plan(targets):
+def plan(targets, coverage):
     """One job per target, plus one build step per top-level bench build."""
     jobs = {}
     builds = {}
     for order, target in enumerate(targets):
         rank = next((value for prefix, value in RANKS if target.startswith(prefix)), 2)
-        job = Job(target, [target], order, rank=rank)
+        make_args = [target]
+        if coverage and collect.is_bench(target):
+            make_args.append(f"COVERAGE_DATA={collect.data_dir(coverage, target)}")
+        job = Job(target, make_args, order, rank=rank)
         if target.startswith("test-top-"):
             test = target[len("test-top-"):]
             build = build_of(test)
@@ -79,6 +83,8 @@ def plan(targets):
                 step = f"tb-build-{build}"
                 if step not in builds:
                     builds[step] = Job(step, ["tb-build", f"TB_TESTS={test}"], order, counted=False, rank=0)
+                    if coverage:
+                        builds[step].make_args.append("COVERAGE_DATA=" + str(coverage / "data"))
                 job.after.add(step)
             reference = run_top.reference_of(test)
             if reference and f"test-top-{reference}" in targets:
@@ -120,6 +126,8 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--logs", required=True)
+    parser.add_argument("--coverage", help="coverage folder: benches build with coverage and write "
+                        "their data and run records there")
     parser.add_argument("--only", nargs="*", help="run only these targets of the list")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=default_jobs())
@@ -134,8 +142,10 @@ def main():
     if not targets:
         print("no tests listed in " + args.list)
         return 1
+    coverage = pathlib.Path(args.coverage).resolve() if args.coverage else None
+    fingerprint = collect.fingerprint() if coverage else None
 
-    jobs = plan(targets)
+    jobs = plan(targets, coverage)
     results = {}
     lock = threading.Condition()
     waiting = dict(jobs)
@@ -177,10 +187,16 @@ def main():
         return next((name for name in job.after if not jobs[name].counted and results.get(name) != 0), None)
 
     def run(job, build):
+        if coverage and collect.is_bench(job.name):
+            collect.start(coverage, job.name)
         if build:
             # its tests would only repeat the failing build
-            return "build", 0.0, 0.0, logs / (build + ".log")
-        return run_make(job, logs, args.timeout)
+            rc, seconds, cpu, log = "build", 0.0, 0.0, logs / (build + ".log")
+        else:
+            rc, seconds, cpu, log = run_make(job, logs, args.timeout)
+        if coverage and collect.is_bench(job.name):
+            collect.finish(coverage, job.name, rc, log, fingerprint)
+        return rc, seconds, cpu, log
 
     def worker():
         while True:

@@ -13,6 +13,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "coverage"))
+import collect  # noqa: E402
 
 UNITS = [
     ("ingest", ["cnr_ingest*", "cnr_replay*", "cnr_derotator*", "cnr_sincos*"]),
@@ -114,20 +116,38 @@ def excluded(entries, path, line, kind):
     return False
 
 
-def read_runs(path, known_path):
-    if not pathlib.Path(path).exists():
-        raise ReportError(f"no run list {path}: run the benches first")
+def read_known(path):
     known = {}
-    if known_path and pathlib.Path(known_path).exists():
-        for line in pathlib.Path(known_path).read_text().splitlines():
+    if path and pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 name, _, reason = line.partition(":")
                 known[name.strip()] = reason.strip()
+    return known
+
+
+def read_runs(build, list_path, known_path):
+    """(bench, exit status, log, known reason, data files) of every bench of the list, and the benches
+    without data from the current sources."""
+    known = read_known(known_path)
+    benches = []
+    for line in pathlib.Path(list_path).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line and collect.is_bench(line.split()[0]):
+            benches.append(line.split()[0])
+    if not benches:
+        raise ReportError(f"no bench targets in {list_path}")
+    digest = collect.fingerprint()
     runs = []
-    for line in pathlib.Path(path).read_text().splitlines():
-        name, code, log = line.split("\t")
-        runs.append((name, code, log, known.get(name)))
-    return runs
+    missing = []
+    for bench in benches:
+        record = collect.read_record(build, bench)
+        if record is None or record[2] != digest:
+            missing.append(bench)
+            continue
+        code, log, _ = record
+        runs.append((bench, code, log, known.get(bench), collect.data_files(build, bench)))
+    return runs, missing
 
 
 def percent(hit, total):
@@ -148,7 +168,8 @@ def unit_of(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True, help="coverage build folder with data/ and runs.txt")
+    parser.add_argument("--build", required=True, help="coverage build folder with data/ and runs/")
+    parser.add_argument("--list", required=True, help="test list whose benches the report merges")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known", default="")
     parser.add_argument("--minimum", type=float, default=90.0)
@@ -162,9 +183,15 @@ def main():
     def say(text=""):
         lines.append(text)
 
-    runs = read_runs(build / "runs.txt", args.known)
+    runs, missing = read_runs(build, args.list, args.known)
+    if missing:
+        raise ReportError(f"no coverage data from the current sources for {' '.join(missing)} (run make test "
+                          f"or make coverage, which runs the benches that lack it)")
+    with open(build / "runs.txt", "w") as out:
+        for name, code, log, _, data in runs:
+            out.write(f"{name}\t{code}\t{log}\t{len(data)}\n")
     exclusions = read_exclusions(args.exclusions)
-    files = sorted(str(path) for path in (build / "data").rglob("*.dat") if path.stat().st_size)
+    files = [str(path) for *_, data in runs for path in data]
     if not files:
         raise ReportError(f"no coverage data under {build / 'data'}")
 
@@ -289,15 +316,19 @@ def main():
 
     say("Runs")
     say()
-    for name, code, log, reason in runs:
-        if code == "0":
-            say(f"  PASS {name}")
+    for name, code, log, reason, data in runs:
+        merged = f"{len(data)} data files"
+        if code == "0" and not data:
+            say(f"  PASS {name}, no data")
+            problems.append(f"{name} passed without writing coverage data")
+        elif code == "0":
+            say(f"  PASS {name}, {merged}")
         elif reason:
-            say(f"  FAIL {name} (known issue: {reason})")
+            say(f"  FAIL {name}, {merged} (known issue: {reason})")
         else:
-            say(f"  FAIL {name} (exit {code}, log {log})")
+            say(f"  FAIL {name}, {merged} (exit {code}, log {log})")
             problems.append(f"{name} failed (log {log})")
-    say(f"  {len(files)} data files merged")
+    say(f"  {len(files)} data files merged from {len(runs)} benches")
     say()
 
     if line_percent < args.minimum:

@@ -11,7 +11,14 @@ TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py $(if $(TB_SEED),--seed $(TB_SEED)) $(if 
 TB_SOURCES := $(addprefix $(TB_DIR)/,cnr_tb_source.sv cnr_tb_cmd_driver.sv cnr_tb_sink.sv \
 	cnr_tb_axis_check.sv cnr_tb_scoreboard.sv cnr_tb_probe.sv cnr_tb.sv)
 
-TB_VERILATOR_RUN = $(TB_RUN) --tool verilator --build $(BUILD)/tb-verilator
+# with COVERAGE_DATA set, the Verilator bench also counts line, branch and cover points, and every test
+# writes its data into that folder
+TB_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/cnr_rx_cover.sv
+TB_VERILATOR_RUN = $(PYTHON) $(TB_DIR)/run_top.py --tool verilator --build $(BUILD)/tb-verilator \
+	$(if $(TB_SEED),--seed $(TB_SEED)) $(if $(TB_DUT),--dut $(TB_DUT)) $(if $(TB_JOBS),--jobs $(TB_JOBS)) \
+	--verilator-flags='$(strip $(if $(COVERAGE_DATA),$(TB_COVERAGE_FLAGS)) $(TB_VERILATOR_FLAGS))' \
+	--plusargs='$(strip $(if $(COVERAGE_DATA),+verilator+coverage+file+$(abspath $(COVERAGE_DATA))/{test}.dat) \
+	$(TB_PLUSARGS))'
 
 .PHONY: test-top sim-top lint-tb tb-build
 

@@ -7,7 +7,7 @@ ACQ_TESTS := random bursts abutting edge isolation throughput
 
 .PHONY: test-acq test-acq-false-alarm
 
-$(ACQ_DIR)/obj/Vtb_acq: $(ACQ_RTL) $(ACQ_SVA) $(ACQ_TABLES) dv/unit/acq/tb_acq.sv
+$(ACQ_DIR)/obj/Vtb_acq: $(ACQ_RTL) $(ACQ_SVA) $(ACQ_TABLES) dv/unit/acq/tb_acq.sv $(ACQ_DIR)/verilator.cmd
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-DECLFILENAME -I$(RTL_DIR) --top-module tb_acq \
 	  -Mdir $(ACQ_DIR)/obj -o Vtb_acq $(ACQ_RTL) $(ACQ_SVA) dv/unit/acq/tb_acq.sv > $(ACQ_DIR)/build.log
 

@@ -12,7 +12,8 @@ SBY ?= sby
 $(TIMING_OUT)/vectors/preamble.hex: $(TIMING_DIR)/gen_timing_vectors.py $(RTL_DIR)/gen_farrow_tables.py
 	$(PYTHON) $(TIMING_DIR)/gen_timing_vectors.py --out $(TIMING_OUT)/vectors
 
-$(TIMING_OUT)/obj/Vtb_timing: $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL) $(RTL_DIR)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_defs.vh
+$(TIMING_OUT)/obj/Vtb_timing: $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL) $(RTL_DIR)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_defs.vh \
+  $(TIMING_OUT)/verilator.cmd
 	@mkdir -p $(TIMING_OUT)/obj
 	$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -Mdir $(TIMING_OUT)/obj --top-module tb_timing -j 2 \
 	  $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL)
