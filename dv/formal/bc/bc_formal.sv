@@ -94,41 +94,29 @@ module bc_formal (
   wire mf_sample_valid = TIME || sample_valid_in;
   wire mf_gap = gap_in;
 
-  // commands, held until accepted, tagged with a sequence number per carrier
+  // commands, tagged with a sequence number per carrier
   wire tready;
-  logic held_valid;
-  logic [`CNR_CMD_W-1:0] held_data;
-  logic [1:0] seq[N+1];
-  logic [`CNR_CMD_W-1:0] new_data;
-  wire [2:0] seq_index = cmd_range_in ? 3'(N) : {1'b0, cmd_carrier_in};
+  logic cmd_valid;
+  logic [`CNR_CMD_W-1:0] cmd_data;
   wire [`CNR_FRAME_W-1:0] new_start = TIME ? frame_index + `CNR_FRAME_W'(cmd_lead_in) : cmd_start_in;
 
-  always_comb begin
-    new_data = '0;
-    new_data[`CNR_CMD_CARRIER] = {5'd0, cmd_range_in, cmd_carrier_in};
-    new_data[`CNR_CMD_START] = new_start;
-    new_data[`CNR_CMD_WINDOW] = cmd_bad_in ? 8'd65 : (cmd_wide_in ? 8'd2 : 8'd1);
-    new_data[`CNR_CMD_SEGMENTS] = 8'd4;
-    new_data[`CNR_CMD_MOD] = `CNR_MOD_QPSK;
-    new_data[`CNR_CMD_PAYLOAD] = 13'(cmd_length_in) + 13'd1;
-    new_data[`CNR_CMD_TAG] = 16'(seq[seq_index]);
-  end
-
-  wire cmd_valid = held_valid || cmd_valid_in;
-  wire [`CNR_CMD_W-1:0] cmd_data = held_valid ? held_data : new_data;
-  wire [7:0] cmd_carrier = cmd_data[`CNR_CMD_CARRIER];
-  wire [2:0] cmd_seq_index = cmd_carrier[2] ? 3'(N) : cmd_carrier[2:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid <= 1'b0;
-      for (int i = 0; i <= N; i++) seq[i] <= '0;
-    end else begin
-      held_valid <= cmd_valid && !tready;
-      if (cmd_valid && tready) seq[cmd_seq_index] <= seq[cmd_seq_index] + 1'b1;
-    end
-    held_data <= cmd_data;
-  end
+  bc_cmd_source #(
+      .NUM_CARRIERS(N),
+      .SEQ_W       (2)
+  ) u_cmd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid_in  (cmd_valid_in),
+      .carrier_in(cmd_carrier_in),
+      .range_in  (cmd_range_in),
+      .bad_in    (cmd_bad_in),
+      .wide_in   (cmd_wide_in),
+      .length_in (cmd_length_in),
+      .start_in  (new_start),
+      .tvalid    (cmd_valid),
+      .tready    (tready),
+      .tdata     (cmd_data)
+  );
 
   // acquisition answers each window's last candidate, forced after three cycles
   logic srch_valid, srch_active, srch_first, srch_last;
@@ -136,47 +124,30 @@ module bc_formal (
   logic [`CNR_SEG_W-1:0] srch_segments;
   logic [`CNR_QIDX_W-1:0] srch_qidx;
   logic [`CNR_CAND_W-1:0] srch_index;
-  logic [N-1:0] acq_pending;
-  logic [`CNR_QIDX_W-1:0] acq_qidx[N];
-  logic [`CNR_CAND_W-1:0] acq_last[N];
-  logic [1:0] acq_wait[N];
-  logic acq_forced;
-  logic [1:0] acq_force_pick;
+  logic res_valid;
+  logic [1:0] acq_pick;
+  logic [`CNR_QIDX_W-1:0] res_qidx;
+  logic [`CNR_CAND_W-1:0] res_index;
+  logic acq_clash;
 
-  always_comb begin
-    acq_forced = 1'b0;
-    acq_force_pick = 2'd0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (acq_pending[i] && acq_wait[i] == 2'd3) begin
-        acq_forced = 1'b1;
-        acq_force_pick = 2'(i);
-      end
-    end
-  end
-
-  wire [1:0] acq_pick = acq_forced ? acq_force_pick : acq_pick_in;
-  wire res_valid = acq_pending[acq_pick] && (acq_forced || acq_take_in);
-  wire [`CNR_CAND_W-1:0] res_index = (acq_index_in > acq_last[acq_pick]) ? acq_last[acq_pick] :
-      acq_index_in;
-  wire [1:0] srch_c = srch_carrier[1:0];
-  wire acq_clash = srch_last && acq_pending[srch_c] && !(res_valid && acq_pick == srch_c);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acq_pending <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
-        if (acq_pending[i] && acq_wait[i] != 2'd3) acq_wait[i] <= acq_wait[i] + 2'd1;
-      end
-      if (res_valid) acq_pending[acq_pick] <= 1'b0;
-      if (srch_last) begin
-        acq_pending[srch_c] <= 1'b1;
-        acq_qidx[srch_c] <= srch_qidx;
-        acq_last[srch_c] <= srch_index;
-        acq_wait[srch_c] <= 2'd0;
-      end
-    end
-  end
+  bc_acq_model #(
+      .NUM_CARRIERS(N)
+  ) u_acq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srch_last   (srch_last),
+      .srch_carrier(srch_carrier),
+      .srch_qidx   (srch_qidx),
+      .srch_index  (srch_index),
+      .take_in     (acq_take_in),
+      .pick_in     (acq_pick_in),
+      .index_in    (acq_index_in),
+      .res_valid   (res_valid),
+      .res_pick    (acq_pick),
+      .res_qidx    (res_qidx),
+      .res_index   (res_index),
+      .clash       (acq_clash)
+  );
 
   // bursts in band per carrier, oldest first: the oldest is at the output, a later launch ends it
   logic rpl_valid, rpl_launch, rpl_abort;
@@ -304,11 +275,12 @@ module bc_formal (
     end
   end
 
-  // descriptor sink stalls at most two cycles when live
+  // descriptor sink is ready at least every third cycle when live. Burst control issues a descriptor only
+  // while the sink is ready, so the bound must not wait for rel_valid
   logic [1:0] stall;
   logic rel_valid;
   wire rel_ready = rel_ready_in || (LIVE && stall == 2'd2);
-  always_ff @(posedge clk) stall <= (rel_valid && !rel_ready) ? stall + 2'd1 : 2'd0;
+  always_ff @(posedge clk) stall <= rel_ready ? 2'd0 : stall + 2'd1;
 
   // the abstract units keep to their own contracts
   always_comb begin
@@ -357,7 +329,7 @@ module bc_formal (
       .srch_index(srch_index),
       .res_valid(res_valid),
       .res_carrier({4'd0, acq_pick}),
-      .res_qidx(acq_qidx[acq_pick]),
+      .res_qidx(res_qidx),
       .res_found(acq_found_in),
       .res_index(res_index),
       .res_frac('0),

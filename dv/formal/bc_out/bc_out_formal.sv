@@ -82,26 +82,30 @@ module bc_out_formal (
   wire rst_n = (boot == 2'd3) && (STEADY || !reset_in);
 
   // one slot per clock, carrier s in slot s. A counter load takes effect at the next frame and moves the
-  // counter by -4 to 3 frames, which keeps command starts near the frame index
+  // counter by -4 to 3 frames, which keeps command starts near the frame index. The offset is held in 8 bits
+  // and sign-extended, which no bounded task can leave (at most one load a frame), so the solver does not
+  // carry 48-bit sums
+  localparam int OFFSET_W = 8;
   logic [1:0] slot = 2'd0;
   logic [`CNR_FRAME_W-1:0] frame = '0;
-  logic [`CNR_FRAME_W-1:0] offset = '0;
+  logic signed [OFFSET_W-1:0] offset_small = '0;
   logic load_pending = 1'b0;
-  logic [`CNR_FRAME_W-1:0] load_value;
+  logic signed [OFFSET_W-1:0] load_value;
+  wire [`CNR_FRAME_W-1:0] offset = `CNR_FRAME_W'(offset_small);
 
   always_ff @(posedge clk) begin
     slot <= slot + 2'd1;
     if (slot == 2'd3) frame <= frame + 1'b1;
     if (!rst_n) begin
-      offset <= '0;
+      offset_small <= '0;
       load_pending <= 1'b0;
     end else begin
       if (load_in) begin
         load_pending <= 1'b1;
-        load_value   <= offset + `CNR_FRAME_W'(signed'(load_value_in));
+        load_value   <= offset_small + OFFSET_W'(signed'(load_value_in));
       end
       if (slot == 2'd3 && load_pending && !load_in) begin
-        offset <= load_value;
+        offset_small <= load_value;
         load_pending <= 1'b0;
       end
     end
@@ -110,86 +114,59 @@ module bc_out_formal (
   wire [`CNR_FRAME_W-1:0] frame_index = frame + 2;
   wire mf_sample_valid = STEADY || sample_valid_in;
 
-  // commands, held until accepted, start relative to the sample counter, tag a sequence number per stream
+  // commands start 0 to 3 frames after the sample counter
   wire tready;
-  logic held_valid;
-  logic [`CNR_CMD_W-1:0] held_data;
-  logic [2:0] seq[N+1];
-  logic [`CNR_CMD_W-1:0] new_data;
-  wire [2:0] seq_index = ONE ? 3'd0 : cmd_range_in ? 3'(N) : {1'b0, cmd_carrier_in};
+  logic cmd_valid;
+  logic [`CNR_CMD_W-1:0] cmd_data;
 
-  always_comb begin
-    new_data = '0;
-    new_data[`CNR_CMD_CARRIER] = ONE ? 8'd0 : {5'd0, cmd_range_in, cmd_carrier_in};
-    new_data[`CNR_CMD_START] = frame_index + offset + `CNR_FRAME_W'(cmd_lead_in);
-    new_data[`CNR_CMD_WINDOW] = cmd_bad_in ? 8'd65 : (cmd_wide_in ? 8'd2 : 8'd1);
-    new_data[`CNR_CMD_SEGMENTS] = 8'd4;
-    new_data[`CNR_CMD_MOD] = `CNR_MOD_QPSK;
-    new_data[`CNR_CMD_PAYLOAD] = 13'(cmd_length_in) + 13'd1;
-    new_data[`CNR_CMD_TAG] = 16'(seq[seq_index]);
-  end
-
-  wire cmd_valid = held_valid || cmd_valid_in;
-  wire [`CNR_CMD_W-1:0] cmd_data = held_valid ? held_data : new_data;
-  wire [7:0] cmd_carrier = cmd_data[`CNR_CMD_CARRIER];
-  wire [2:0] cmd_seq_index = cmd_carrier[2] ? 3'(N) : cmd_carrier[2:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid <= 1'b0;
-      for (int i = 0; i <= N; i++) seq[i] <= '0;
-    end else begin
-      held_valid <= cmd_valid && !tready;
-      if (cmd_valid && tready) seq[cmd_seq_index] <= seq[cmd_seq_index] + 1'b1;
-    end
-    held_data <= cmd_data;
-  end
+  bc_cmd_source #(
+      .NUM_CARRIERS(N),
+      .SEQ_W       (3),
+      .ONE         (ONE)
+  ) u_cmd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid_in  (cmd_valid_in),
+      .carrier_in(cmd_carrier_in),
+      .range_in  (cmd_range_in),
+      .bad_in    (cmd_bad_in),
+      .wide_in   (cmd_wide_in),
+      .length_in (cmd_length_in),
+      .start_in  (frame_index + offset + `CNR_FRAME_W'(cmd_lead_in)),
+      .tvalid    (cmd_valid),
+      .tready    (tready),
+      .tdata     (cmd_data)
+  );
 
   // acquisition answers each window's last candidate within three cycles, one result per clock
   logic srch_valid, srch_active, srch_first, srch_last;
   logic [`CNR_CAR_W-1:0] srch_carrier;
   logic [`CNR_QIDX_W-1:0] srch_qidx;
   logic [`CNR_CAND_W-1:0] srch_index;
-  logic [N-1:0] acq_pending;
-  logic [`CNR_QIDX_W-1:0] acq_qidx[N];
-  logic [`CNR_CAND_W-1:0] acq_last[N];
-  logic [1:0] acq_wait[N];
-  logic acq_forced;
-  logic [1:0] acq_force_pick;
+  logic res_valid;
+  logic [1:0] acq_pick;
+  logic [`CNR_QIDX_W-1:0] res_qidx;
+  logic [`CNR_CAND_W-1:0] res_index;
 
-  always_comb begin
-    acq_forced = 1'b0;
-    acq_force_pick = 2'd0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (acq_pending[i] && (acq_wait[i] == 2'd3 || STEADY)) begin
-        acq_forced = 1'b1;
-        acq_force_pick = 2'(i);
-      end
-    end
-  end
-
-  wire [1:0] acq_pick = acq_forced ? acq_force_pick : acq_pick_in;
-  wire res_valid = acq_pending[acq_pick] && (acq_forced || acq_take_in);
-  wire [`CNR_CAND_W-1:0] res_index = (acq_index_in > acq_last[acq_pick]) ? acq_last[acq_pick] :
-      acq_index_in;
-  wire [1:0] srch_c = srch_carrier[1:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acq_pending <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
-        if (acq_pending[i] && acq_wait[i] != 2'd3) acq_wait[i] <= acq_wait[i] + 2'd1;
-      end
-      if (res_valid) acq_pending[acq_pick] <= 1'b0;
-      if (srch_last) begin
-        acq_pending[srch_c] <= 1'b1;
-        acq_qidx[srch_c] <= srch_qidx;
-        acq_last[srch_c] <= srch_index;
-        acq_wait[srch_c] <= 2'd0;
-      end
-    end
-  end
+  bc_acq_model #(
+      .NUM_CARRIERS(N),
+      .IMMEDIATE   (STEADY)
+  ) u_acq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .srch_last   (srch_last),
+      .srch_carrier(srch_carrier),
+      .srch_qidx   (srch_qidx),
+      .srch_index  (srch_index),
+      .take_in     (acq_take_in),
+      .pick_in     (acq_pick_in),
+      .index_in    (acq_index_in),
+      .res_valid   (res_valid),
+      .res_pick    (acq_pick),
+      .res_qidx    (res_qidx),
+      .res_index   (res_index),
+      .clash       ()
+  );
 
   // lanes: the launch and abort tags travel in band, each carrier holds at most one burst
   logic rpl_valid, rpl_launch, rpl_abort;
@@ -199,8 +176,9 @@ module bc_out_formal (
   logic lane_active[N];
   logic lane_known[N];
   logic [`CNR_QIDX_W-1:0] lane_qidx[N];
-  logic [`CNR_PAY_W-1:0] lane_length[N];
-  logic [`CNR_PAY_W-1:0] lane_sent[N];
+  // lengths are 1 to 4 symbols, and the launch carries the commanded one (p_launch_length)
+  logic [2:0] lane_length[N];
+  logic [2:0] lane_sent[N];
 
   wire [1:0] rc = rpl_carrier[1:0];
   wire active = lane_active[rc];
@@ -225,7 +203,7 @@ module bc_out_formal (
         lane_active[rc] <= 1'b1;
         lane_known[rc]  <= 1'b1;
         lane_qidx[rc]   <= rpl_qidx;
-        lane_length[rc] <= rpl_payload;
+        lane_length[rc] <= rpl_payload[2:0];
         lane_sent[rc]   <= '0;
       end
     end
@@ -308,7 +286,7 @@ module bc_out_formal (
       .srch_index(srch_index),
       .res_valid(res_valid),
       .res_carrier({4'd0, acq_pick}),
-      .res_qidx(acq_qidx[acq_pick]),
+      .res_qidx(res_qidx),
       .res_found(acq_found_in),
       .res_index(res_index),
       .res_frac('0),

@@ -3,6 +3,7 @@ BC_RTL := $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_
 	$(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv $(RTL_DIR)/sva/cnr_bc_queue_sva.sv
 BC_BUILD := $(BUILD)/unit/bc
 BC_FORMAL := $(BUILD)/formal/bc
+BC_HARNESS := dv/formal/common/bc_cmd_source.sv dv/formal/common/bc_acq_model.sv
 BC_FORMAL_RTL := $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_fifo.v \
 	$(RTL_DIR)/cnr_bc_intake.v $(RTL_DIR)/cnr_bc_queue.v $(RTL_DIR)/cnr_bc_search.v \
 	$(RTL_DIR)/cnr_bc_release.v $(RTL_DIR)/cnr_burst_ctrl.v $(RTL_DIR)/sva/cnr_burst_ctrl_sva.sv \
@@ -23,7 +24,7 @@ formal-bc:
 	@status=0; \
 	(cd dv/formal/bc && TMPDIR=/tmp $(SBY) -f -d $(abspath $(BC_FORMAL))/bmc bc.sby bmc) || status=1; \
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_BC_TIME -I$(RTL_DIR) \
-		--top-module bc_random -Mdir $(BC_FORMAL)/random -o bc_random $(BC_FORMAL_RTL) \
+		--top-module bc_random -Mdir $(BC_FORMAL)/random -o bc_random $(BC_FORMAL_RTL) $(BC_HARNESS) \
 		dv/formal/bc/bc_formal.sv dv/formal/bc/bc_random.sv > $(BC_FORMAL)/random.log 2>&1 || \
 		{ cat $(BC_FORMAL)/random.log; status=1; }; \
 	for seed in 1 2 3 4 5 6; do \
@@ -46,7 +47,7 @@ formal-bc-out:
 	  (cd dv/formal/bc_out && TMPDIR=/tmp $(SBY) -f -d $(BC_OUT_FORMAL)/$$task bc_out.sby $$task) || status=1; \
 	done; \
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -I$(RTL_DIR) \
-		--top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/random -o bc_out_random $(BC_OUT_FORMAL_RTL) \
+		--top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/random -o bc_out_random $(BC_OUT_FORMAL_RTL) $(BC_HARNESS) \
 		dv/formal/bc_out/bc_out_formal.sv dv/formal/bc_out/bc_out_random.sv > $(BC_OUT_FORMAL)/random.log 2>&1 || \
 		{ cat $(BC_OUT_FORMAL)/random.log; status=1; }; \
 	for seed in 1 2 3 4 5 6; do \
@@ -54,7 +55,7 @@ formal-bc-out:
 	    +flush_rate=$$((100 * seed)) +stall_rate=$$((seed + 1)) || { echo "FAIL bc_out_random: seed $$seed"; status=1; }; \
 	done; \
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_BC_OUT_FAIR -DCNR_WINDOW_BOUND=$(BC_OUT_BOUND) \
-		-I$(RTL_DIR) --top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/fair -o bc_out_random $(BC_OUT_FORMAL_RTL) \
+		-I$(RTL_DIR) --top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/fair -o bc_out_random $(BC_OUT_FORMAL_RTL) $(BC_HARNESS) \
 		dv/formal/bc_out/bc_out_formal.sv dv/formal/bc_out/bc_out_random.sv > $(BC_OUT_FORMAL)/fair.log 2>&1 || \
 		{ cat $(BC_OUT_FORMAL)/fair.log; status=1; }; \
 	for seed in 1 2 3; do \
