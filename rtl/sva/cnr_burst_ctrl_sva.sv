@@ -197,6 +197,27 @@ module cnr_burst_ctrl_sva #(
     end
   end
 
+  // the shadows agree with their own counts, and an entry owes a tlast report only after its status
+  logic shadow_consistent;
+  logic entries_consistent;
+
+  always_comb begin
+    shadow_consistent = (range_count <= 3'(RANGE_DEPTH)) && (range_count[1:0] == range_wr - range_rd);
+    entries_consistent = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (shadow_count[c] > CNT_W'(QUEUE_DEPTH + 1) ||
+          shadow_count[c][SBITS-1:0] != shadow_wr[c] - shadow_rd[c]) begin
+        shadow_consistent = 1'b0;
+      end
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (entry_owed[c][q] > 2'd1 || (entry_owed[c][q] != 2'd0 && !entry_status[c][q]) ||
+            (entry_launched[c][q] && (entry_status[c][q] || !entry_was_launched[c][q]))) begin
+          entries_consistent = 1'b0;
+        end
+      end
+    end
+  end
+
   wire range_too_old = (AGE_BOUND > 0) && (range_count != 0) && (range_age[range_rd] == AGE_LIMIT);
 
   // property expressions, proved as immediate assertions and simulated as concurrent ones
@@ -220,6 +241,8 @@ module cnr_burst_ctrl_sva #(
   wire p_tags = !(rpl_launch && rpl_abort) && (srch_active || !(srch_first || srch_last));
   wire p_retire_status = !ret_status || entry_launched[ret_c][ret_q];
   wire p_retire_tlast = !ret_final || (entry_owed[ret_c][ret_q] != 2'd0);
+  wire p_shadow_consistent = shadow_consistent;
+  wire p_entries_consistent = entries_consistent;
 
 `ifdef FORMAL
   always_comb begin
@@ -237,6 +260,8 @@ module cnr_burst_ctrl_sva #(
       f_tags : assert (p_tags);
       f_retire_status : assert (p_retire_status);
       f_retire_tlast : assert (p_retire_tlast);
+      f_shadow_consistent : assert (p_shadow_consistent);
+      f_entries_consistent : assert (p_entries_consistent);
 `ifdef CNR_BC_LIVE
       f_within_bound : assert (p_within_bound);
 `endif
@@ -294,6 +319,12 @@ module cnr_burst_ctrl_sva #(
   assert property (p_retire_status);
   a_retire_tlast :
   assert property (p_retire_tlast);
+
+  // invariants of the checker's own state, which strengthen the induction
+  a_shadow_consistent :
+  assert property (p_shadow_consistent);
+  a_entries_consistent :
+  assert property (p_entries_consistent);
 `endif
 
 endmodule

@@ -226,7 +226,20 @@ module cnr_window_sva #(
       if ((stream_wr[c] - stream_rd[c]) > (window_wr[c] - window_rd[c])) streams_owned = 1'b0;
     end
   end
-  wire p_stream_owner = streams_owned;
+  wire  p_stream_owner = streams_owned;
+
+  // a stream still open belongs to a window as well, and no count passes the checker's capacity
+  logic streams_open_owned;
+  always_comb begin
+    streams_open_owned = (range_count <= (RBITS + 1)'(RANGE_SLOTS));
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if ((window_wr[c] - window_rd[c]) > (SBITS + 1)'(SLOTS) ||
+          (open_beats[c] != '0 && (stream_wr[c] - stream_rd[c]) >= (window_wr[c] - window_rd[c]))) begin
+        streams_open_owned = 1'b0;
+      end
+    end
+  end
+  wire p_stream_open = streams_open_owned;
 
 `ifdef FORMAL
   always_comb begin
@@ -238,6 +251,7 @@ module cnr_window_sva #(
       f_desc_stream : assert (p_desc_stream);
       f_desc_quiet : assert (p_desc_quiet);
       f_stream_owner : assert (p_stream_owner);
+      f_stream_open : assert (p_stream_open);
       f_abort_beat : assert (p_abort_beat);
       f_soft_carrier : assert (p_soft_carrier);
       f_window_bound : assert (p_window_bound);
@@ -265,6 +279,8 @@ module cnr_window_sva #(
   assert property (p_desc_quiet);
   a_stream_owner :
   assert property (p_stream_owner);
+  a_stream_open :
+  assert property (p_stream_open);
   a_abort_beat :
   assert property (p_abort_beat);
   a_soft_carrier :
