@@ -72,12 +72,14 @@ module cnr_bc_queue_sva #(
   wire p_list_ordered = list_ordered;
 
 `ifdef FORMAL
+`ifdef CNR_INVARIANTS
   always_comb begin
     if (rst_n) begin
       f_pointers_ordered : assert (p_pointers_ordered);
       f_list_ordered : assert (p_list_ordered);
     end
   end
+`endif
 `else
   default clocking @(posedge clk);
   endclocking

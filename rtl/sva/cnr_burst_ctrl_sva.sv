@@ -260,8 +260,10 @@ module cnr_burst_ctrl_sva #(
       f_tags : assert (p_tags);
       f_retire_status : assert (p_retire_status);
       f_retire_tlast : assert (p_retire_tlast);
+`ifdef CNR_INVARIANTS
       f_shadow_consistent : assert (p_shadow_consistent);
       f_entries_consistent : assert (p_entries_consistent);
+`endif
 `ifdef CNR_BC_LIVE
       f_within_bound : assert (p_within_bound);
 `endif

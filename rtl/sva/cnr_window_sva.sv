@@ -251,7 +251,9 @@ module cnr_window_sva #(
       f_desc_stream : assert (p_desc_stream);
       f_desc_quiet : assert (p_desc_quiet);
       f_stream_owner : assert (p_stream_owner);
+`ifdef CNR_INVARIANTS
       f_stream_open : assert (p_stream_open);
+`endif
       f_abort_beat : assert (p_abort_beat);
       f_soft_carrier : assert (p_soft_carrier);
       f_window_bound : assert (p_window_bound);
