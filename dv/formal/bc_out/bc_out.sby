@@ -40,11 +40,10 @@ next: read_slang -DFORMAL -DCNR_BC_OUT_REACH_NEXT -DCNR_BC_OUT_ONE -DCNR_BC_OUT_
 prove: read_slang -DFORMAL -DCNR_INVARIANTS -DCNR_BC_OUT_ONE -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_bc_queue_sva.sv cnr_window_sva.sv bc_cmd_source.sv bc_acq_model.sv bc_out_formal.sv
 pdr: read_slang -DFORMAL -DCNR_INVARIANTS -DCNR_BC_OUT_ONE -I. --top bc_out_formal cnr_ram_1r1w.v cnr_context_ram.v cnr_fifo.v cnr_bc_intake.v cnr_bc_queue.v cnr_bc_search.v cnr_bc_release.v cnr_burst_ctrl.v cnr_output_arb.v cnr_output_desc.v cnr_output.v cnr_burst_ctrl_sva.sv cnr_bc_queue_sva.sv cnr_window_sva.sv bc_cmd_source.sv bc_acq_model.sv bc_out_formal.sv
 prep -top bc_out_formal
-opt -full
-opt_mem
 memory_map
-setundef -init -zero
 opt -fast
+setundef -init -zero
+opt -full
 ~prove: techmap
 ~prove: opt -fast
 setundef -anyseq
