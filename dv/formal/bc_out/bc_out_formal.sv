@@ -83,8 +83,7 @@ module bc_out_formal (
 
   // one slot per clock, carrier s in slot s. A counter load takes effect at the next frame and moves the
   // counter by -4 to 3 frames, which keeps command starts near the frame index. The offset is held in 8 bits
-  // and sign-extended, which no bounded task can leave (at most one load a frame), so the solver does not
-  // carry 48-bit sums
+  // and sign-extended, a range that no bounded task can leave with one load a frame
   localparam int OFFSET_W = 8;
   logic [1:0] slot = 2'd0;
   logic [`CNR_FRAME_W-1:0] frame = '0;
