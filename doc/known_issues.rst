@@ -138,15 +138,21 @@ Missing features and weaknesses
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
        on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and ready
        sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step 48)
-       but no second launch on that carrier, because the overlap rule puts the next peak at least
-       2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). k-induction
-       at depth 6 fails its induction step on a state that reset cannot reach, and PDR was undecided after
-       9 minutes 30 seconds (20 minutes with fair lanes). The window bound (96 cycles in the harness build) is
-       checked only under random stimulus, where the longest time seen was 70 cycles. The same properties
-       run as assertions under random stimulus and in every top-level test. The ``live`` task of ``dv/formal/bc``, which ``make
-       formal-bc`` does not run, forces its descriptor sink ready only after a descriptor has waited two
-       cycles. Burst control now releases a descriptor only while descriptor assembly is empty, so that task
-       needs a sink that is ready within a bound by itself. It was not run.
+       but no second launch on that carrier. Without a flush the overlap rule puts the next peak at least
+       2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). A flush
+       clears that history, and the ``next`` task of ``dv/formal/bc_out`` looks for a second launch after
+       one, which needs about 60 steps. It has not been run to an answer. An unbounded proof with commands on one carrier was
+       attempted by k-induction at depth 6 with strengthening invariants (queue and window list pointers in
+       command order, the checkers' shadows against their own counts, tlast reports owed only after a status,
+       and an open soft stream owned by a window without a descriptor). The base case passes and the
+       induction step fails on p_desc_stream from a state that reset cannot reach: a descriptor of carrier 1
+       with count 4,096 waits in the output unit's descriptor queue although every command goes to carrier 0.
+       Excluding it needs an invariant over the output unit's descriptor queue, which its own checker does not
+       state. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes). The window bound
+       (96 cycles in the harness build) is checked only under random stimulus, where the longest time seen was
+       84 cycles. The same properties run as assertions under random stimulus and in every top-level test.
+       The ``live`` task of ``dv/formal/bc``, which ``make formal-bc`` does not run, now has a descriptor
+       sink that is ready at least every third cycle. It was undecided after 15 minutes (PDR frame 26).
    * - Layout of the output unit (``make pnr``)
      - The router leaves 412 violations, nearly all on M4 at the pins of 15 of the 24 ``fakeregfile_128x64``
        macros (soft ring and end records), so extraction refuses the layout and no routed slack is reported.
