@@ -145,10 +145,10 @@ Missing features and weaknesses
        attempted by k-induction at depth 6 with strengthening invariants (queue and window list pointers in
        command order, the checkers' shadows against their own counts, tlast reports owed only after a status,
        and an open soft stream owned by a window without a descriptor). The base case passes and the
-       induction step fails on p_desc_stream from a state that reset cannot reach: a descriptor of carrier 1
-       with count 4,096 waits in the output unit's descriptor queue although every command goes to carrier 0.
-       Excluding it needs an invariant over the output unit's descriptor queue, which its own checker does not
-       state. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes). The window bound
+       induction step fails on p_window_room from a state that reset cannot reach: the window checker holds
+       8 windows of carrier 0 without a descriptor while burst control's 2-entry queue still takes a command.
+       Excluding it needs an invariant that ties the checker's windows to burst control's queue and the
+       descriptors waiting in the output unit, which no checker states. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes). The window bound
        (96 cycles in the harness build) is checked only under random stimulus, where the longest time seen was
        84 cycles. The same properties run as assertions under random stimulus and in every top-level test.
        The ``live`` task of ``dv/formal/bc``, which ``make formal-bc`` does not run, now has a descriptor
