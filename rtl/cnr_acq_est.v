@@ -57,6 +57,7 @@ module cnr_acq_est #(
   localparam integer SCALE_ENTRIES = 1 << `CNR_SEG_W;
   localparam integer SCALE_FILLED = 33;
   localparam integer TABLE_W = 16;
+  localparam [31:0] GAIN_MAX = (1 << `CNR_GAIN_W) - 1;
   localparam integer SIDE_W = `CNR_CAR_W + `CNR_QIDX_W + 1 + `CNR_CAND_W + 2 * S_W + T_W;
 
   generate
@@ -335,7 +336,7 @@ module cnr_acq_est #(
     refined9_reg <= newton_full[31:15];
     scaled10_reg <= refined9_reg[15:0] * scale_pipe_reg[8];
     shifted11_reg <= scaled10_reg >> shift_total;
-    gain_reg <= (gain_full[32:1] > 32'hFFFF) ? 16'hFFFF : gain_full[16:1];
+    gain_reg <= (gain_full[32:1] > GAIN_MAX) ? GAIN_MAX[`CNR_GAIN_W-1:0] : gain_full[`CNR_GAIN_W:1];
   end
 
   always @(posedge clk) begin : p_gain_side

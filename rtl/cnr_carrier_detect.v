@@ -47,13 +47,17 @@ module cnr_carrier_detect #(
     end
   endgenerate
 
+  // saturation limits of the detector error
+  localparam signed [WIDE-1:0] ERR_MAX = (1 <<< (ERR_W - 1)) - 1;
+  localparam signed [WIDE-1:0] ERR_MIN = -(1 <<< (ERR_W - 1));
+
   function [ERR_W-1:0] sat_error;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd65535) begin
-        sat_error = 17'h0ffff;
-      end else if (value < -40'sd65536) begin
-        sat_error = 17'h10000;
+      if (value > ERR_MAX) begin
+        sat_error = ERR_MAX[ERR_W-1:0];
+      end else if (value < ERR_MIN) begin
+        sat_error = ERR_MIN[ERR_W-1:0];
       end else begin
         sat_error = value[ERR_W-1:0];
       end

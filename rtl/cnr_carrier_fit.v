@@ -24,16 +24,23 @@ module cnr_carrier_fit #(
 );
 
   localparam integer WIDE = 40;
+  localparam integer SHORT_W = 20;
+
+  // saturation limits of the fit numerator and the fine frequency
+  localparam signed [WIDE-1:0] SHORT_MAX = (1 <<< (SHORT_W - 1)) - 1;
+  localparam signed [WIDE-1:0] SHORT_MIN = -(1 <<< (SHORT_W - 1));
+  localparam signed [WIDE-1:0] PHASE_MAX = (1 <<< (`CNR_PHASE_W - 1)) - 1;
+  localparam signed [WIDE-1:0] PHASE_MIN = -(1 <<< (`CNR_PHASE_W - 1));
 
   function [`CNR_PHASE_W-1:0] sat_phase;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd32767) begin
-        sat_phase = 16'h7fff;
-      end else if (value < -40'sd32768) begin
-        sat_phase = 16'h8000;
+      if (value > PHASE_MAX) begin
+        sat_phase = PHASE_MAX[`CNR_PHASE_W-1:0];
+      end else if (value < PHASE_MIN) begin
+        sat_phase = PHASE_MIN[`CNR_PHASE_W-1:0];
       end else begin
-        sat_phase = value[15:0];
+        sat_phase = value[`CNR_PHASE_W-1:0];
       end
     end
   endfunction
@@ -48,7 +55,7 @@ module cnr_carrier_fit #(
   reg        [            25:0] fit_word;
   reg        [            25:0] fit_word_reg;
   reg        [            25:0] fit_word15_reg;
-  reg signed [            19:0] fit_short_reg;
+  reg signed [     SHORT_W-1:0] fit_short_reg;
   reg        [             4:0] fit_post16_reg;
   reg        [            15:0] fit_mant16_reg;
   reg        [             4:0] fit_post17_reg;
@@ -90,8 +97,8 @@ module cnr_carrier_fit #(
   end
 
   always @(posedge clk) begin
-    fit_short_reg <= (fit_shifted > 40'sd524287) ? 20'h7ffff :
-        ((fit_shifted < -40'sd524288) ? 20'h80000 : fit_shifted[19:0]);
+    fit_short_reg <= (fit_shifted > SHORT_MAX) ? SHORT_MAX[SHORT_W-1:0] :
+        ((fit_shifted < SHORT_MIN) ? SHORT_MIN[SHORT_W-1:0] : fit_shifted[SHORT_W-1:0]);
     fit_post16_reg <= fit_word15_reg[20:16];
     fit_mant16_reg <= fit_word15_reg[15:0];
   end
@@ -115,18 +122,18 @@ module cnr_carrier_fit #(
 
   // stage 19: capture range
   wire signed [WIDE-1:0] total_hi = $signed(
-      {{(WIDE - 16) {coarse_pipe[18][15]}}, coarse_pipe[18]}
+      {{(WIDE - `CNR_PHASE_W) {coarse_pipe[18][`CNR_PHASE_W-1]}}, coarse_pipe[18]}
   ) + $signed(
-      {{(WIDE - 16) {fine_reg[15]}}, fine_reg}
+      {{(WIDE - `CNR_PHASE_W) {fine_reg[`CNR_PHASE_W-1]}}, fine_reg}
   ) - $signed(
-      {24'd0, cfg_capture_limit}
+      {{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit}
   );
   wire signed [WIDE-1:0] total_lo = $signed(
-      {{(WIDE - 16) {coarse_pipe[18][15]}}, coarse_pipe[18]}
+      {{(WIDE - `CNR_PHASE_W) {coarse_pipe[18][`CNR_PHASE_W-1]}}, coarse_pipe[18]}
   ) + $signed(
-      {{(WIDE - 16) {fine_reg[15]}}, fine_reg}
+      {{(WIDE - `CNR_PHASE_W) {fine_reg[`CNR_PHASE_W-1]}}, fine_reg}
   ) + $signed(
-      {24'd0, cfg_capture_limit}
+      {{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit}
   );
 
   always @(posedge clk) begin

@@ -64,34 +64,49 @@ module cnr_carrier_loop #(
   // 1/(2 pi) * 2^16
   localparam signed [15:0] INV_TWO_PI = 16'sd10430;
 
+  // lock metric word, as the context lays it out
+  localparam integer METRIC_W = 16;
+
   generate
     if (LOOP_W != M_W) begin : g_bad_width
       cnr_elab_error_carrier_loop_width u_error ();
     end
+    if (M_GEAR - M_LOCKM != METRIC_W) begin : g_bad_metric
+      cnr_elab_error_carrier_loop_metric u_error ();
+    end
   endgenerate
+
+  // saturation limits of the loop words
+  localparam signed [WIDE-1:0] STEP_MAX = (1 <<< (UNWRAP_W - 1)) - 1;
+  localparam signed [WIDE-1:0] STEP_MIN = -(1 <<< (UNWRAP_W - 1));
+  localparam signed [WIDE-1:0] FREQ_MAX = (1 <<< (FREQ_W - 1)) - 1;
+  localparam signed [WIDE-1:0] FREQ_MIN = -(1 <<< (FREQ_W - 1));
+  localparam signed [WIDE-1:0] METRIC_MAX = (1 <<< METRIC_W) - 1;
+  localparam signed [WIDE-1:0] PHASE_MAX = (1 <<< (`CNR_PHASE_W - 1)) - 1;
+  localparam signed [WIDE-1:0] PHASE_MIN = -(1 <<< (`CNR_PHASE_W - 1));
 
   function [UNWRAP_W-1:0] sat_step;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd134217727) begin
-        sat_step = 28'h7ffffff;
-      end else if (value < -40'sd134217728) begin
-        sat_step = 28'h8000000;
+      if (value > STEP_MAX) begin
+        sat_step = STEP_MAX[UNWRAP_W-1:0];
+      end else if (value < STEP_MIN) begin
+        sat_step = STEP_MIN[UNWRAP_W-1:0];
       end else begin
         sat_step = value[UNWRAP_W-1:0];
       end
     end
   endfunction
 
-  function [15:0] sat_metric;
+  function [METRIC_W-1:0] sat_metric;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd65535) begin
-        sat_metric = 16'hffff;
+      if (value > METRIC_MAX) begin
+        sat_metric = METRIC_MAX[METRIC_W-1:0];
       end else if (value < 0) begin
-        sat_metric = 16'h0000;
+        sat_metric = {METRIC_W{1'b0}};
       end else begin
-        sat_metric = value[15:0];
+        sat_metric = value[METRIC_W-1:0];
       end
     end
   endfunction
@@ -99,12 +114,12 @@ module cnr_carrier_loop #(
   function [`CNR_PHASE_W-1:0] sat_phase;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd32767) begin
-        sat_phase = 16'h7fff;
-      end else if (value < -40'sd32768) begin
-        sat_phase = 16'h8000;
+      if (value > PHASE_MAX) begin
+        sat_phase = PHASE_MAX[`CNR_PHASE_W-1:0];
+      end else if (value < PHASE_MIN) begin
+        sat_phase = PHASE_MIN[`CNR_PHASE_W-1:0];
       end else begin
-        sat_phase = value[15:0];
+        sat_phase = value[`CNR_PHASE_W-1:0];
       end
     end
   endfunction
@@ -180,13 +195,13 @@ module cnr_carrier_loop #(
 
   reg [UNWRAP_W-1:0] step;
   reg signed [WIDE-1:0] freq_value;
-  reg [15:0] lock_value;
+  reg [METRIC_W-1:0] lock_value;
   reg signed [WIDE-1:0] err_sq_q16;
   reg [15:0] phase_value;
   reg [THETA_W-1:0] theta_reg;
   reg [FREQ_W-1:0] freq_reg;
   reg [UNWRAP_W-1:0] unwrap_reg;
-  reg [15:0] lock_metric_reg;
+  reg [METRIC_W-1:0] lock_metric_reg;
   reg [15:0] phase_point_reg;
   reg slip13_reg;
   reg [2:0] block_position13_reg;
@@ -207,14 +222,14 @@ module cnr_carrier_loop #(
     freq_value = $signed({{(WIDE - FREQ_W) {loop_freq[FREQ_W-1]}}, loop_freq}) +
         (ki_err_reg >>> 12);
     err_sq_q16 = err_sq_reg >>> 8;
-    if (err_sq_q16 > 40'sd65535) begin
-      err_sq_q16 = 40'sd65535;
+    if (err_sq_q16 > METRIC_MAX) begin
+      err_sq_q16 = METRIC_MAX;
     end
     lock_value = sat_metric(
       $signed(
-          {24'd0, loop12[M_LOCKM+:16]}
+          {{(WIDE - METRIC_W) {1'b0}}, loop12[M_LOCKM+:METRIC_W]}
       ) + ((err_sq_q16 - $signed(
-          {24'd0, loop12[M_LOCKM+:16]})) >>> 3)
+          {{(WIDE - METRIC_W) {1'b0}}, loop12[M_LOCKM+:METRIC_W]})) >>> 3)
     );
     phase_value = sat_phase(
       $signed(
@@ -226,15 +241,15 @@ module cnr_carrier_loop #(
   always @(posedge clk) begin
     if (sym12) begin
       theta_reg <= theta + step[THETA_W-1:0];
-      freq_reg        <= (freq_value > 40'sd8388607) ? 24'h7fffff :
-          ((freq_value < -40'sd8388608) ? 24'h800000 : freq_value[FREQ_W-1:0]);
+      freq_reg        <= (freq_value > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
+          ((freq_value < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_value[FREQ_W-1:0]);
       unwrap_reg <= loop12[M_UNWRAP+:UNWRAP_W] + step[UNWRAP_W-1:0];
       lock_metric_reg <= lock_value;
     end else begin
       theta_reg       <= theta;
       freq_reg        <= loop_freq;
       unwrap_reg      <= loop12[M_UNWRAP+:UNWRAP_W];
-      lock_metric_reg <= loop12[M_LOCKM+:16];
+      lock_metric_reg <= loop12[M_LOCKM+:METRIC_W];
     end
     phase_point_reg      <= phase_value;
     slip13_reg           <= slip_reg && sym12;
@@ -270,7 +285,7 @@ module cnr_carrier_loop #(
 
     loop_next[M_FREQ+:FREQ_W]       = freq_reg;
     loop_next[M_UNWRAP+:UNWRAP_W]   = unwrap_reg;
-    loop_next[M_LOCKM+:16]          = lock_metric_reg;
+    loop_next[M_LOCKM+:METRIC_W]    = lock_metric_reg;
     loop_next[M_SLIPS+:`CNR_SLIP_W] = slips_next;
     if (seed13_reg) begin
       loop_next[M_SEEDED] = 1'b1;
@@ -316,7 +331,7 @@ module cnr_carrier_loop #(
     if (launch) begin
       loop_next                         = {M_W{1'b0}};
       theta_next                        = {THETA_W{1'b0}};
-      loop_next[M_LOCKM+:16]            = 16'hffff;
+      loop_next[M_LOCKM+:METRIC_W]      = {METRIC_W{1'b1}};
       loop_next[M_MOD+:`CNR_MOD_W]      = mod13;
       loop_next[M_COARSE+:`CNR_PHASE_W] = coarse_valid ? coarse : loop13[M_COARSE+:`CNR_PHASE_W];
     end

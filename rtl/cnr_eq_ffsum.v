@@ -37,15 +37,19 @@ module cnr_eq_ffsum #(
 
   localparam signed [WIDE-1:0] HALF_Q14 = 40'sd8192;
   localparam signed [WIDE-1:0] HALF_Q12 = 40'sd2048;
-  localparam signed [WIDE-1:0] UNIT_WIDE = 40'sd4096;
+  localparam signed [WIDE-1:0] UNIT_WIDE = `CNR_UNIT;
+
+  // saturation limits of a sample word
+  localparam signed [WIDE-1:0] SAMPLE_MAX = (1 <<< (SW - 1)) - 1;
+  localparam signed [WIDE-1:0] SAMPLE_MIN = -(1 <<< (SW - 1));
 
   function [SW-1:0] sat_sample;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd32767) begin
-        sat_sample = 16'h7fff;
-      end else if (value < -40'sd32768) begin
-        sat_sample = 16'h8000;
+      if (value > SAMPLE_MAX) begin
+        sat_sample = SAMPLE_MAX[SW-1:0];
+      end else if (value < SAMPLE_MIN) begin
+        sat_sample = SAMPLE_MIN[SW-1:0];
       end else begin
         sat_sample = value[SW-1:0];
       end

@@ -54,18 +54,26 @@ module cnr_eq_lms #(
   localparam integer CW = 2 * SW;
   localparam integer CTAP_W = 2 * TAP_W;
   localparam integer WIDE = 40;
+  localparam integer POWER_W = 16;
 
   localparam signed [SW-1:0] UNIT = `CNR_UNIT;
   localparam signed [SW-1:0] DIAG = 16'sd2896;
   localparam signed [WIDE-1:0] HALF_Q12 = 40'sd2048;
 
+  // saturation limits of a sample word, a tap and the error power
+  localparam signed [WIDE-1:0] SAMPLE_MAX = (1 <<< (SW - 1)) - 1;
+  localparam signed [WIDE-1:0] SAMPLE_MIN = -(1 <<< (SW - 1));
+  localparam signed [WIDE-1:0] TAP_MAX = (1 <<< (TAP_W - 1)) - 1;
+  localparam signed [WIDE-1:0] TAP_MIN = -(1 <<< (TAP_W - 1));
+  localparam signed [WIDE-1:0] POWER_MAX = (1 <<< POWER_W) - 1;
+
   function [SW-1:0] sat_sample;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd32767) begin
-        sat_sample = 16'h7fff;
-      end else if (value < -40'sd32768) begin
-        sat_sample = 16'h8000;
+      if (value > SAMPLE_MAX) begin
+        sat_sample = SAMPLE_MAX[SW-1:0];
+      end else if (value < SAMPLE_MIN) begin
+        sat_sample = SAMPLE_MIN[SW-1:0];
       end else begin
         sat_sample = value[SW-1:0];
       end
@@ -75,10 +83,10 @@ module cnr_eq_lms #(
   function [TAP_W-1:0] sat_tap;
     input signed [WIDE-1:0] value;
     begin
-      if (value > 40'sd8388607) begin
-        sat_tap = 24'h7fffff;
-      end else if (value < -40'sd8388608) begin
-        sat_tap = 24'h800000;
+      if (value > TAP_MAX) begin
+        sat_tap = TAP_MAX[TAP_W-1:0];
+      end else if (value < TAP_MIN) begin
+        sat_tap = TAP_MIN[TAP_W-1:0];
       end else begin
         sat_tap = value[TAP_W-1:0];
       end
@@ -179,7 +187,7 @@ module cnr_eq_lms #(
   always @(posedge clk) begin
     eb_re_reg     <= sat_sample((eb_rc_reg - eb_is_reg + HALF_Q12) >>> 12);
     eb_im_reg     <= sat_sample((eb_ic_reg + eb_rs_reg + HALF_Q12) >>> 12);
-    err_power_reg <= (err_sq > 40'sd65535) ? 16'hffff : err_sq[15:0];
+    err_power_reg <= (err_sq > POWER_MAX) ? POWER_MAX[POWER_W-1:0] : err_sq[POWER_W-1:0];
     for (k = 0; k < DFE_TAPS; k = k + 1) begin
       fb_grad_re_reg[k] <= gd_rr_reg[k] + gd_ii_reg[k];
       fb_grad_im_reg[k] <= gd_ir_reg[k] - gd_ri_reg[k];
@@ -216,7 +224,8 @@ module cnr_eq_lms #(
       gf_ri_reg[k] <= $signed(eb_re_reg) * $signed(window[k*CW+SW+:SW]);
     end
     if (power_update) begin
-      power_reg <= power_sum[17] ? 16'd0 : (power_sum[16] ? 16'hffff : power_sum[15:0]);
+      power_reg <= power_sum[POWER_W+1] ? {POWER_W{1'b0}} :
+          (power_sum[POWER_W] ? {POWER_W{1'b1}} : power_sum[POWER_W-1:0]);
     end else begin
       power_reg <= power;
     end
