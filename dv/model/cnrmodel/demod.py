@@ -83,6 +83,9 @@ class Result:
     frozen: np.ndarray
     clock: np.ndarray          # samples per symbol at the end of the burst
     trace: dict = field(default_factory=dict)
+    # burst symbol of the timing lock, of the end of training and of the carrier lock (-1 for
+    # none), and the seed's 1/8-cycle sector
+    states: dict = field(default_factory=dict)
 
 
 REASON_TIMING = 2
@@ -296,6 +299,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     lock_metric = np.full(batch, settings.carrier_lock_start)
     locked = np.zeros(batch, dtype=bool)
     lock_symbol = np.full(batch, preamble)
+    training_end = np.full(batch, -1)
+    seed_sector = np.zeros(batch, dtype=np.int64)
     theta_history = np.zeros((batch, preamble))
     power = np.ones(batch)
     frozen = np.zeros(batch, dtype=bool)
@@ -372,6 +377,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             ever_frozen |= frozen
         if kind == KIND_PREAMBLE:
             training_done = (state == STATE_TRAINING) & (power < settings.eq_train_thresh)
+            training_end = np.where(training_done, k, training_end)
             state = np.where(training_done, STATE_TRACKING, state)
 
         # carrier loop, seeded with the sector of the first preamble symbol
@@ -384,7 +390,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             traces["detector"].append(phase_error)
             traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
-            theta = np.round(np.angle(z * np.conj(decision)) / sector_step) * sector_step
+            sector = np.round(np.angle(z * np.conj(decision)) / sector_step)
+            seed_sector = sector.astype(np.int64) % 8
+            theta = sector * sector_step
         # the metric holds at most its start value, so a larger squared error counts as that value
         squared = np.minimum(phase_error ** 2, settings.carrier_lock_start)
         lock_metric = lock_metric + smooth_lock * (squared - lock_metric)
@@ -466,6 +474,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     carrier_lock = locked & (lock_metric < settings.carrier_lock_thresh)
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
                     lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
+    result.states = {"timing_lock": np.where(lock_at < preamble, lock_at, -1),
+                     "training_end": training_end,
+                     "carrier_lock": np.where(lock_symbol < preamble, lock_symbol, -1),
+                     "seed_sector": seed_sector}
     if trace:
         taps_trace = np.stack(traces.pop("taps"), axis=1)
         result.trace = {k: np.array(v).T for k, v in traces.items()}

@@ -318,6 +318,7 @@ class Expected:
     truth_symbols: np.ndarray = None
     soft: np.ndarray = None
     detail: dict = field(default_factory=dict)
+    states: dict = None          # decision states of a launched burst
 
 
 def expected_results(scenario, stream, truths, preambles):
@@ -385,6 +386,10 @@ def _receive_window(command, scenario, fronts, truths, preambles):
             result.search.amplitude * receiver.history_scale(scenario.acq_shift))[0])
         expected.detail["peak_frame"] = int(samples.frame[min(result.search.peak[0],
                                                                len(samples.frame) - 1)])
+        expected.states = {name: int(value[0]) for name, value in result.detail.states.items()}
+        # decisions as positions k of the angle k pi / 4, as the slicer numbers them
+        points = generator.constellation(modulation)[result.detail.decisions[0]]
+        expected.states["decisions"] = np.round(np.angle(points) / (np.pi / 4)).astype(int) % 8
     if expected.outcome == receiver.OUTCOME_FOUND:
         arrival = float(result.arrival[0])
         whole = int(np.floor(arrival))
@@ -396,6 +401,9 @@ def _receive_window(command, scenario, fronts, truths, preambles):
         gap_span = samples.gap[max(0, first_sample):result.launch[0] + 2 * layout.kinds.size + 64]
         expected.detail["gap"] = bool(np.any(gap_span))
     return expected
+
+
+STATE_DIGITS = 64
 
 
 def export(path, outdir, **parameters):
@@ -448,6 +456,23 @@ def export(path, outdir, **parameters):
             handle.write(f"burst {item.command.carrier} {item.command.tag} {len(item.soft)}\n")
             for z in item.soft:
                 handle.write(f"{32 * z.real:.4f} {32 * z.imag:.4f}\n")
+
+    with open(os.path.join(outdir, "expected_states.txt"), "w") as handle:
+        handle.write("# per window in command order: window tag carrier launched timing_lock "
+                     "training_end carrier_lock seed_sector decisions, then the data decisions "
+                     f"{STATE_DIGITS} to a line\n")
+        for item in results:
+            command = item.command
+            states = item.states
+            if states is None:
+                handle.write(f"window {command.tag} {command.carrier} 0 -1 -1 -1 -1 0\n")
+                continue
+            decisions = "".join(str(int(d)) for d in states["decisions"])
+            handle.write(f"window {command.tag} {command.carrier} 1 {states['timing_lock']} "
+                         f"{states['training_end']} {states['carrier_lock']} "
+                         f"{states['seed_sector']} {len(decisions)}\n")
+            for first in range(0, len(decisions), STATE_DIGITS):
+                handle.write(decisions[first:first + STATE_DIGITS] + "\n")
 
     with open(os.path.join(outdir, "truth_symbols.txt"), "w") as handle:
         for item in results:
