@@ -426,6 +426,12 @@ on every burst. At the 8PSK operating point about one burst in fifteen has at
 least one differing decision. Such bursts are compared statistically (error
 count within the binomial spread) and not against the bound.
 
+The top-level testbench compares every burst's launch, timing lock, end of
+training, carrier lock, seed sector and slicer decisions with the values in
+``expected_states.txt``. A soft value or descriptor field outside its tolerance
+still fails, and its message names the differing decision or states that no
+differing decision explains it.
+
 Measured results
 ----------------
 

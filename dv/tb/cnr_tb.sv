@@ -258,6 +258,10 @@ module cnr_tb #(
       .clk         (clk),
       .rst_n       (rst_n),
       .sample_count(sample_count),
+      .cmd_tvalid  (s_axis_cmd_tvalid),
+      .cmd_tready  (s_axis_cmd_tready),
+      .cmd_tdata   (s_axis_cmd_tdata),
+      .cmd_index   (commands_accepted),
       .desc_tvalid (m_axis_desc_tvalid),
       .desc_tready (m_axis_desc_tready),
       .desc_tdata  (m_axis_desc_tdata)
@@ -768,14 +772,21 @@ module cnr_tb #(
 
   task automatic finish_test(input string reason);
     int total;
+    string diagnosis;
+    diagnosis = "";
     closing <= 1'b1;
     while (!scoreboard_closed) @(posedge clk);
     total = scoreboard_failures + bench_failures + soft_check.failures + desc_check.failures
         + write_response_check.failures + read_response_check.failures;
     // a failing test ends with $finish too, because $fatal stops Verilator before it writes the
     // coverage data. The runner takes the verdict from the result line, never the exit status
-    if (reason != "") $display("FAIL %s: %s, %0d mismatches", test_name, reason, total);
-    else if (total != 0) $display("FAIL %s: %0d mismatches", test_name, total);
+    if (scoreboard.explained + scoreboard.unexplained != 0)
+      diagnosis = $sformatf(" (%0d against the model in bursts with a differing decision, %0d %s)",
+                            scoreboard.explained, scoreboard.unexplained,
+                            "that no differing decision explains");
+    if (reason != "")
+      $display("FAIL %s: %s, %0d mismatches%s", test_name, reason, total, diagnosis);
+    else if (total != 0) $display("FAIL %s: %0d mismatches%s", test_name, total, diagnosis);
     else $display("PASS %s", test_name);
     $finish;
   endtask

@@ -6,6 +6,10 @@ module cnr_tb_probe (
     input logic                     clk,
     input logic                     rst_n,
     input longint                   sample_count,
+    input logic                     cmd_tvalid,
+    input logic                     cmd_tready,
+    input logic   [ `CNR_CMD_W-1:0] cmd_tdata,
+    input int                       cmd_index,
     input logic                     desc_tvalid,
     input logic                     desc_tready,
     input logic   [`CNR_DESC_W-1:0] desc_tdata
@@ -38,6 +42,8 @@ module cnr_tb_probe (
     $fdisplay(fd, "# tm count carrier preamble mu samples_per_symbol ted_error timing_lock");
     $fdisplay(fd, "# eq count carrier error_power frozen taps(re,im)");
     $fdisplay(fd, "# cr count carrier phase frequency detector_error lock_metric locked");
+    $fdisplay(fd, "# states window timing_lock training_end carrier_lock seed (RTL/model, %s",
+              "burst symbols) differing_decisions first_differing");
     if ($value$plusargs("model_estimates=%s", path)) begin
       model_fd = $fopen(path, "r");
       if (model_fd == 0) $fatal(1, "probe: cannot open %s", path);
@@ -144,6 +150,289 @@ module cnr_tb_probe (
   end
 `endif
 
+  // decision states per window against the model's, for the diagnosis of mismatches. A state is
+  // kept under window * StateCount + state, as a burst symbol or, for the seed, a sector.
+  localparam int CarrierBits = 8;
+  localparam int CarrierSlots = 1 << CarrierBits;
+  localparam int StateCount = 4;
+  localparam int SeedState = 3;
+
+  bit    states_probed = 1'b0;
+  int    window_carrier   [int];
+  int    window_tag       [int];
+  bit    model_launched   [int];
+  int    model_state      [int];
+  string model_decisions  [int];
+  bit    rtl_launched     [int];
+  int    rtl_state        [int];
+  int    differing_count  [int];
+  int    differing_symbol [int];
+  int    differing_rtl    [int];
+  int    differing_model  [int];
+  int    carrier_commands [CarrierSlots] [$];
+  int    launch_cursor    [CarrierSlots];
+  int    report_cursor    [CarrierSlots];
+
+  function automatic string state_name(int state);
+    case (state)
+      0: return "timing lock";
+      1: return "training end";
+      2: return "carrier lock";
+      default: return "seed sector";
+    endcase
+  endfunction
+
+  function automatic string state_value(int value);
+    if (value < 0) return "none";
+    return $sformatf("%0d", value);
+  endfunction
+
+  function automatic string launch_value(bit launched);
+    if (launched) return "launched";
+    return "not launched";
+  endfunction
+
+  function automatic string joined(string head, string tail);
+    if (head == "") return tail;
+    return {head, ", ", tail};
+  endfunction
+
+  // A differing launch, lock or seed precedes every data symbol, and a differing slicer decision
+  // explains only the data symbols after it. Returns 1 with the differing states, 0 when none
+  // explains the mismatch and -1 when the states are not compared.
+  function automatic int decision_diff(input int index, input int symbol, output string text);
+    string found;
+    string span;
+    found = "";
+    span  = "in the burst";
+    if (symbol >= 0) span = "so far";
+    if (!states_probed) begin
+      text = "decision states are not probed in this run";
+      return -1;
+    end
+    if (!model_launched.exists(index)) begin
+      text = "the model export has no decision states for this window";
+      return -1;
+    end
+    if (model_launched[index] != rtl_launched.exists(index)) begin
+      text = $sformatf("differing decision: launch, RTL %s, model %s",
+                       launch_value(rtl_launched.exists(index)),
+                       launch_value(model_launched[index]));
+      return 1;
+    end
+    if (!model_launched[index]) begin
+      text = "no differing decision explains it (neither launched the burst)";
+      return 0;
+    end
+    for (int k = 0; k < StateCount; k++) begin
+      int rtl;
+      int model;
+      int at;
+      rtl   = rtl_state[index*StateCount+k];
+      model = model_state[index*StateCount+k];
+      if (rtl == model) continue;
+      at = (rtl < 0 || (model >= 0 && model < rtl)) ? model : rtl;
+      if (k == SeedState) at = 0;
+      found = joined(found, $sformatf("%s at symbol %0d, RTL %s, model %s", state_name(k), at,
+                                      state_value(rtl), state_value(model)));
+    end
+    if (differing_count.exists(index) && (symbol < 0 || differing_symbol[index] < symbol))
+      found = joined(found, $sformatf(
+                     "slicer decision at data symbol %0d, RTL %0d, model %0d (%0d differing %s)",
+                     differing_symbol[index], differing_rtl[index], differing_model[index],
+                     differing_count[index], span));
+    if (found == "") begin
+      text = "no differing decision explains it";
+      return 0;
+    end
+    text = {"differing decision: ", found};
+    return 1;
+  endfunction
+
+  // accepted commands per carrier, in the order their queue entries are taken
+  function automatic void take_command(bit reset, bit [CarrierBits-1:0] carrier, int index);
+    if (reset) begin
+      for (int c = 0; c < CarrierSlots; c++) begin
+        carrier_commands[c].delete();
+        launch_cursor[c] = 0;
+        report_cursor[c] = 0;
+      end
+    end else begin
+      carrier_commands[carrier].push_back(index);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || (cmd_tvalid && cmd_tready))
+      take_command(!rst_n, cmd_tdata[`CNR_CMD_CARRIER], cmd_index);
+  end
+
+  // one line per descriptor: RTL/model symbol of each state, seed sector, differing decisions
+  function automatic void log_states(bit [CarrierBits-1:0] carrier, int tag);
+    int    index;
+    string text;
+    if (!states_probed || report_cursor[carrier] >= carrier_commands[carrier].size()) return;
+    index = carrier_commands[carrier][report_cursor[carrier]];
+    report_cursor[carrier]++;
+    if (!window_tag.exists(index) || window_tag[index] != tag
+        || window_carrier[index] != int'(carrier)) begin
+      $fwrite(fd, "  states window unknown\n");
+      return;
+    end
+    $fwrite(fd, "  states %0d", index);
+    for (int k = 0; k < StateCount; k++)
+      $fwrite(fd, " %s/%s",
+              rtl_launched.exists(index) ? state_value(rtl_state[index*StateCount+k]) : "-",
+              model_launched[index] ? state_value(model_state[index*StateCount+k]) : "-");
+    if (differing_count.exists(index))
+      $fwrite(fd, " %0d %0d\n", differing_count[index], differing_symbol[index]);
+    else $fwrite(fd, " 0 -\n");
+    if (decision_diff(index, -1, text) > 0) $fwrite(fd, "  # %s\n", text);
+  endfunction
+
+`ifndef CNR_TB_PORTS_ONLY
+  // burst in demodulation per carrier, and the window and symbol of its last symbol record
+  int current_window[CarrierSlots]  /* verilator public_flat */;
+  int symbol_count  [CarrierSlots]  /* verilator public_flat */;
+  int data_count    [CarrierSlots]  /* verilator public_flat */;
+  int record_window [CarrierSlots]  /* verilator public_flat */;
+  int record_symbol [CarrierSlots]  /* verilator public_flat */;
+
+  initial begin
+    string path;
+    string line;
+    string digits;
+    int    model_fd;
+    int    index;
+    int    carrier;
+    int    tag;
+    int    launched;
+    int    count;
+    int    value[StateCount];
+    for (int c = 0; c < CarrierSlots; c++) begin
+      current_window[c] = -1;
+      record_window[c]  = -1;
+    end
+    if (!$value$plusargs("model_states=%s", path)) $fatal(1, "probe: +model_states missing");
+    model_fd = $fopen(path, "r");
+    if (model_fd == 0) $fatal(1, "probe: cannot open %s", path);
+    while ($fgets(line, model_fd) > 0) begin
+      if ($sscanf(line, "window %d %d %d %d %d %d %d %d %d", index, carrier, tag, launched,
+                  value[0], value[1], value[2], value[3], count) != 9)
+        $fatal(1, "probe: expected a window line, read %s", line);
+      digits = "";
+      while (digits.len() < count) begin
+        if ($fgets(line, model_fd) <= 0)
+          $fatal(1, "probe: window %0d is short of decisions", index);
+        digits = {digits, line.substr(0, line.len() - 2)};
+      end
+      window_carrier[index] = carrier;
+      window_tag[index] = tag;
+      model_launched[index] = launched != 0;
+      for (int k = 0; k < StateCount; k++) model_state[index*StateCount+k] = value[k];
+      model_decisions[index] = digits;
+    end
+    $fclose(model_fd);
+    states_probed = 1'b1;
+  end
+
+  // the queue entry of a launch is the carrier's command at that position modulo the depth
+  function automatic int launched_window(bit [CarrierBits-1:0] carrier, int qidx);
+    for (int k = launch_cursor[carrier]; k < carrier_commands[carrier].size(); k++) begin
+      if (k % cnr_tb.dut.QUEUE_DEPTH == qidx) begin
+        launch_cursor[carrier] = k + 1;
+        return carrier_commands[carrier][k];
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void clear_bursts();
+    for (int c = 0; c < CarrierSlots; c++) begin
+      current_window[c] = -1;
+      record_window[c]  = -1;
+    end
+  endfunction
+
+  // burst state and slicer decision of each symbol as the equalizer hands it to the carrier unit.
+  // A symbol on a launch record still belongs to the ending burst.
+  function automatic void take_symbol(bit [CarrierBits-1:0] carrier, bit launch, bit symbol,
+                                      int qidx, int kind, int state, int decision);
+    int window;
+    int position;
+    int model;
+    window = current_window[carrier];
+    if (symbol) begin
+      record_window[carrier] = window;
+      record_symbol[carrier] = symbol_count[carrier];
+    end
+    if (symbol && window >= 0) begin
+      if (state >= int'(`CNR_BST_TRAINING) && rtl_state[window*StateCount] < 0)
+        rtl_state[window*StateCount] = symbol_count[carrier];
+      if (state >= int'(`CNR_BST_TRACKING) && rtl_state[window*StateCount+1] < 0)
+        rtl_state[window*StateCount+1] = symbol_count[carrier] - 1;
+      if (kind == int'(`CNR_KIND_DATA)) begin
+        position = data_count[carrier];
+        if (model_decisions.exists(window) && position < model_decisions[window].len()) begin
+          model = int'(model_decisions[window].getc(position)) - int'("0");
+          if (model != decision) begin
+            if (!differing_count.exists(window)) begin
+              differing_count[window]  = 0;
+              differing_symbol[window] = position;
+              differing_rtl[window]    = decision;
+              differing_model[window]  = model;
+            end
+            differing_count[window]++;
+          end
+        end
+        data_count[carrier]++;
+      end
+      symbol_count[carrier]++;
+    end
+    if (launch) begin
+      window = launched_window(carrier, qidx);
+      current_window[carrier] = window;
+      symbol_count[carrier] = 0;
+      data_count[carrier] = 0;
+      if (window >= 0) begin
+        rtl_launched[window] = 1'b1;
+        for (int k = 0; k < StateCount; k++) rtl_state[window*StateCount+k] = -1;
+      end
+    end
+  endfunction
+
+  // carrier lock and seed at the loop's stage 13, four cycles after the same record left the
+  // equalizer, so the carrier's last symbol record names the window and symbol
+  function automatic void take_loop(bit [CarrierBits-1:0] carrier, int kind, bit lock, bit seed,
+                                    int sector);
+    int window;
+    window = record_window[carrier];
+    if (window < 0) return;
+    if (kind == int'(`CNR_KIND_PREAMBLE) && lock && rtl_state[window*StateCount+2] < 0)
+      rtl_state[window*StateCount+2] = record_symbol[carrier];
+    if (seed) rtl_state[window*StateCount+SeedState] = sector;
+  endfunction
+
+  logic [cnr_tb.dut.u_carrier.R_W-1:0] loop_record;
+  assign loop_record = cnr_tb.dut.u_carrier.record_pipe[13];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_bursts();
+    end else begin
+      if (cnr_tb.dut.eqo_valid)
+        take_symbol(CarrierBits'(cnr_tb.dut.eqo_carrier), cnr_tb.dut.eqo_launch,
+                    cnr_tb.dut.eqo_sym, int'(cnr_tb.dut.eqo_qidx), int'(cnr_tb.dut.eqo_kind),
+                    int'(cnr_tb.dut.eqo_state), int'(cnr_tb.dut.eqo_decision));
+      if (loop_record[cnr_tb.dut.u_carrier.R_VALID] && loop_record[cnr_tb.dut.u_carrier.R_SYM])
+        take_loop(CarrierBits'(loop_record[cnr_tb.dut.u_carrier.R_CAR+:`CNR_CAR_W]),
+                  int'(loop_record[cnr_tb.dut.u_carrier.R_KIND+:`CNR_KIND_W]),
+                  cnr_tb.dut.u_carrier.u_loop.lock_now, cnr_tb.dut.u_carrier.u_loop.seed13_reg,
+                  int'(cnr_tb.dut.u_carrier.u_loop.amb_position13_reg));
+    end
+  end
+`endif
+
   // frequency in fractions of the symbol rate (2 samples per symbol), gain as a multiplier
   always @(posedge clk) begin
     if (rst_n && desc_tvalid && desc_tready) begin
@@ -161,6 +450,7 @@ module cnr_tb_probe (
           desc_tdata[`CNR_DESC_ERASURES], desc_tdata[`CNR_DESC_GAP],
           desc_tdata[`CNR_DESC_OVERFLOW], desc_tdata[`CNR_DESC_TRUNC]);
       log_model(int'(desc_tdata[`CNR_DESC_CARRIER]), int'(desc_tdata[`CNR_DESC_TAG]));
+      log_states(desc_tdata[`CNR_DESC_CARRIER], int'(desc_tdata[`CNR_DESC_TAG]));
     end
   end
 

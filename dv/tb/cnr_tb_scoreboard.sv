@@ -137,6 +137,20 @@ module cnr_tb_scoreboard #(
     end
   endfunction
 
+  // model mismatches, each with its burst's decision states against the model's
+  int explained = 0;
+  int unexplained = 0;
+
+  function automatic void fail_noted(string what, int index, int symbol, string stimulus,
+                                     string expected, string seen);
+    string note;
+    int    verdict;
+    verdict = cnr_tb.probe.decision_diff(index, symbol, note);
+    if (verdict > 0) explained++;
+    else if (verdict == 0) unexplained++;
+    fail(what, stimulus, expected, {seen, " | ", note});
+  endfunction
+
   function automatic longint distance(longint a, longint b);
     return a > b ? a - b : b - a;
   endfunction
@@ -323,16 +337,12 @@ module cnr_tb_scoreboard #(
         error = int'(distance(longint'(got_q), longint'(want_q)));
       if (error > worst[carrier]) worst[carrier] = error;
       if (error > soft_bound)
-        fail("soft symbol outside the bound", $sformatf(
-             "%s symbol %0d", burst_name(current[carrier].index, carrier), position[carrier]),
-             $sformatf(
-             "(%0d, %0d) +- %0d from model (%0.3f, %0.3f)",
-             want_i,
-             want_q,
-             soft_bound,
-             model_i / 1000.0,
-             model_q / 1000.0
-             ), $sformatf("(%0d, %0d)", got_i, got_q));
+        fail_noted("soft symbol outside the bound", current[carrier].index, position[carrier],
+                   $sformatf("%s symbol %0d", burst_name(current[carrier].index, carrier),
+                             position[carrier]),
+                   $sformatf("(%0d, %0d) +- %0d from model (%0.3f, %0.3f)", want_i, want_q,
+                             soft_bound, model_i / 1000.0, model_q / 1000.0),
+                   $sformatf("(%0d, %0d)", got_i, got_q));
     end
 
     last_due = position[carrier] == current[carrier].length - 1;
@@ -401,8 +411,9 @@ module cnr_tb_scoreboard #(
     if (tag != want.tag)
       fail("descriptor tag", name, $sformatf("tag %0d", want.tag), $sformatf("tag %0d", tag));
     if (outcome != want.outcome || reason != want.reason)
-      fail("descriptor outcome", name, $sformatf("outcome %0d reason %0d", want.outcome, want.reason
-           ), $sformatf("outcome %0d reason %0d", outcome, reason));
+      fail_noted("descriptor outcome", want.index, -1, name, $sformatf(
+                 "outcome %0d reason %0d", want.outcome, want.reason), $sformatf(
+                 "outcome %0d reason %0d", outcome, reason));
     // a burst flushed in its payload reports the beats sent before its abort beat, and one sent
     // in full ahead of an aborted descriptor reports all of them
     flushed = burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index
@@ -424,20 +435,20 @@ module cnr_tb_scoreboard #(
 
     if (want.outcome == int'(`CNR_OUT_FOUND) && outcome == int'(`CNR_OUT_FOUND)) begin
       if (distance(arrival, want.arrival) > longint'(arrival_tolerance))
-        fail("arrival against the model", name, $sformatf(
-             "%0d +- %0d (1/256 symbol)", want.arrival, arrival_tolerance), $sformatf("%0d", arrival
-             ));
+        fail_noted("arrival against the model", want.index, -1, name, $sformatf(
+                   "%0d +- %0d (1/256 symbol)", want.arrival, arrival_tolerance), $sformatf(
+                   "%0d", arrival));
       if (want.truth_valid && distance(arrival, want.arrival_truth) > longint'(truth_tolerance))
-        fail("arrival against the truth", name, $sformatf(
-             "%0d +- %0d (1/256 symbol)", want.arrival_truth, truth_tolerance), $sformatf(
-             "%0d", arrival));
+        fail_noted("arrival against the truth", want.index, -1, name, $sformatf(
+                   "%0d +- %0d (1/256 symbol)", want.arrival_truth, truth_tolerance), $sformatf(
+                   "%0d", arrival));
       if (want.slips >= 0 && int'(desc_tdata[`CNR_DESC_SLIPS]) != want.slips)
-        fail("slip count", name, $sformatf("%0d", want.slips), $sformatf(
-             "%0d", desc_tdata[`CNR_DESC_SLIPS]));
+        fail_noted("slip count", want.index, -1, name, $sformatf("%0d", want.slips), $sformatf(
+                   "%0d", desc_tdata[`CNR_DESC_SLIPS]));
       if (distance(longint'(frequency), longint'(want.frequency)) > longint'(frequency_tolerance))
-        fail("frequency against the model", name, $sformatf(
-             "%0d +- %0d (2^-16 cycle per sample)", want.frequency, frequency_tolerance), $sformatf(
-             "%0d", frequency));
+        fail_noted("frequency against the model", want.index, -1, name, $sformatf(
+                   "%0d +- %0d (2^-16 cycle per sample)", want.frequency, frequency_tolerance),
+                   $sformatf("%0d", frequency));
 
       // a found burst reports after its tlast beat
       if (burst_seen[carrier].size() == 0 || burst_seen[carrier][0].index != want.index) begin
@@ -523,6 +534,8 @@ module cnr_tb_scoreboard #(
            "%0d symbols", burst_expect[c][k].length), "none");
     end
     foreach (tally[what]) $fdisplay(report_fd, "%0d x %s", tally[what], what);
+    $fdisplay(report_fd, "%0d model mismatches in bursts with a differing decision, %0d that %s",
+              explained, unexplained, "no differing decision explains");
     $fdisplay(report_fd, "%0d descriptors, %0d soft beats, %0d failures", descriptors, beats,
               failure_count);
   endtask

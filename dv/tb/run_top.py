@@ -160,6 +160,7 @@ def plusargs(test, files, outdir):
         "exp_desc": files["exp_desc"],
         "exp_soft": files["exp_soft"],
         "model_estimates": files["estimates"],
+        "model_states": files["states"],
         "soft_bound": files["soft_bound"],
     }
     for key in ("seed", "max_cycles", "reset_cycles", "drain_cycles", "soft_ready", "desc_ready",

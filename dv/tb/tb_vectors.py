@@ -185,6 +185,35 @@ def convert_soft(source, target, desc_lines, kept):
     target.write_text("\n".join(lines) + "\n")
 
 
+def convert_states(source, target, windows):
+    """Decision states of every window in command order: a line 'window INDEX CARRIER TAG
+    LAUNCHED TIMING_LOCK TRAINING_END CARRIER_LOCK SEED N', then the N data decisions (slicer
+    positions 0 to 7) as lines of digits."""
+    rows = list(data_lines(source))
+    lines = []
+    position = 0
+    index = 0
+    while position < len(rows):
+        number, words = rows[position]
+        if words[0] != "window" or len(words) != 9:
+            raise VectorError(f"{source.name}:{number}: expected 'window TAG CARRIER LAUNCHED "
+                              "TIMING TRAINING CARRIER SEED N'")
+        count = int(words[8])
+        digits = ""
+        position += 1
+        while len(digits) < count and position < len(rows):
+            digits += rows[position][1][0]
+            position += 1
+        if len(digits) != count or not set(digits) <= set("01234567"):
+            raise VectorError(f"{source.name}:{number}: window {index} is short of decisions")
+        lines.append(f"window {index} {words[2]} {words[1]} {' '.join(words[3:9])}")
+        lines += [digits[first:first + 64] for first in range(0, count, 64)]
+        index += 1
+    if index != windows:
+        raise VectorError(f"{source.name}: {index} windows, the descriptors have {windows}")
+    target.write_text("\n".join(lines) + "\n")
+
+
 def convert_estimates(source, target):
     """Model and truth estimates per window, as text for the estimator log.
     Frequencies become fractions of the symbol rate, arrivals stay in frames."""
@@ -208,7 +237,8 @@ def convert_estimates(source, target):
 def prepare(test, vectors, outdir):
     vectors = pathlib.Path(vectors)
     outdir = pathlib.Path(outdir)
-    need = ["samples.hex", "commands.hex", "pre.hex", "expected_soft.txt", "expected_desc.txt"]
+    need = ["samples.hex", "commands.hex", "pre.hex", "expected_soft.txt", "expected_desc.txt",
+            "expected_states.txt"]
     missing = [name for name in need if not (vectors / name).exists()]
     if missing:
         raise VectorError(f"model export lacks {', '.join(missing)}")
@@ -220,6 +250,7 @@ def prepare(test, vectors, outdir):
         "exp_desc": outdir / "exp_desc.txt",
         "exp_soft": outdir / "exp_soft.txt",
         "estimates": outdir / "model_estimates.txt",
+        "states": outdir / "exp_states.txt",
     }
     convert_commands(vectors / "commands.hex", files["commands"])
     convert_registers(vectors, files["regs"], test["params"]["NUM_CARRIERS"], test["regs"])
@@ -227,6 +258,7 @@ def prepare(test, vectors, outdir):
                         model_slips(vectors / "truth.json"))
     convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
                  files["exp_desc"].read_text().splitlines(), kept)
+    convert_states(vectors / "expected_states.txt", files["states"], len(kept))
     convert_estimates(vectors / "truth.json", files["estimates"])
     files["events"].write_text("".join(f"{at} {event}\n" for at, event in test["events"]))
     files["soft_bound"], files["bound_source"] = soft_bound(test)
