@@ -176,3 +176,11 @@ Missing features and weaknesses
        window of a carrier per visit, so no test produces this case at the ports. The closest is
        in ``test-top-abutting_top``, where a 1-symbol window ends two visits after the 64-symbol
        window before it.
+   * - Decisions that differ from the model's
+     - The top-level tests compare each burst's lock symbols, seed sector and slicer decisions with the
+       model's. The carrier lock of some bursts asserts one symbol apart in the RTL and the model: 3 of the
+       127 bursts of ``test-top-isolation_c64_top``, which still meet the soft bound, and the failing burst
+       of ``test-top-back_to_back_top`` (symbol 8 against 9). The failing burst of
+       ``test-top-queue_min_lead_top`` differs in its carrier lock (symbol 7 against 11) and its seed sector
+       (0 against 1). No decision differs in the failing burst of ``test-top-isolation_c64_top``, so the
+       bound applies there and its 2 LSB difference has another cause, not yet found.
