@@ -360,6 +360,8 @@ replay depth and the equalizer length. ``export`` writes these files.
      - per window in command order: outcome, reason, tag, carrier, arrival (1/256 symbol, -1 when not found), frequency (cycles per sample 2^16), data count, truth arrival (1/256 symbol, ``-`` without a burst)
    * - expected_soft.txt
      - per found burst a line ``burst CARRIER TAG COUNT``, then one line per data symbol with 32 Re z and 32 Im z
+   * - expected_states.txt
+     - per window in command order: ``window TAG CARRIER LAUNCHED T R C S N``, with the burst symbols of the timing lock (T), the end of training (R) and the carrier lock (C), -1 where not reached, the seed's 1/8-cycle sector (S) and the N data decisions that follow as digits, 64 to a line (position k of the angle k pi/4)
    * - truth_symbols.txt
      - per burst with a truth, a line ``burst CARRIER TAG COUNT``, then the transmitted data symbols
    * - truth.json
@@ -423,6 +425,12 @@ decision the bound no longer holds for that burst. At high Es/N0 decisions agree
 on every burst. At the 8PSK operating point about one burst in fifteen has at
 least one differing decision. Such bursts are compared statistically (error
 count within the binomial spread) and not against the bound.
+
+The top-level testbench compares every burst's launch, timing lock, end of
+training, carrier lock, seed sector and slicer decisions with the values in
+``expected_states.txt``. A soft value or descriptor field outside its tolerance
+still fails, and its message names the differing decision or states that no
+differing decision explains it.
 
 Measured results
 ----------------
