@@ -5,6 +5,12 @@ SLANG ?= slang
 SBY ?= sby
 PYTHON ?= python3
 
+# a compiler cache in the build folder, so that the Verilator runtime and unchanged bench files compile once a run
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 # shipped builds and the parameter sets that are tested besides them
 SHIPPED := 32 16 64
 LINT_VARIANTS := -GMAX_PREAMBLE=64 -GMAX_PREAMBLE=256 -GFF_TAPS=4
