@@ -1,7 +1,8 @@
 module cnr_ram_1r1w #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 32,
-    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter integer LANES  = 1
 ) (
     input  wire              clk,
     input  wire              rd_en,
@@ -79,12 +80,24 @@ module cnr_ram_1r1w #(
   localparam integer USE_MACRO = 0;
 `endif
 
-  localparam integer SHAPE = best_shape(DEPTH, WIDTH);
+  // a macro line holds LANES words, picked by the low address bits and written under the mask
+  localparam integer LANE_BITS = (LANES > 1) ? $clog2(LANES) : 0;
+  localparam integer LANE_W = (LANES > 1) ? LANE_BITS : 1;
+  localparam integer LINES = DEPTH / LANES;
+  localparam integer WORDS_W = WIDTH * LANES;
+
+  generate
+    if (LANES < 1 || (1 << LANE_BITS) != LANES || LINES * LANES != DEPTH) begin : g_bad_lanes
+      cnr_elab_error_ram_lanes u_error ();
+    end
+  endgenerate
+
+  localparam integer SHAPE = best_shape(LINES, WORDS_W);
   localparam integer MACRO_DEPTH = shape_depth(SHAPE);
   localparam integer MACRO_WIDTH = shape_width(SHAPE);
   localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam integer COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam integer ROWS = (LINES + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam integer COLUMNS = (WORDS_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer LINE_W = COLUMNS * MACRO_WIDTH;
   localparam integer WIDE_ADDR_W = ADDR_W + MACRO_ADDR_W + ROW_W;
@@ -115,23 +128,36 @@ module cnr_ram_1r1w #(
       wire [    MACRO_ADDR_W-1:0] wr_word;
       wire [           ROW_W-1:0] rd_row;
       wire [           ROW_W-1:0] wr_row;
+      wire [          LANE_W-1:0] rd_lane;
+      wire [          LANE_W-1:0] wr_lane;
       wire [          LINE_W-1:0] wr_line;
+      wire [          LINE_W-1:0] wr_mask;
+      wire [          LINE_W-1:0] rd_line;
       wire [ROW_SLOTS*LINE_W-1:0] rd_lines;
       wire                        unused_bits;
 
       // address split
-      assign rd_wide = {{(MACRO_ADDR_W + ROW_W) {1'b0}}, rd_addr};
-      assign wr_wide = {{(MACRO_ADDR_W + ROW_W) {1'b0}}, wr_addr};
+      assign rd_wide = {{(MACRO_ADDR_W + ROW_W) {1'b0}}, rd_addr} >> LANE_BITS;
+      assign wr_wide = {{(MACRO_ADDR_W + ROW_W) {1'b0}}, wr_addr} >> LANE_BITS;
       assign rd_word = rd_wide[MACRO_ADDR_W-1:0];
       assign wr_word = wr_wide[MACRO_ADDR_W-1:0];
       assign rd_row = (ROWS > 1) ? rd_wide[MACRO_ADDR_W+:ROW_W] : {ROW_W{1'b0}};
       assign wr_row = (ROWS > 1) ? wr_wide[MACRO_ADDR_W+:ROW_W] : {ROW_W{1'b0}};
-      assign unused_bits = ^{rd_wide, wr_wide, rd_lines};
+      assign rd_lane = (LANES > 1) ? rd_addr[LANE_W-1:0] : {LANE_W{1'b0}};
+      assign wr_lane = (LANES > 1) ? wr_addr[LANE_W-1:0] : {LANE_W{1'b0}};
+      assign unused_bits = ^{rd_wide, wr_wide, rd_lines, rd_line, rd_lane};
 
-      // write word padding
-      assign wr_line[WIDTH-1:0] = wr_data;
-      if (LINE_W > WIDTH) begin : g_pad
-        assign wr_line[LINE_W-1:WIDTH] = {(LINE_W - WIDTH) {1'b0}};
+      // write word in every lane, the mask keeps the other lanes
+      genvar lane;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam [LANE_W-1:0] LANE_INDEX = lane;
+
+        assign wr_line[lane*WIDTH+:WIDTH] = wr_data;
+        assign wr_mask[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_INDEX}};
+      end
+      if (LINE_W > WORDS_W) begin : g_pad
+        assign wr_line[LINE_W-1:WORDS_W] = {(LINE_W - WORDS_W) {1'b0}};
+        assign wr_mask[LINE_W-1:WORDS_W] = {(LINE_W - WORDS_W) {1'b1}};
       end
 
       // read row select
@@ -145,16 +171,31 @@ module cnr_ram_1r1w #(
           end
         end
 
-        always @(*) begin
-          rd_data = rd_lines[rd_row_reg*LINE_W+:WIDTH];
-        end
+        assign rd_line = rd_lines[rd_row_reg*LINE_W+:LINE_W];
 
         if (ROW_SLOTS > ROWS) begin : g_spare
           assign rd_lines[ROW_SLOTS*LINE_W-1:ROWS*LINE_W] = {(ROW_SLOTS - ROWS) * LINE_W{1'b0}};
         end
       end else begin : g_single
+        assign rd_line = rd_lines[LINE_W-1:0];
+      end
+
+      // read lane select, registered like the row
+      if (LANES > 1) begin : g_lanes
+        reg [LANE_W-1:0] rd_lane_reg;
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_lane_reg <= rd_lane;
+          end
+        end
+
         always @(*) begin
-          rd_data = rd_lines[WIDTH-1:0];
+          rd_data = rd_line[rd_lane_reg*WIDTH+:WIDTH];
+        end
+      end else begin : g_one_lane
+        always @(*) begin
+          rd_data = rd_line[WIDTH-1:0];
         end
       end
 
@@ -182,7 +223,7 @@ module cnr_ram_1r1w #(
                 .wen_in   (write),
                 .waddr_in (wr_word),
                 .wdata_in (wr_line[LANE+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}})
+                .wmask_in (wr_mask[LANE+:MACRO_WIDTH])
             );
           end else if (SHAPE == RF_64X64) begin : g_rf_64x64
             fakeregfile_64x64 u_macro (
@@ -194,7 +235,7 @@ module cnr_ram_1r1w #(
                 .wen_in   (write),
                 .waddr_in (wr_word),
                 .wdata_in (wr_line[LANE+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}})
+                .wmask_in (wr_mask[LANE+:MACRO_WIDTH])
             );
           end else begin : g_rf_128x64
             fakeregfile_128x64 u_macro (
@@ -206,7 +247,7 @@ module cnr_ram_1r1w #(
                 .wen_in   (write),
                 .waddr_in (wr_word),
                 .wdata_in (wr_line[LANE+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}})
+                .wmask_in (wr_mask[LANE+:MACRO_WIDTH])
             );
           end
         end
