@@ -42,8 +42,13 @@ module cnr_output_arb #(
 
   localparam integer RING_ENTRIES = NUM_CARRIERS << RING_W;
   localparam integer END_ENTRIES = NUM_CARRIERS << END_W;
-  localparam integer RING_DATA_W = POS_W + `CNR_SOFT_DATA_W;
-  localparam integer END_DATA_W = POS_W + 1 + `CNR_QIDX_W;
+  // A position is kept to the bits that tell apart the beats of one burst. The ring head is compared only
+  // while it lies before the next burst end, so it is never more than a burst ahead of the read position.
+  localparam integer LOW_W = $clog2(`CNR_PAY_MAX);
+  localparam integer RING_DATA_W = LOW_W + `CNR_SOFT_DATA_W;
+  localparam integer END_DATA_W = LOW_W + RING_W + 1 + 1 + `CNR_QIDX_W;
+  localparam integer END_TAG = 1 + `CNR_QIDX_W;
+  localparam integer END_POS = END_TAG + RING_W + 1;
   localparam integer BEAT_W = `CNR_SOFT_DATA_W + `CNR_SOFT_USER_W + 1 + `CNR_QIDX_W;
   localparam integer DONE_W = `CNR_CAR_W + `CNR_QIDX_W;
   localparam integer OUT_DEPTH = 4;
@@ -88,8 +93,10 @@ module cnr_output_arb #(
   reg     [                  POS_W-1:0] beat_pos_reg;
   reg                                   beat_ring_ne_reg;
   reg                                   beat_end_ne_reg;
+  reg     [                   RING_W:0] beat_ring_rd_reg;
   wire    [            RING_DATA_W-1:0] ring_rd_data;
   wire    [             END_DATA_W-1:0] end_rd_data;
+  wire                                  ring_first;
   wire                                  beat_real;
   wire                                  beat_last;
   wire                                  beat_abort;
@@ -104,6 +111,12 @@ module cnr_output_arb #(
   wire                                  done_in_ready;
   wire    [                        3:0] done_count;
   wire    [            `CNR_QIDX_W-1:0] out_qidx;
+
+  // stored words
+  wire    [            RING_DATA_W-1:0] ring_store;
+  wire    [             END_DATA_W-1:0] end_store;
+  wire    [                   RING_W:0] end_ring_tag;
+  wire                                  unused_pos;
 
   // carriers with a beat, from flops to keep the compare off the grant path. The flag lags the pointers by a
   // cycle, so a carrier also sits out the cycle after its beat stage.
@@ -154,10 +167,20 @@ module cnr_output_arb #(
   assign grant_index = grant_carrier[CIDX_W-1:0];
   assign beat_index = beat_carrier_reg[CIDX_W-1:0];
 
+  // an end record keeps the ring write pointer after the symbols of its burst, a symbol of the same record
+  // included
+  assign end_ring_tag = ring_wr_ptr[end_wr_carrier*(RING_W+1)+:RING_W+1] + {{RING_W{1'b0}}, ring_wr_en};
+  assign ring_store = {ring_wr_data[`CNR_SOFT_DATA_W+:LOW_W], ring_wr_data[`CNR_SOFT_DATA_W-1:0]};
+  assign end_store = {end_wr_data[1+`CNR_QIDX_W+:LOW_W], end_ring_tag, end_wr_data[`CNR_QIDX_W:0]};
+  assign unused_pos = ^{
+    ring_wr_data[RING_DATA_W+:POS_W-LOW_W], end_wr_data[1+`CNR_QIDX_W+LOW_W+:POS_W-LOW_W]
+  };
+
   cnr_ram_1r1w #(
       .WIDTH (RING_DATA_W),
       .DEPTH (RING_ENTRIES),
-      .ADDR_W(CIDX_W + RING_W)
+      .ADDR_W(CIDX_W + RING_W),
+      .LANES (2)
   ) u_ring (
       .clk    (clk),
       .rd_en  (grant),
@@ -165,13 +188,14 @@ module cnr_output_arb #(
       .rd_data(ring_rd_data),
       .wr_en  (ring_wr_en),
       .wr_addr({ring_wr_carrier, ring_wr_slot}),
-      .wr_data(ring_wr_data)
+      .wr_data(ring_store)
   );
 
   cnr_ram_1r1w #(
       .WIDTH (END_DATA_W),
       .DEPTH (END_ENTRIES),
-      .ADDR_W(CIDX_W + END_W)
+      .ADDR_W(CIDX_W + END_W),
+      .LANES (2)
   ) u_ends (
       .clk    (clk),
       .rd_en  (grant),
@@ -179,7 +203,7 @@ module cnr_output_arb #(
       .rd_data(end_rd_data),
       .wr_en  (end_wr_en),
       .wr_addr({end_wr_carrier, end_wr_slot}),
-      .wr_data(end_wr_data)
+      .wr_data(end_store)
   );
 
   always @(posedge clk) begin
@@ -206,12 +230,15 @@ module cnr_output_arb #(
       beat_pos_reg <= grant_pos;
       beat_ring_ne_reg <= (grant_ring_wr != grant_ring_rd);
       beat_end_ne_reg <= (grant_end_wr != grant_end_rd);
+      beat_ring_rd_reg <= grant_ring_rd;
     end
   end
 
   // beat: stored symbol at its position, otherwise an erasure
-  assign beat_real = beat_ring_ne_reg && (ring_rd_data[RING_DATA_W-1:`CNR_SOFT_DATA_W] == beat_pos_reg);
-  assign beat_last = beat_end_ne_reg && (end_rd_data[END_DATA_W-1:1+`CNR_QIDX_W] == beat_pos_reg);
+  assign ring_first = !beat_end_ne_reg || (end_rd_data[END_TAG+:RING_W+1] != beat_ring_rd_reg);
+  assign beat_real = beat_ring_ne_reg && ring_first &&
+      (ring_rd_data[RING_DATA_W-1:`CNR_SOFT_DATA_W] == beat_pos_reg[LOW_W-1:0]);
+  assign beat_last = beat_end_ne_reg && (end_rd_data[END_DATA_W-1:END_POS] == beat_pos_reg[LOW_W-1:0]);
   assign beat_abort = beat_last && end_rd_data[`CNR_QIDX_W];
   assign beat_word = {
     beat_real ? ring_rd_data[`CNR_SOFT_DATA_W-1:0] : {`CNR_SOFT_DATA_W{1'b0}},

@@ -9,6 +9,7 @@ cnr_bc_queue_sva.sv
 cnr_eq_sva.sv
 cnr_carrier_sva.sv
 cnr_output_sva.sv
+cnr_output_arb_sva.sv
 cnr_regs_sva.sv
 cnr_timing_nco_sva.sv
 cnr_timing_sva.sv
