@@ -244,6 +244,8 @@ module tb_output;
   int percent_normal, percent_trunc, percent_abort, percent_abort_pre, percent_missed;
   int sink_mode;
   int max_payload;
+  int min_payload;
+  longint first_stall;
   longint run_cycles;
   bit reset_in_traffic;
   bit desc_test;
@@ -299,7 +301,7 @@ module tb_output;
     b.carrier = c;
     b.qidx = next_qidx[c];
     next_qidx[c] = (next_qidx[c] + 1) % 32;
-    b.payload = chance(10) ? rnd_range(1, 3) : rnd_range(1, max_payload);
+    b.payload = chance(10) ? rnd_range(1, 3) : rnd_range(min_payload, max_payload);
     pick_kind(b);
     b.tlock = chance(50);
     b.clock_lock = chance(50);
@@ -477,7 +479,7 @@ module tb_output;
     endcase
   endtask
 
-  // sink patterns: 0 always ready, 1 random, 2 long stalls
+  // sink patterns: 0 always ready, 1 random, 2 long stalls, 3 one stall from reset
   longint stall_until;
   longint free_until;
 
@@ -485,6 +487,7 @@ module tb_output;
     case (sink_mode)
       0: return 1'b1;
       1: return chance(50);
+      3: return cycle >= first_stall;
       default: begin
         if (cycle < stall_until) return 1'b0;
         if (cycle < free_until) return chance(80);
@@ -853,6 +856,8 @@ module tb_output;
     percent_missed = 0;
     sink_mode = 0;
     max_payload = 120;
+    min_payload = 1;
+    first_stall = 0;
     run_cycles = 200000;
     reset_in_traffic = 1'b0;
     desc_test = 1'b0;
@@ -906,6 +911,16 @@ module tb_output;
       "desc_packing": begin
         desc_test  = 1'b1;
         run_cycles = 50000;
+      end
+      "position_wrap": begin
+        // The ring fills with the start of a full-length burst and the sink stays stalled into the next
+        // burst, so that the next burst's first kept symbol lies exactly one burst length past an
+        // erasure of the earlier burst that has yet to be sent.
+        sink_mode   = 3;
+        min_payload = 4096;
+        max_payload = 4096;
+        first_stall = 200000;
+        run_cycles  = 400000;
       end
       default: begin
         $display("FAIL %s: unknown test", test_name);
@@ -997,6 +1012,7 @@ module tb_output;
     if (test_name == "soft_overflow" && overflow_bursts == 0) fail("no burst overflowed");
     if (test_name == "flush_mid_payload" && abort_beats == 0) fail("no abort beat");
     if (test_name == "truncated_padding" && trunc_bursts == 0) fail("no burst truncated");
+    if (test_name == "position_wrap" && overflow_bursts == 0) fail("no burst overflowed");
     if (desc_found + desc_missed + desc_aborted == 0 && (test_name == "desc_packing" || test_name == "reset_mid_traffic"))
       fail("no descriptor");
     if (stat_found_count != desc_found || stat_missed_count != desc_missed || stat_aborted_count != desc_aborted ||
