@@ -30,6 +30,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# At 50 % the router left six violations at the pins of one register-file macro of the output unit, and at
+# 40 % the unit routes clean.
+ifeq ($(PNR_TOP),cnr_output)
+export CORE_UTILIZATION = 40
+endif
+
 # rst_n is left untimed from synthesis until placement has buffered it
 export POST_SYNTH_TCL = $(abspath $(PNR_DIR)/reset_untimed.tcl)
 export PRE_CTS_TCL = $(abspath $(PNR_DIR)/reset_timed.tcl)
