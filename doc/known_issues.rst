@@ -128,10 +128,10 @@ Missing features and weaknesses
    * - Clock margin (``make synth``, ``make synth-units``)
      - The whole block meets 600 MHz at the slow corner with 26 ps to spare by the layout estimate of
        synthesis, on the Farrow product mu^3/6 of the timing unit. Nine of the ten units synthesized alone
-       have less than 40 ps to spare, the acquisition and output units 0 ps. Each of those worst paths holds
+       have less than 40 ps to spare, the acquisition unit 0 ps and the output unit 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
-       layout can therefore take those paths past the clock. In the unit layouts (``make pnr``) eight units
+       layout can therefore take those paths past the clock. In the unit layouts (``make pnr``) nine units
        met setup and hold at both corners after routing, with the acquisition unit the closest at +13.6 ps.
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
@@ -147,12 +147,6 @@ Missing features and weaknesses
        formal-bc`` does not run, forces its descriptor sink ready only after a descriptor has waited two
        cycles. Burst control now releases a descriptor only while descriptor assembly is empty, so that task
        needs a sink that is ready within a bound by itself. It was not run.
-   * - Layout of the output unit (``make pnr``)
-     - The router leaves 412 violations, nearly all on M4 at the pins of 15 of the 24 ``fakeregfile_128x64``
-       macros (soft ring and end records), so extraction refuses the layout and no routed slack is reported.
-       Three layouts were made: 1,426 violations with the flow's macro placement and 2 um halos, 1,917 with
-       5 um halos, and 412 with the macros set half an M5 track off their pins. Every other unit whose macros
-       are of other shapes routes clean.
    * - Hold in the burst control unit (``make pnr``)
      - The unit routes with no violation and meets setup (+2.1 ps at WC), but misses hold by 134.7 ps at
        WC and 109.4 ps at BC, on paths from its input ports, whose minimum delay of 0 meets a hold
@@ -162,15 +156,20 @@ Missing features and weaknesses
        made. The first, before the macros were set off the M5 grid, left 3,624 router violations at its
        ``fakeregfile_128x64`` macros.
    * - Layouts against the current RTL
-     - The unit layouts were made on the RTL before the timing estimator, output arbiter, burst control and
-       acquisition changes that followed them, and the eight clean units were laid out before the macro offset
-       step was added. ``make pnr`` has not been run again on the current RTL.
+     - The layouts of the units other than the output unit were made on the RTL before the timing
+       estimator, burst control and acquisition changes that followed them, and eight of them were laid out
+       before the macro offset step was added. ``make pnr`` has been run again on the current RTL for the
+       output unit alone.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
    * - Soft buffer size
-     - The output unit keeps a 64-entry ring of real symbols with their positions and a 32-entry list of burst
-       ends per carrier, about 97 kbit at 32 carriers against 40 kbit in the architecture's estimate.
+     - The output unit keeps 82,944 bits in 12 ``fakeregfile_128x64`` macros at 32 carriers against 40 kbit in
+       the architecture's estimate, which counts soft values and flags only. The ring holds 16 bits of soft
+       values and 12 of position per symbol, and the end records 25 bits per burst end. The positions are
+       needed to send each erasure in its place: the erasure runs in front of the 64 stored symbols of a
+       carrier can have any lengths that the sink's timing gives them, and those lengths alone take at least
+       471 bits per carrier (doc/units.rst).
    * - Two windows ending in one clock
      - Windows of different carriers end in different slots, and burst control ends at most one
        window of a carrier per visit, so no test produces this case at the ports. The closest is

@@ -20,11 +20,17 @@ many small ones. Unused columns are written with zeros. With more than one row, 
 every macro, the high bits select the row that is enabled, and the row of the last read is registered to
 select the output.
 
+A one-read one-write array can be built with two or more words to a macro line (parameter ``LANES``). The
+lowest address bits then pick the word, a write drives every word of the line with the data and masks all
+but the addressed one, and the word of the last read is registered to select the output like the row. The
+soft ring and end records of the output unit are built this way.
+
 The macros behave as the models assume:
 
 * ``fakeram7``: a write cycle and a cycle without ``ce_in`` leave ``rd_out`` unchanged.
-* ``fakeregfile``: both clocks are tied to ``clk``, ``wmask_in`` is all ones, a read of the address written
-  in the same cycle returns the old word, and ``rdata_out`` holds while ``ren_in`` is low.
+* ``fakeregfile``: both clocks are tied to ``clk``, a bit whose ``wmask_in`` bit is low keeps its value (the
+  mask is all ones in an array of one word to a line), a read of the address written in the same cycle
+  returns the old word, and ``rdata_out`` holds while ``ren_in`` is low.
 
 These are the rules of the behavioural models, so the mapped wrappers return the same data cycle for cycle.
 The simulation models of the macros are in ``rtl/macros/``. They are used only when a simulation is
@@ -93,14 +99,17 @@ The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the current RTL.
 
-Macros of the 32-carrier build:
+Macros of the 32-carrier build. The whole block has not been synthesized again since the output unit's
+arrays were packed two words to a line, so the output unit's counts are those of its own run
+(``make synth-units``):
 
 ==================== ======= ========================================================================
 macro                count   arrays
 ==================== ======= ========================================================================
 fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
-fakeregfile_128x64   72      burst control window lists (9 arrays of 512 words, 48 macros), output ring
-                             (2048 x 35, 16 macros) and end records (1024 x 25, 8 macros)
+fakeregfile_128x64   60      burst control window lists (9 arrays of 512 words, 48 macros), output ring
+                             (2048 x 28, two words a line, 8 macros) and end records (1024 x 25, two words
+                             a line, 4 macros)
 fakeregfile_32x46    127     matched-filter delay lines (12), acquisition history (67) and statistics
                              (5), timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
@@ -124,7 +133,7 @@ replay           14,457   3,437      +13       +632     ``u_derotator.y_i_reg`` 
 timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
-output           23,317   5,850      +0        +869     ``u_arb.has_beat_reg`` to the read enable of ``u_arb.u_ring``
+output           23,207   5,856      +5        +863     ``s1_carrier_reg`` to ``s2_ctx_reg`` (next burst context)
 ================ ======== ========== ========= ======== ==========================================================
 
 Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
@@ -221,6 +230,11 @@ control units, most of the ``fakeregfile_128x64`` macros that kept hundreds of r
 had their pin column within a quarter pitch of an M5 track, and most of those near midway routed clean. The
 move cut the violations of the output unit from 1,426 to 412.
 
+The output unit now holds its soft ring and end records in 12 macros instead of 24. At 50 % core utilization
+its layout kept six violations, on M4 at two pins of one ring macro, and extraction refused it. At 40 %,
+which ``pnr/config.mk`` sets for this unit alone, it routes clean, and so did a layout at 50 % with a
+placement density of 0.50. The macro offset step is kept, because the burst control layout needed it.
+
 The reset is untimed until placement and timed from clock tree synthesis on. ``pnr/reset_untimed.tcl`` adds
 the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
 ``syn/cnr_rx_preplace.sdc``. The resizer buffers the reset net after global placement, and
@@ -255,14 +269,15 @@ timing       113,576  18,512    +102.7   +41.1   +779.8   +12.9   0     122,477 
 eq           96,546   15,187    +27.4    +17.1   +729.1   +12.2   0     108,628  equivalent   915+287
 carrier      29,450   4,830     +78.7    +44.4   +767.9   +12.2   0     31,309   equivalent   332+209
 burst_ctrl   81,538   22,919    +2.1     -134.7  +589.5   -109.4  0     84,455   equivalent   1342+46
+output       28,876   7,283     +301.3   +58.6   +703.4   +19.2   0     30,005   equivalent   1765+53
 ============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
 
 The time is that of the flow plus that of the equivalence check. The first eight units were laid out before
 ``pnr/macro_offset.tcl`` was added, and have not been laid out again since. Burst control was laid out with
 it. It routes clean but misses hold at both corners, on paths from its input ports (worst from
 ``counter_offset[23]`` to ``u_intake.i2_start_low_reg[24]``), where hold repair stopped at its buffer and
-setup limits in rows that were already full. The output unit is not in the table, because the router left
-412 violations and extraction refuses such a layout. Both misses are listed in doc/known_issues.rst.
+setup limits in rows that were already full. The miss is listed in doc/known_issues.rst. The output unit was
+laid out on the current RTL.
 
 The worst paths from ``rst_n``, in ps:
 
@@ -278,6 +293,7 @@ timing       +320.0   +159.5  +893.8   +53.9
 eq           +699.9   +252.7  +1066.0  +99.0
 carrier      +766.0   +155.8  +1083.0  +56.9
 burst_ctrl   +272.0   +173.8  +651.6   +56.0
+output       +385.7   +138.8  +703.4   +51.1
 ============ ======== ======= ======== =======
 
 Every equivalence above was proved in mode ``replace`` with free registers, which takes the RTL to power up in
