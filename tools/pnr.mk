@@ -21,6 +21,7 @@ pnr:
 pnr-unit-%:
 	@$(MAKE) --no-print-directory synth-unit-$* SYNTH_THREADS=$(PNR_CORES)
 	@rm -rf $(foreach part,results logs reports objects,$(PNR_BUILD)/$(part)/asap7/cnr_rx/$*)
+	@mkdir -p $(PNR_BUILD)
 	@start=$$(date +%s); \
 	$(PNR_RUN) PNR_TOP=$* PNR_NETLIST=$(abspath $(SYNTH_BUILD)/$*/$*.v) finish \
 	  > $(PNR_BUILD)/$*.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$*.log; exit 1; }; \
