@@ -255,7 +255,7 @@ Layout results
 ``make pnr`` on the current RTL, at 32 carriers. Cells count every placed instance but fill and tap cells,
 macros included, and the area is theirs. Slacks are the worst after routing, with extracted parasitics,
 in ps. Nets are the signal nets with two or more pins, every one of which must carry a wire. Times are wall
-clock on the shared machine with 2 cores (3 for ``cnr_regs``).
+clock on the shared machine with 2 cores (3 for ``cnr_regs``, 4 for ``cnr_output``).
 
 ============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
 unit         cells    area um2  setup WC hold WC setup BC hold BC DRC   nets     equivalence  time s
@@ -269,7 +269,7 @@ timing       113,576  18,512    +102.7   +41.1   +779.8   +12.9   0     122,477 
 eq           96,546   15,187    +27.4    +17.1   +729.1   +12.2   0     108,628  equivalent   915+287
 carrier      29,450   4,830     +78.7    +44.4   +767.9   +12.2   0     31,309   equivalent   332+209
 burst_ctrl   81,538   22,919    +2.1     -134.7  +589.5   -109.4  0     84,455   equivalent   1342+46
-output       28,876   7,283     +301.3   +58.6   +703.4   +19.2   0     30,005   equivalent   1765+53
+output       28,876   7,283     +301.3   +58.6   +703.4   +19.2   0     30,005   equivalent   963+35
 ============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
 
 The time is that of the flow plus that of the equivalence check. The first eight units were laid out before
@@ -277,7 +277,8 @@ The time is that of the flow plus that of the equivalence check. The first eight
 it. It routes clean but misses hold at both corners, on paths from its input ports (worst from
 ``counter_offset[23]`` to ``u_intake.i2_start_low_reg[24]``), where hold repair stopped at its buffer and
 setup limits in rows that were already full. The miss is listed in doc/known_issues.rst. The output unit was
-laid out on the current RTL.
+laid out on the current RTL with ``make pnr PNR_UNITS=cnr_output PNR_CORES=4``. The same layout made on 2 cores
+gave the same figures in 1,765 s.
 
 The worst paths from ``rst_n``, in ps:
 
