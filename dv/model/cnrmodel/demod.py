@@ -192,14 +192,19 @@ def fine_fit(measured, lock_symbol):
     return slope, points
 
 
-def demodulate(y, start, frame, settings, coarse=None, trace=False):
+def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
     """Replay-lane demodulation of a batch.
 
     y is (B, n): matched-filter output from the launch sample on, derotated by the
     coarse frequency and scaled to unit radius. start (B,) is the strobe of
     preamble symbol 0 in samples after the launch sample. coarse (B,) is the
     coarse frequency already removed, in cycles per symbol, for the capture check.
+    ideal, for the loss budget only, replaces loop outputs with the generator's
+    truth: "strobe" (B, nsym) strobe positions, "phase" (B, nsym) carrier phase
+    and "taps" a pair of fixed feed-forward and feedback taps.
     """
+    if ideal is None:
+        ideal = {}
     batch = y.shape[0]
     if coarse is None:
         coarse = np.zeros(batch)
@@ -241,6 +246,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             if i == switch:
                 step = next_step
             position[:, i] = position[:, i - 1] + step
+        if "strobe" in ideal:
+            symbol = (i - pre) / 2
+            lower = int(np.clip(np.floor(symbol), 0, nsym - 2))
+            spacing = ideal["strobe"][:, lower + 1] - ideal["strobe"][:, lower]
+            position[:, i] = ideal["strobe"][:, lower] + (symbol - lower) * spacing
         values[:, i] = interpolate(y, position[:, i])
         if settings.fixed_point:
             values[:, i] = to_sample(values[:, i])
@@ -319,8 +329,13 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
               "detector": [], "centre": []} if trace else None
 
+    if "taps" in ideal:
+        w, dfe = ideal["taps"]
+
     data_index = 0
     for k in range(nsym):
+        if "phase" in ideal:
+            theta = ideal["phase"][:, k].copy()
         newest = pre + 2 * k + centre
         index = np.clip(newest - taps + 1 + np.arange(taps), 0, count - 1)
         x = values[:, index]
@@ -352,7 +367,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             reason = np.where(late, REASON_TIMING, reason)
 
         # adaptation
-        adapt = (state >= STATE_TRAINING) & ~frozen
+        adapt = (state >= STATE_TRAINING) & ~frozen & ("taps" not in ideal)
         mu = settings.eq_mu_train if kind == KIND_PREAMBLE else settings.eq_mu_dd
         gain = np.where(adapt, mu, 0.0)
         update = (gain * error * np.conj(rotation))[:, None] * np.conj(x)

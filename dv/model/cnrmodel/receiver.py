@@ -49,7 +49,7 @@ class WindowResult:
 
 
 def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
-            trace=False):
+            trace=False, ideal=None):
     """Search windows and demodulate what is found, for a batch of carrier streams.
 
     y and hist are (B, n). Candidates are the matched-filter output samples
@@ -93,7 +93,9 @@ def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
 
     start = params.LAUNCH_LEAD + search.frac
     coarse = search.freq * params.SPS
-    result = demod.demodulate(segment, start, frame, settings, coarse=coarse, trace=trace)
+    truth = None if ideal is None else ideal(launch, np.floor(search.freq * cycles + 0.5) / cycles)
+    result = demod.demodulate(segment, start, frame, settings, coarse=coarse, trace=trace,
+                              ideal=truth)
 
     reason = np.where(search.found, result.reason, REASON_NO_PEAK)
     outcome = np.where(reason == 0, OUTCOME_FOUND, OUTCOME_MISSED)
@@ -167,10 +169,10 @@ def make_batch(template, count, rng, noise_rms=None, freq_range=0.0, ppm_range=0
     return Batch(specs, truths, np.array(streams), np.array(firsts), window_samples, frame)
 
 
-def run_batch(batch, settings, acq_shift=params.ACQ_SHIFT, trace=False):
+def run_batch(batch, settings, acq_shift=params.ACQ_SHIFT, trace=False, ideal=None):
     y, hist = front_end(batch.x, settings.alpha, acq_shift)
     return receive(y, hist, batch.first, batch.count, batch.frame, settings, acq_shift,
-                   trace=trace)
+                   trace=trace, ideal=ideal)
 
 
 def symbol_errors(batch, result):
