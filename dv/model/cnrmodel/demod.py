@@ -200,8 +200,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
     preamble symbol 0 in samples after the launch sample. coarse (B,) is the
     coarse frequency already removed, in cycles per symbol, for the capture check.
     ideal, for the loss budget only, replaces loop outputs with the generator's
-    truth: "strobe" (B, nsym) strobe positions, "phase" (B, nsym) carrier phase
-    and "taps" a pair of fixed feed-forward and feedback taps.
+    truth: "strobe" (B, nsym) strobe positions, "phase" (B, nsym) carrier phase,
+    "freq" (B,) the residual frequency loaded at the end of the preamble in place
+    of the fit, and "taps" a pair of fixed feed-forward and feedback taps.
     """
     if ideal is None:
         ideal = {}
@@ -445,6 +446,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
             fine = slope / (2 * np.pi)
             if settings.load_fine:
                 freq = slope.copy()
+            if "freq" in ideal:
+                freq = ideal["freq"].copy()
             ok = state == STATE_TRACKING
             reason = np.where((state == STATE_TIMING) & (reason == 0), REASON_TIMING, reason)
             reason = np.where((state == STATE_TRAINING) & (reason == 0), REASON_TRAINING,

@@ -9,13 +9,14 @@ from impl_loss import POINTS, theory_esn0_db
 from cnrmodel import params
 from cnrmodel.generator import KIND_DATA, BurstSpec
 
-CASES = ("model", "rounded", "timing", "carrier", "equalizer", "all")
+CASES = ("model", "rounded", "timing", "carrier", "frequency", "equalizer", "all")
 IDEAL = {"model": (), "rounded": (), "timing": ("strobe",), "carrier": ("phase",),
-         "equalizer": ("taps",), "all": ("strobe", "phase", "taps")}
+         "frequency": ("freq",), "equalizer": ("taps",), "all": ("strobe", "phase", "taps")}
 
 
 def truth_of(batch):
-    """Strobe positions and carrier phase of every symbol on the receiver's grid."""
+    """Strobe positions, carrier phase of every symbol and residual frequency per
+    symbol on the receiver's grid."""
     nsym = len(batch.frame.kinds)
     symbols = np.arange(nsym)
     arrival = np.array([t.arrival for t in batch.truths])
@@ -29,7 +30,8 @@ def truth_of(batch):
         elapsed = symbols[None, :] * period[:, None]
         carrier = (2 * np.pi * freq[:, None] * elapsed + phase[:, None]
                    - 2 * np.pi * coarse[:, None] * strobe)
-        return {"strobe": strobe, "phase": carrier}
+        residual = 2 * np.pi * (freq - coarse) * period
+        return {"strobe": strobe, "phase": carrier, "freq": residual}
     return ideal, sent
 
 
