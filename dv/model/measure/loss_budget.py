@@ -55,7 +55,7 @@ def least_squares_taps(result, sent, settings, phase):
     return w, dfe
 
 
-def run_case(case, batch, settings, ideal, sent):
+def run_case(case, batch, settings, ideal, sent, freq_error=None):
     keys = IDEAL[case]
     if case == "rounded":
         settings = replace(settings, fixed_point=True)
@@ -71,6 +71,8 @@ def run_case(case, batch, settings, ideal, sent):
     cycles = 1 << params.PHASE_W
     truth = ideal(first.launch, np.floor(first.search.freq * cycles + 0.5) / cycles)
     picked = {key: truth[key] for key in keys if key != "taps"}
+    if "freq" in keys and freq_error is not None:
+        picked["freq"] = picked["freq"] + freq_error
     if "taps" in keys:
         picked["taps"] = least_squares_taps(first.detail, sent, settings, truth["phase"])
     elif "phase" in keys:
@@ -94,6 +96,8 @@ def main():
     parser.add_argument("--freq", type=float, nargs="*",
                         help="fixed frequency offsets, fraction of symbol rate, in place of +-2 %% uniform")
     parser.add_argument("--echo", type=float, default=-12.0, help="echo at T/2 in dB, 0 for none")
+    parser.add_argument("--frequency-error", type=float, default=0.0,
+                        help="RMS Gaussian error added to the true frequency, %% of symbol rate")
     parser.add_argument("--cases", nargs="*", default=list(CASES))
     parser.add_argument("--seed", type=int, default=23)
     parser.add_argument("--set", nargs="*", default=[], metavar="NAME=VALUE",
@@ -110,7 +114,8 @@ def main():
         setattr(settings, name, type(getattr(settings, name))(float(value)))
     echo = args.echo if args.echo else None
     print(f"{args.modulation}, Es/N0 {esn0:.2f} dB, {args.bursts} bursts of {args.payload} symbols, "
-          f"+-100 ppm, echo {args.echo} dB at T/2 {' '.join(args.set)}")
+          f"+-100 ppm, echo {args.echo} dB at T/2, frequency error {args.frequency_error} % "
+          f"{' '.join(args.set)}")
     print("frequency  case        SER        errors  missed  slipped  loss at this SER")
     # the same bursts, noise and data at every frequency
     for freq in args.freq if args.freq else [None]:
@@ -118,10 +123,12 @@ def main():
                                     freq_range=0.02, ppm_range=100.0, echo_db=echo, fixed_freq=freq)
         ideal, sent = truth_of(batch)
         sent_index = np.array([t.layout.data_index for t in batch.truths])
+        error = (np.random.default_rng(args.seed + 1).standard_normal(args.bursts)
+                 * 2 * np.pi * args.frequency_error / 100)
         label = "+-2 %" if freq is None else f"{100 * freq:+.1f} %"
         for case in args.cases:
             start = time.time()
-            result = run_case(case, batch, settings, ideal, sent)
+            result = run_case(case, batch, settings, ideal, sent, error)
             found = result.outcome == 0
             wrong = (result.detail.decisions != sent_index)[found]
             errors = int(np.sum(wrong))
