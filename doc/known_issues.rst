@@ -29,7 +29,14 @@ Missed targets
        check. At 10 dB every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
        found and every burst at 2.5 % missed at 10 dB, and at 3 dB 78.0 % and 75.5 % are found at +-2.0 % and
        5.5 % and 6.0 % at +-2.5 % (fine frequency 0.16 to 0.18 % RMS). Before the whole-preamble fit the RTL
-       found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB.
+       found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB. The decoding loss does not come from the offset.
+       In the model on the same 400 bursts at 3 dB the SER is 0.247 at 0 % and 0.245 to 0.259 at +-1 and
+       +-2 %, and 14 to 15 % of the bursts slip by a quarter cycle in the payload. With the true frequency
+       loaded at the end of the preamble the SER falls to 0.174 to 0.179 with at most 2 slips, and with the
+       true frequency plus an error at the 64-symbol bound (0.054 % RMS) it is 0.211 to 0.221. No setting of
+       the tracking gains reached the rule (best 0.220). The decoding rule is therefore out of reach of the
+       decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the
+       table and the script.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
      - The RTL reaches SER 1.042e-2 (Wilson interval 1.031e-2 to 1.054e-2, 2,949,120 symbols, 1,440 bursts) at
        theory + 0.5 dB against 1e-2. With 1-symbol pilots every 16 symbols it reaches 1.016e-2 (interval

@@ -187,10 +187,10 @@ leaves after its end record, with zero in place of the interpolants after its
 own strobe. At the launch the centre tap is 1 and every other tap 0. For
 symbol k the equalizer forms r = sum w x, z = r exp(-j theta) - sum b d, and the
 decision d (the known value for preamble and pilot symbols, the nearest point
-otherwise). LMS updates w += mu e exp(j theta) x* and b -= (mu / 2) e d_past*
+otherwise). LMS updates w += mu e exp(j theta) x* and b -= 2 mu e d_past*
 with e = d - z. The centre tap's imaginary part is not updated, so the equalizer
 cannot take over the carrier phase. The step mu is EQ_MU_TRAIN (2^-7) on known
-symbols and EQ_MU_DD (2^-8) on data. The burst state moves from timing to
+symbols and EQ_MU_DD (2^-9) on data. The burst state moves from timing to
 training at the timing lock symbol itself. Adaptation and the error power
 ``P += 2^-4 (|e|^2 - P)``, which starts at 1, run from the training state on. The
 state moves from training to tracking on a preamble symbol with P below
@@ -450,10 +450,10 @@ of that target.
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
-     - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
+     - at theory + 0.5 dB (10.85 dB): SER 7.45e-4 without pilots, 7.57e-4 with pilots, no false slip
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
+     - at theory + 0.5 dB (14.05 dB): SER 9.38e-3 without pilots, 9.22e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
@@ -470,6 +470,100 @@ of that target.
      - rounded datapath against float
      - largest difference 0.56 soft LSB on bursts with equal decisions
 
+Loss budget
+~~~~~~~~~~~
+
+``dv/model/measure/loss_budget.py`` runs one set of bursts through the receiver
+several times. Each run replaces one loop's output with the generator's truth:
+the strobe positions (timing), the carrier phase of the equalized main path
+(carrier), the residual frequency loaded at the end of the preamble in place of
+the fit (frequency), or fixed taps that minimize the squared error over the
+whole burst with the true phase and the true symbols in the feedback line
+(equalizer). The rounded run uses the RTL's sample words, taps and phase
+rounding. A loss is the burst's Es/N0 less the Es/N0 at which theory gives the
+measured SER.
+
+The table gives the SER and loss at theory + 0.5 dB, 400 bursts of 2,048
+symbols per figure with the conditions of ``make test-model-loss-qpsk``,
+without pilots (``loss_budget.py --modulation 8psk --bursts 400``, likewise
+for QPSK, and ``--set eq_mu_dd=0.00390625 eq_mu_dfe_scale=0.5`` for the
+earlier steps, a decision-directed step of 2^-8 and a feedback step of half
+of it).
+
+=============== =================== =================== =================== ===================
+Case            8PSK, earlier steps 8PSK                QPSK, earlier steps QPSK
+=============== =================== =================== =================== ===================
+model           9.97e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.57e-4 (0.39 dB)   7.74e-4 (0.31 dB)
+rounded         9.98e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.58e-4 (0.39 dB)   7.74e-4 (0.31 dB)
+ideal timing    1.002e-2 (0.50 dB)  9.56e-3 (0.45 dB)   8.18e-4 (0.35 dB)   7.48e-4 (0.29 dB)
+ideal carrier   9.29e-3 (0.41 dB)   8.79e-3 (0.35 dB)   7.91e-4 (0.33 dB)   7.25e-4 (0.27 dB)
+true frequency  not run             9.30e-3 (0.42 dB)   8.45e-4 (0.38 dB)   7.63e-4 (0.30 dB)
+ideal taps      8.38e-3 (0.30 dB)   8.38e-3 (0.30 dB)   6.69e-4 (0.21 dB)   6.69e-4 (0.21 dB)
+all three ideal 7.48e-3 (0.17 dB)   7.48e-3 (0.17 dB)   5.79e-4 (0.11 dB)   5.79e-4 (0.11 dB)
+=============== =================== =================== =================== ===================
+
+The equalizer was the largest part of the 8PSK loss (0.20 dB with the earlier
+steps), then the carrier loop (0.09 dB). With the steps now in force they
+cost 0.13 and 0.08 dB, and 0.17 dB remains with all three ideal. Timing costs
+nothing measurable at 8PSK (0.04 dB at QPSK), and the rounding of the
+datapath changes the SER by less than 0.1 %. The fixed taps do not depend on
+the steps, so their rows are the same. Other pairs of steps were run on the
+same 400 8PSK bursts. The feedback step matters most, and a smaller
+feed-forward step adds a little. The pair 2^-10 and 2^-8 gave 1 % fewer errors
+than the pair in force, within the spread of the run.
+
+========================== ========== ==========
+Steps (feed-forward, DFE)  8PSK SER   loss
+========================== ========== ==========
+2^-8, 2^-9 (earlier)       9.97e-3    0.50 dB
+2^-8, 2^-8                 9.82e-3    0.48 dB
+2^-8, 2^-7                 9.80e-3    0.48 dB
+2^-9, 2^-9                 9.64e-3    0.46 dB
+2^-9, 2^-8 (now)           9.44e-3    0.43 dB
+2^-9, 2^-7                 9.46e-3    0.44 dB
+2^-9, 2^-6                 9.68e-3    0.46 dB
+2^-10, 2^-8                9.34e-3    0.42 dB
+========================== ========== ==========
+
+Decoding at 3 dB
+~~~~~~~~~~~~~~~~
+
+The capture check's decoding rule asks the found bursts at 3 dB (QPSK,
+L = 64, 256 data symbols, no echo) for SER at most 0.174, the theory at
+2.5 dB. The same bursts, noise and data run at each frequency offset
+(``loss_budget.py --modulation qpsk --esn0 3 --freq 0 0.01 -0.01 0.02 -0.02
+--echo 0 --payload 256 --bursts 400 --seed 51``). A burst counts as slipped
+when more than half of its last 64 symbols are wrong.
+
+====== ============ ======= ======= ======= ======= ========== ===========
+Offset Model        Rounded Ideal   Ideal   Ideal   True       True
+       (slipped)            timing  carrier taps    frequency  frequency
+                                                    (slipped)  + 0.054 %
+====== ============ ======= ======= ======= ======= ========== ===========
+0      0.247 (56)   0.248   0.246   0.165   0.260   0.176 (1)  0.217
++1 %   0.245 (54)   0.246   0.247   0.166   0.251   0.174 (0)  0.211
+-1 %   0.259 (61)   0.259   0.261   0.167   0.272   0.179 (1)  0.215
++2 %   0.257 (61)   0.256   0.249   0.167   0.268   0.179 (2)  0.221
+-2 %   0.255 (60)   0.256   0.257   0.168   0.251   0.178 (0)  0.215
+====== ============ ======= ======= ======= ======= ========== ===========
+
+Fixed least-squares taps give no gain at 3 dB, and a few bursts (1 to 6 of
+400) then fail the handoff checks.
+
+The SER does not grow with the offset, so nothing in the front end or the
+coarse derotation degrades at 2 %. The loss is in the carrier loop. With the
+true residual frequency loaded at the end of the preamble the slips vanish and
+the SER is 0.174 to 0.179. With the true frequency plus a Gaussian error of
+0.054 % RMS, the bound for a 64-symbol preamble at 3 dB, it is 0.211 to 0.221
+(``--cases frequency --frequency-error 0.054``). The whole-preamble fit has
+0.064 to 0.076 % RMS error at 3 dB (capture results above). The residual
+frequency error therefore makes the payload loop slip by a quarter cycle
+before its integrator pulls the frequency in. Other tracking gains (kp from
+0.03 to 0.09 and ki from 3e-4 to 1e-3 rad per rad, on the same 400 bursts at
+0 and 2 % with the earlier equalizer steps) brought the SER to 0.220 at best at 0 % and 0.227 at 2 %. A payload
+loop fed by any estimate from a 64-symbol preamble therefore stays above the
+rule.
+
 Known limits
 ------------
 
@@ -479,8 +573,8 @@ Known limits
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.
-- The 8PSK implementation loss without pilots is at the limit (SER 1.010e-2 at
-  theory + 0.5 dB in 40 bursts), so ``make test-model-loss-8psk`` fails.
+- Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
+  offset, 0.245 to 0.259 at L = 64. The loss budget above bounds it.
 - A half-symbol echo moves the estimated arrival towards the echo, because the
   estimator finds the peak of the received pulse. The arrival target is
   specified without echo.
