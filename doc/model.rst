@@ -473,8 +473,8 @@ of that target.
 Loss budget
 ~~~~~~~~~~~
 
-``dv/model/measure/loss_budget.py`` runs one set of bursts through the receiver
-several times. Each run replaces one loop's output with the generator's truth:
+``dv/model/measure/loss_budget.py`` (``make model-loss-budget``, outside CI)
+runs one set of bursts through the receiver several times. Each run replaces one loop's output with the generator's truth:
 the strobe positions (timing), the carrier phase of the equalized main path
 (carrier), the residual frequency loaded at the end of the preamble in place of
 the fit (frequency), or fixed taps that minimize the squared error over the

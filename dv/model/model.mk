@@ -2,7 +2,8 @@ MODEL_MEASURE := dv/model/measure
 
 .PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
-  test-model-slips test-model-bias test-model-bound model-full model-fine-freq model-handoff
+  test-model-slips test-model-bias test-model-bound model-full model-fine-freq model-handoff \
+  model-loss-budget
 
 test-model-arrival:
 	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
@@ -34,3 +35,10 @@ model-fine-freq:
 	$(PYTHON) $(MODEL_MEASURE)/fine_freq.py
 model-handoff:
 	$(PYTHON) $(MODEL_MEASURE)/handoff.py
+model-loss-budget:
+	$(PYTHON) $(MODEL_MEASURE)/loss_budget.py --modulation 8psk --bursts 400
+	$(PYTHON) $(MODEL_MEASURE)/loss_budget.py --modulation qpsk --bursts 400
+	$(PYTHON) $(MODEL_MEASURE)/loss_budget.py --modulation qpsk --esn0 3 --freq 0 0.01 -0.01 0.02 -0.02 \
+	  --echo 0 --payload 256 --bursts 400 --seed 51 --cases model rounded timing carrier frequency equalizer
+	$(PYTHON) $(MODEL_MEASURE)/loss_budget.py --modulation qpsk --esn0 3 --freq 0 0.01 -0.01 0.02 -0.02 \
+	  --echo 0 --payload 256 --bursts 400 --seed 51 --cases frequency --frequency-error 0.054
