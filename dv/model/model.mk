@@ -2,7 +2,8 @@ MODEL_MEASURE := dv/model/measure
 
 .PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
-  test-model-slips test-model-bias test-model-bound model-full model-fine-freq model-handoff
+  test-model-slips test-model-bias test-model-bound model-full model-fine-freq model-handoff \
+  model-detect-bound model-handoff-split
 
 test-model-arrival:
 	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
@@ -34,3 +35,8 @@ model-fine-freq:
 	$(PYTHON) $(MODEL_MEASURE)/fine_freq.py
 model-handoff:
 	$(PYTHON) $(MODEL_MEASURE)/handoff.py
+model-detect-bound:
+	$(PYTHON) $(MODEL_MEASURE)/detection_bound.py
+	$(PYTHON) $(MODEL_MEASURE)/detection_bound.py --halfway
+model-handoff-split:
+	$(PYTHON) $(MODEL_MEASURE)/handoff_split.py
