@@ -64,6 +64,30 @@ def energies(hist, length, first, count):
     return total
 
 
+def halfway(hist, preamble, first, count, corr):
+    """S and E of the candidates halfway between m and m + 1, m = first .. first + count - 2.
+
+    Their samples are the means of the two sample phases, so their segment
+    correlations are the means of corr at m and m + 1. Returns (S, E).
+    """
+    mid_corr = 0.5 * (corr[..., :-1] + corr[..., 1:])
+    s = np.sum(np.abs(mid_corr) ** 2, axis=-2)
+    mid = 0.5 * (hist[..., :-1] + hist[..., 1:])
+    e = energies(mid, len(preamble), first, count - 1)
+    return s, e
+
+
+def halfway_pass(hist, preamble, first, count, corr, s, eta_value):
+    """Candidates first + 1 .. first + count - 2 that take a passing halfway point on either side,
+    each halfway point going to the neighbour with the larger S."""
+    s_mid, e_mid = halfway(hist, preamble, first, count, corr)
+    mid_pass = s_mid >= eta_value * params.SEGMENT * e_mid
+    inner = s[..., 1:-1]
+    left = mid_pass[..., :-1] & (inner >= s[..., :-2])
+    right = mid_pass[..., 1:] & (inner > s[..., 2:])
+    return left | right
+
+
 @dataclass
 class Search:
     found: np.ndarray       # bool per window
@@ -77,10 +101,13 @@ class Search:
     phase: np.ndarray       # carrier phase at the peak candidate, rad
 
 
-def search(hist, preamble, first, count, alpha, eta_value=None):
+def search(hist, preamble, first, count, alpha, eta_value=None, halfway_candidates=False):
     """Window search over candidates first .. first + count - 1 of hist (..., n).
 
-    The history must hold samples up to first + count + 2 L.
+    The history must hold samples up to first + count + 2 L. With
+    halfway_candidates, a candidate also passes when the point halfway to a
+    neighbour passes and the candidate's S is the larger of the two, so the
+    estimators still work on the sample candidates.
     """
     length = len(preamble)
     segments = length // params.SEGMENT
@@ -93,6 +120,8 @@ def search(hist, preamble, first, count, alpha, eta_value=None):
     s_win = s_all[..., 1:-1]
     threshold_win = eta_value * params.SEGMENT * e_all[..., 1:-1]
     passing = s_win >= threshold_win
+    if halfway_candidates:
+        passing = passing | halfway_pass(hist, preamble, first - 1, count + 2, corr, s_all, eta_value)
 
     masked = np.where(passing, s_win, -1.0)
     peak = np.argmax(masked, axis=-1)

@@ -49,6 +49,7 @@ class Settings:
     ambiguity_span: str = "lock"          # as fit_span, for the sum of z a, or "half": the last L/2 symbols
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
+    halfway_candidates: bool = False      # acquisition also tests the points between sample phases
     pin_centre: bool = True
     load_fine: bool = True
     fixed_point: bool = False

@@ -61,10 +61,13 @@ def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
 
     if np.all(first == first[0]) and np.all(preamble_bits == preamble_bits[0]):
         searches = [acquisition.search(hist, preamble_bits[0], int(first[0]), count,
-                                       settings.alpha)]
+                                       settings.alpha,
+                                       halfway_candidates=settings.halfway_candidates)]
     else:
         searches = [acquisition.search(hist[row:row + 1], preamble_bits[row], int(first[row]),
-                                       count, settings.alpha) for row in range(batch)]
+                                       count, settings.alpha,
+                                       halfway_candidates=settings.halfway_candidates)
+                    for row in range(batch)]
     search = acquisition.Search(*[np.concatenate([getattr(s, f) for s in searches])
                                   for f in acquisition.Search.__dataclass_fields__])
 

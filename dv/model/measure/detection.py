@@ -1,7 +1,7 @@
 import argparse
 import sys
 
-from common import np, run_batches, verdict
+from common import demod, np, run_batches, verdict
 
 from cnrmodel import params
 from cnrmodel.generator import BurstSpec
@@ -21,12 +21,15 @@ def main():
     parser.add_argument("--ppm", type=float, default=100.0)
     parser.add_argument("--window", type=int, default=16)
     parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--halfway", action="store_true",
+                        help="also test the points halfway between the two sample phases")
     args = parser.parse_args()
     if args.bursts is None:
         args.bursts = 2000 if args.full else 300
 
     print(f"{args.modulation.upper()}, Es/N0 {args.esn0} dB, {args.bursts} bursts per length, "
-          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, window {args.window} symbols")
+          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, window {args.window} symbols"
+          + (", halfway candidates" if args.halfway else ""))
     print("   L   passed   located   found    missed by reason")
     ok = True
     for preamble in args.preambles:
@@ -34,9 +37,10 @@ def main():
                              esn0_db=args.esn0, rolloff=args.rolloff, window=args.window)
         passed = found = located = total = 0
         reasons = np.zeros(16, dtype=np.int64)
+        settings = demod.Settings(alpha=args.rolloff, halfway_candidates=args.halfway)
         for batch, result in run_batches(template, args.bursts, args.seed + preamble,
-                                         freq_range=args.freq, ppm_range=args.ppm,
-                                         window=args.window):
+                                         settings=settings, freq_range=args.freq,
+                                         ppm_range=args.ppm, window=args.window):
             truth = np.array([t.arrival for t in batch.truths]) + params.MF_DELAY
             coarse = result.search.peak + result.search.frac
             hit = result.search.found & (np.abs(coarse - truth) <= 1.0)

@@ -9,8 +9,12 @@ from cnrmodel import acquisition, generator, params
 LIMIT = 2
 
 
-def exceedances(rng, positions, preamble, noise_rms, eta_values, alpha, chunk=250_000):
-    """Count candidates with S >= eta 8 E on a noise-only carrier stream."""
+def exceedances(rng, positions, preamble, noise_rms, eta_values, alpha, chunk=250_000,
+                halfway=False):
+    """Count candidates with S >= eta 8 E on a noise-only carrier stream.
+
+    With halfway, a candidate also counts when it takes a passing halfway point.
+    """
     bits = generator.preamble_table(5)[:preamble]
     counts = np.zeros(len(eta_values), dtype=np.int64)
     done = 0
@@ -20,11 +24,15 @@ def exceedances(rng, positions, preamble, noise_rms, eta_values, alpha, chunk=25
         wave = generator.noise(length, noise_rms, rng)
         i, q = generator.quantize_input(wave)
         _, hist = receiver.front_end((i + 1j * q)[None, :], alpha)
-        corr = acquisition.segment_correlations(hist, bits, 32, count)
-        s = np.sum(np.abs(corr) ** 2, axis=-2)[0]
+        corr = acquisition.segment_correlations(hist, bits, 31, count + 2)
+        s_all = np.sum(np.abs(corr) ** 2, axis=-2)
+        s = s_all[0, 1:-1]
         e = acquisition.energies(hist, preamble, 32, count)[0]
         for index, value in enumerate(eta_values):
-            counts[index] += int(np.sum(s >= value * params.SEGMENT * e))
+            passing = s >= value * params.SEGMENT * e
+            if halfway:
+                passing |= acquisition.halfway_pass(hist, bits, 31, count + 2, corr, s_all, value)[0]
+            counts[index] += int(np.sum(passing))
         done += count
     return counts
 
@@ -38,6 +46,8 @@ def main():
                         help="noise per rail, input LSBs")
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--seed", type=int, default=41)
+    parser.add_argument("--halfway", action="store_true",
+                        help="also test the points halfway between the two sample phases")
     args = parser.parse_args()
     if args.positions is None:
         args.positions = 10_000_000 if args.full else 1_000_000
@@ -53,7 +63,7 @@ def main():
         loose = float(beta.isf(1e-3, segments, preamble - segments))
         for noise in args.noise:
             counts = exceedances(rng, args.positions, preamble, noise, (threshold, loose),
-                                 args.rolloff)
+                                 args.rolloff, halfway=args.halfway)
             expected = 1e-3 * args.positions
             print(f"{preamble:4d}  {noise:5.0f}  {threshold:.6f}         {counts[0]:5d}  "
                   f"{counts[0] / scale:7.2f}   {counts[1]:7d} / {expected:.0f}")

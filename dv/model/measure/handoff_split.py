@@ -21,6 +21,8 @@ def main():
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--margin", type=float, default=0.5, help="dB below Es/N0 for the SER rule")
     parser.add_argument("--seed", type=int, default=57)
+    parser.add_argument("--halfway", action="store_true",
+                        help="also test the points halfway between the two sample phases")
     args = parser.parse_args()
 
     segments = args.preamble // params.SEGMENT
@@ -29,8 +31,9 @@ def main():
     template = BurstSpec(modulation="qpsk", preamble=args.preamble, payload=args.payload,
                          esn0_db=args.esn0, rolloff=args.rolloff)
     rows = []
-    for batch, result in run_batches(template, args.bursts, args.seed, freq_range=0.02,
-                                     ppm_range=100.0):
+    settings = demod.Settings(alpha=args.rolloff, halfway_candidates=args.halfway)
+    for batch, result in run_batches(template, args.bursts, args.seed, settings=settings,
+                                     freq_range=0.02, ppm_range=100.0):
         search = result.search
         energy = search.threshold / (params.SEGMENT * eta)
         per_sample = energy / args.preamble
@@ -43,7 +46,8 @@ def main():
             rows.append((int(result.reason[row]), float(snr[row]), errors / args.payload))
 
     print(f"QPSK, L = {args.preamble}, Es/N0 {args.esn0} dB, {args.bursts} bursts, {args.payload} data "
-          f"symbols, frequency uniform over +-2 %, +-100 ppm, roll-off {args.rolloff}")
+          f"symbols, frequency uniform over +-2 %, +-100 ppm, roll-off {args.rolloff}"
+          + (", halfway candidates" if args.halfway else ""))
     print(f"a burst decodes when its payload SER is at most {limit:.3f} (theory at Es/N0 "
           f"{args.esn0 - args.margin:.1f} dB). The payload runs through the same loops whatever "
           f"the handoff checks decide")
