@@ -7,6 +7,7 @@ from scipy.stats import beta
 from cnrmodel import acquisition, generator, params
 
 LIMIT = 2
+TAIL = (1e-4, 1e-5, 1e-6)
 
 
 def exceedances(rng, positions, preamble, noise_rms, eta_values, alpha, chunk=250_000,
@@ -48,6 +49,8 @@ def main():
     parser.add_argument("--seed", type=int, default=41)
     parser.add_argument("--halfway", action="store_true",
                         help="also test the points halfway between the two sample phases")
+    parser.add_argument("--tail", action="store_true",
+                        help="also count exceedances at the law's 1e-4, 1e-5 and 1e-6 points")
     args = parser.parse_args()
     if args.positions is None:
         args.positions = 10_000_000 if args.full else 1_000_000
@@ -61,12 +64,15 @@ def main():
         segments = preamble // params.SEGMENT
         threshold = acquisition.eta_register(segments)
         loose = float(beta.isf(1e-3, segments, preamble - segments))
+        tails = [float(beta.isf(p, segments, preamble - segments)) for p in TAIL] if args.tail else []
         for noise in args.noise:
-            counts = exceedances(rng, args.positions, preamble, noise, (threshold, loose),
+            counts = exceedances(rng, args.positions, preamble, noise, [threshold, loose] + tails,
                                  args.rolloff, halfway=args.halfway)
             expected = 1e-3 * args.positions
+            tail = "".join(f"   {p:.0e}: {seen} / {p * args.positions:.0f}"
+                           for p, seen in zip(TAIL, counts[2:]))
             print(f"{preamble:4d}  {noise:5.0f}  {threshold:.6f}         {counts[0]:5d}  "
-                  f"{counts[0] / scale:7.2f}   {counts[1]:7d} / {expected:.0f}")
+                  f"{counts[0] / scale:7.2f}   {counts[1]:7d} / {expected:.0f}{tail}")
             ok &= counts[0] <= LIMIT * scale
             ok &= abs(counts[1] - expected) <= 5 * np.sqrt(expected) + 0.1 * expected
     return verdict(ok, f"at most {LIMIT} false detections per 10^6 positions")
