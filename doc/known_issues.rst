@@ -19,8 +19,9 @@ Missed targets
        end-of-preamble rule of doc/units.rst. The reference model finds 92.0 % of the same bursts and 89.3 % of
        its own (``make test-model-detect-32``). 64- and 128-symbol preambles reach 99.7 % in the RTL. Before
        that rule the RTL found 72.2 % and 70.5 % in two runs. The misses are broken down below. The detector
-       alone loses 4.7 % of the bursts, so no end-of-preamble rule can bring 32-symbol preambles to 99 % with
-       the reset ETA table.
+       alone loses 4.7 % of the bursts. The bound below shows that the specified statistic with the reset
+       eta_4 cannot find 99 % of 32-symbol bursts at 3 dB over the stated conditions even with candidates at
+       the pulse peak, so this target stays missed with the false-alarm point unchanged.
    * - Capture limit at 3 dB (``make targets-capture``)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
        with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
@@ -62,6 +63,108 @@ misses 14 more bursts than the model. The earlier rules (the lock at the last pr
 the first lock and 1/8-cycle ambiguity sectors) lost 152 bursts in the carrier lock, 35 in the capture check
 and 19 in the ambiguity check on the same bursts. doc/units.rst gives the rule now in force and its measured
 trade.
+
+Detection bound at L = 32
+-------------------------
+
+``make model-detect-bound`` evaluates the specified test S >= eta_4 8 E with the reset eta_4 (0.53871) on
+20,000 QPSK bursts per case at Es/N0 3 dB and roll-off 0.25, with the same bursts and noise in every case. A
+burst counts as detected when a candidate within one sample of its true position passes, so the window search
+and the estimators play no part. The conditions are switched on separately: the sampling phase (arrival
+uniform over a sample, against the pulse peak on a sample), the frequency offset (uniform over +-2 % of the
+symbol rate, with +-100 ppm) and the signal energy in E (E of the received samples, against E of the noise
+samples alone with the same S). Under noise alone both forms of E are equal, so every case has the same
+false-alarm point. The last column adds candidates halfway between the two sample phases (``--halfway``).
+Intervals are Wilson 95 % intervals.
+
+======================================= ======================== ========================
+Case                                    Sample candidates        With halfway candidates
+======================================= ======================== ========================
+ideal                                   100 % (99.98 to 100)     100 % (99.98 to 100)
+sampling phase                          100 % (99.98 to 100)     100 % (99.98 to 100)
+frequency                               100 % (99.98 to 100)     100 % (99.98 to 100)
+signal energy in E                      99.76 % (99.68 to 99.82) 99.77 % (99.69 to 99.83)
+sampling phase and frequency            100 % (99.98 to 100)     100 % (99.98 to 100)
+energy in E and sampling phase          95.98 % (95.70 to 96.24) 99.30 % (99.17 to 99.40)
+energy in E and frequency               99.03 % (98.88 to 99.16) 99.03 % (98.89 to 99.16)
+all three, floating point               92.80 % (92.43 to 93.15) 98.01 % (97.81 to 98.19)
+all three, 6-bit history                93.27 % (92.92 to 93.61) 98.11 % (97.92 to 98.29)
+======================================= ======================== ========================
+
+No condition alone costs more than 0.24 %, and the sampling phase and the frequency offset cost nothing while
+E holds the noise only. The loss arises through E. At the peak S / (8 E) tends to (A^2 + N0 / 8) / (A^2 + N0),
+which is 0.71 at 3 dB against eta_4 = 0.539, and the part of the signal that S loses to an off-peak sample or
+to the phase turn inside a segment stays in E. With the signal in E, the sampling phase costs 3.8 points, the
+frequency offset 0.7 and the two together 7.0, so the sampling phase is the largest part. Sampled at the pulse
+peak, the statistic still reaches only 99.03 % (98.88 to 99.16 %) over +-2 %. No placement of the candidates
+can therefore take the detector alone above about 99 % at the reset eta_4, and the misses after the detector
+come on top. These bursts all use the preamble of carrier 5. The RTL's detector passes 95.3 % of the 1,000
+bursts of ``make targets-detect``, which use the preambles of all 32 carriers, and the model 95.0 % of the
+same bursts.
+
+Misses after the detector
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make model-handoff-split`` runs 2,000 bursts of the detection figure (QPSK, L = 32, 3 dB, 16 data symbols)
+through the model and sorts the located bursts by outcome, by the Es/N0 that acquisition measures at the
+peak (A^2 against E / L - A^2) and by whether the payload decodes. A burst decodes when its payload SER is at
+most 0.174, the QPSK SER of theory at 2.5 dB that the capture figure uses, which with 16 data symbols means at
+most 2 errors. The payload runs through the same loops whatever the handoff checks decide, so a missed burst
+has the SER it would have had if it had been let through. Each cell gives decoding bursts over bursts.
+
+========== ====== ====== ===== ======= ======= ======= ======= ======= =======
+Outcome    Bursts Decode SER   < 1 dB  1-2 dB  2-3 dB  3-4 dB  4-5 dB  >= 5 dB
+========== ====== ====== ===== ======= ======= ======= ======= ======= =======
+found      1786   641    0.214 149/450 169/493 175/465 108/274 34/91   6/13
+training   34     4      0.421 3/17    1/7     0/6     0/3     0/1     0/0
+carrier    28     4      0.279 2/9     1/9     1/6     0/4     0/0     0/0
+frequency  6      0      0.438 0/3     0/2     0/1     0/0     0/0     0/0
+ambiguity  2      1      0.250 0/0     0/0     0/0     1/2     0/0     0/0
+========== ====== ====== ===== ======= ======= ======= ======= ======= =======
+
+The bursts missed in training or carrier lock decode at SER 0.421 and 0.279, against 0.214 for the found
+bursts, and 8 of 62 meet the rule against 36 % of the found bursts. Their measured Es/N0 lies lower (26 of
+62 below 1 dB against 25 % of the found bursts), but the found bursts spread over the same range, from below
+1 dB to above 5 dB, because at L = 32 the estimate has a spread of several dB. A lock criterion scaled by that
+estimate cannot tell the two groups apart, and it could recover at most the 8 decoding bursts (0.4 % of the
+bursts), so it was not pursued.
+
+Candidates halfway between the sample phases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model's search option ``halfway_candidates`` adds, between candidates m and m + 1, a point whose samples
+are the means of the two sample phases, tested with the same eta_K. A passing halfway point lets the
+neighbour with the larger S pass, so the peak, its neighbours and the estimators stay on the sample grid.
+It is aimed at the sampling phase, the largest part above, and the model measured it with ``--halfway`` on
+the detection, false-alarm and handoff scripts.
+
+========================================= ======================== ========================
+Model figure                              Sample candidates        With halfway candidates
+========================================= ======================== ========================
+found at L = 32 / 64 / 128, 300 bursts    89.3 / 100 / 100 %       94.0 / 100 / 100 %
+passing at L = 32, 2,000 bursts           93.15 %                  98.00 %
+found at L = 32, 2,000 bursts             89.50 % (88.1 to 90.8)   93.75 % (92.6 to 94.7)
+no peak / training / carrier, L = 32      137 / 27 / 36            40 / 31 / 43
+frequency / ambiguity, L = 32             4 / 6                    5 / 6
+found bursts that decode, L = 32          641 of 1,786             669 of 1,873
+law's 1e-3 point, 10^6 positions          940 to 1,058 per 1,000   1,133 to 1,196 per 1,000
+1e-4 / 1e-5 / 1e-6 / eta_4, 10^7, L = 32  933 / 85 / 5 / 0         1,127 / 102 / 6 / 0
+1e-4 / 1e-5 / 1e-6 / eta_8, 10^7, L = 64  1,036 / 93 / 10 / 5      1,242 / 116 / 13 / 5
+========================================= ======================== ========================
+
+The first row is ``make test-model-detect-32``, ``-64`` and ``-128`` and the next four are ``detection.py
+--bursts 2000 --preambles 32``, each with and without ``--halfway``. The decoding row is ``make
+model-handoff-split`` with the rule above. The false-alarm rows are ``make test-model-false-alarm`` (both
+noise levels, every length) and ``false_alarm.py --tail --positions 10000000 --preambles 32 64 --noise 64``,
+which gives the exceedances at the Beta law's 1e-4, 1e-5 and 1e-6 points and at the reset eta_K.
+
+The halfway points recover most of the sampling-phase loss, and the bursts they add decode nearly as often as
+the others (28 of 87 against 36 %), but 32-symbol preambles stay at 93.75 % in the model, well short of 99 %. They also make false alarms
+more likely than the Beta(K, 7K) law from which the ETA table is computed, by 12 to 21 % at the law's 1e-3
+point and 20 to 25 % at its 1e-4 and 1e-5 points. At the reset eta_K the 10^7 positions hold too few
+exceedances to decide (0 at L = 32 and 5 at L = 64 in both forms). If the rise holds there, the per-position
+probability is about 3.6e-7, above the design point of 3e-7, and keeping 3e-7 would need larger eta_K than the
+reset values. The false-alarm point is fixed, so the RTL keeps its candidates on the sample grid.
 
 Failing tests
 -------------
