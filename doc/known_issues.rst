@@ -203,10 +203,9 @@ Failing tests
        symbol 1 (53726 against 55875 in units of 2^-16), so the fine frequency is fitted over 25 symbols
        instead of 21. Both leads give the same result.
    * - ``test-top-isolation_c64_top``
-     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. Two
-       soft values of a neighbour burst lie 1 LSB outside the bound: symbols 1 and 13 of command 95
-       (carrier 27) are (24, 29) and (-31, 27) against the model's (25.507, 27.456) and (-29.973, 28.697)
-       in the simulator. Before the equalizer steps now in force it was symbol 6 alone, 2 LSB outside.
+     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. One
+       soft value of a neighbour burst lies 2 LSB outside the bound: symbol 6 of command 95 (carrier 27) is
+       (-20, -29) against the model's (-21.536, -28.355).
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
