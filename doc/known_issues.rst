@@ -189,7 +189,7 @@ Failing tests
    * - ``test-top-back_to_back_top``
      - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
        One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
-       the bound: symbol 4092 is (16, 26) against the model's (17.159, 22.797), whose rounded value (17, 23)
+       the bound: symbol 4092 is (16, 26) against the model's (17.264, 22.944), whose rounded value (17, 23)
        allows 1 LSB, so its Q rail is 2 LSB beyond the bound. It is the last symbol delivered before the next
        burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
        model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does

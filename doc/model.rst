@@ -470,10 +470,10 @@ of that target.
      - 2.0 %: 70 to 78.5 % found. 2.5 %: 7 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
-     - QPSK: none (P = 1 and P = 2, SER 6.7e-4 and 8.7e-4). 8PSK: none (P = 1), 3.9e-4 per block (P = 2)
+     - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst. SER 1.25e-3 before and 1.12e-3 after the snap (P = 1), 8.41e-4 and 7.17e-4 (P = 2)
+     - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
    * - soft-symbol bound
      - rounded datapath against float
      - largest difference 0.56 soft LSB on bursts with equal decisions
