@@ -39,17 +39,13 @@ Missed targets
        decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the
        table and the script.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
-     - Not yet measured at full count on the current RTL. The full run takes about 60 times the reduced one
-       (about two hours in the simulator). The reduced run (``make test-targets-loss-8psk``, 24 bursts,
-       49,152 symbols) reaches SER 9.705e-3 (Wilson interval 8.875e-3 to 1.061e-2) without pilots at theory
-       + 0.5 dB, in Verilator and in the simulator alike, and the model 9.440e-3 on the same bursts. Before the
-       equalizer steps of doc/units.rst the reduced run gave 1.021e-2 (model 9.95e-3) and the full run
-       1.042e-2 (interval 1.031e-2 to 1.054e-2, 2,949,120 symbols). The model's loss budget (doc/model.rst)
-       puts 0.13 dB of the remaining 0.43 dB in the equalizer and 0.08 dB in the carrier loop, and the model
-       with the RTL's roundings differs from it by less than 0.1 % in SER. The pilot carriers of the reduced
-       run reach 8.789e-3. QPSK meets its target in the model (SER 7.74e-4 on 400
-       bursts) and REDUCED_QPSK.
-
+     - The RTL reaches SER 1.042e-2 (Wilson interval 1.031e-2 to 1.054e-2, 2,949,120 symbols, 1,440 bursts) at
+       theory + 0.5 dB against 1e-2. With 1-symbol pilots every 16 symbols it reaches 1.016e-2 (interval
+       0.997e-2 to 1.036e-2, 983,040 symbols), which the interval does not decide. On its own bursts the model
+       reaches 1.01e-2 without pilots and 9.97e-3 with them (``make test-model-loss-8psk``). Before the
+       end-of-preamble rule now in force the RTL reached 1.114e-2, with one burst of 1,440 that slipped by
+       pi/4 early in its payload and kept the offset. QPSK meets the target in the RTL (SER 9.21e-4) and the
+       model.
 
 Detection misses by cause
 -------------------------
@@ -209,17 +205,14 @@ Failing tests
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
+   * - ``test-targets-loss-8psk``
+     - The reduced run's SER without pilots is 1.021e-2 over 49,152 symbols (Wilson interval 0.936e-2 to
+       1.114e-2) against 1e-2, and the model's on the same bursts 9.95e-3. The run passes only when the
+       interval shows the target met.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 %
-       and 0.250 at -2 % against 0.174 (the model 0.373 and 0.249 on the same bursts, in the simulator).
-   * - ``test-top-frequency_top``
-     - 17 soft values of the 3 dB QPSK burst on carrier 12 (command 5) lie outside the bound, by up to
-       7 LSB, from payload symbol 16 on. At symbol 15 the model's value is (-0.055, 36.167) soft LSB, so its
-       in-phase rail is 0.055 LSB from the decision boundary and the RTL, whose value rounds to (0, 36), can
-       take the other decision. The feedback taps then subtract a different past symbol. The other seven
-       bursts match. The test passed with the earlier equalizer steps (feedback step 2^-9, now 2^-8), which
-       the loss budget of doc/model.rst replaced. Measured in the simulator.
+       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.43
+       against 0.174 (the model 0.435 on the same bursts).
 
 Missing features and weaknesses
 -------------------------------
