@@ -45,7 +45,11 @@ Missed targets
        reaches 1.01e-2 without pilots and 9.97e-3 with them (``make test-model-loss-8psk``). Before the
        end-of-preamble rule now in force the RTL reached 1.114e-2, with one burst of 1,440 that slipped by
        pi/4 early in its payload and kept the offset. QPSK meets the target in the RTL (SER 9.21e-4) and the
-       model.
+       model. The model's loss budget (``make model-loss-budget``, doc/model.rst) puts 0.20 dB of the 8PSK
+       loss in the equalizer and 0.09 dB in the carrier loop, and the RTL's roundings change the model's SER
+       by less than 0.1 %. A decision-directed step of 2^-9 with a feedback step of twice it took the
+       model to 9.44e-3 and the reduced RTL run to 9.705e-3 (interval 8.875e-3 to 1.061e-2), but it failed
+       ``test-top-frequency_top`` on a decision 0.055 soft LSB from its boundary, so it was taken out again.
 
 Detection misses by cause
 -------------------------

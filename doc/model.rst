@@ -187,10 +187,10 @@ leaves after its end record, with zero in place of the interpolants after its
 own strobe. At the launch the centre tap is 1 and every other tap 0. For
 symbol k the equalizer forms r = sum w x, z = r exp(-j theta) - sum b d, and the
 decision d (the known value for preamble and pilot symbols, the nearest point
-otherwise). LMS updates w += mu e exp(j theta) x* and b -= 2 mu e d_past*
+otherwise). LMS updates w += mu e exp(j theta) x* and b -= (mu / 2) e d_past*
 with e = d - z. The centre tap's imaginary part is not updated, so the equalizer
 cannot take over the carrier phase. The step mu is EQ_MU_TRAIN (2^-7) on known
-symbols and EQ_MU_DD (2^-9) on data. The burst state moves from timing to
+symbols and EQ_MU_DD (2^-8) on data. The burst state moves from timing to
 training at the timing lock symbol itself. Adaptation and the error power
 ``P += 2^-4 (|e|^2 - P)``, which starts at 1, run from the training state on. The
 state moves from training to tracking on a preamble symbol with P below
@@ -458,10 +458,10 @@ of that target.
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
-     - at theory + 0.5 dB (10.85 dB): SER 7.45e-4 without pilots, 7.57e-4 with pilots, no false slip
+     - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 9.38e-3 without pilots, 9.22e-3 with pilots, no false slip
+     - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
@@ -494,12 +494,13 @@ measured SER.
 The table gives the SER and loss at theory + 0.5 dB, 400 bursts of 2,048
 symbols per figure with the conditions of ``make test-model-loss-qpsk``,
 without pilots (``loss_budget.py --modulation 8psk --bursts 400``, likewise
-for QPSK, and ``--set eq_mu_dd=0.00390625 eq_mu_dfe_scale=0.5`` for the
-earlier steps, a decision-directed step of 2^-8 and a feedback step of half
-of it).
+for QPSK), with the steps in force (a decision-directed step of 2^-8 and a
+feedback step of half of it) and with the steps that were tried
+(``--set eq_mu_dd=0.001953125 eq_mu_dfe_scale=2``, a decision-directed step
+of 2^-9 and a feedback step of twice it).
 
 =============== =================== =================== =================== ===================
-Case            8PSK, earlier steps 8PSK                QPSK, earlier steps QPSK
+Case            8PSK                8PSK, tried steps   QPSK                QPSK, tried steps
 =============== =================== =================== =================== ===================
 model           9.97e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.57e-4 (0.39 dB)   7.74e-4 (0.31 dB)
 rounded         9.98e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.58e-4 (0.39 dB)   7.74e-4 (0.31 dB)
@@ -510,24 +511,34 @@ ideal taps      8.38e-3 (0.30 dB)   8.38e-3 (0.30 dB)   6.69e-4 (0.21 dB)   6.69
 all three ideal 7.48e-3 (0.17 dB)   7.48e-3 (0.17 dB)   5.79e-4 (0.11 dB)   5.79e-4 (0.11 dB)
 =============== =================== =================== =================== ===================
 
-The equalizer was the largest part of the 8PSK loss (0.20 dB with the earlier
-steps), then the carrier loop (0.09 dB). With the steps now in force they
-cost 0.13 and 0.08 dB, and 0.17 dB remains with all three ideal. Timing costs
+The equalizer is the largest part of the 8PSK loss (0.20 dB with the steps in
+force), then the carrier loop (0.09 dB). With the tried steps they cost 0.13
+and 0.08 dB, and 0.17 dB remains with all three ideal. Timing costs
 nothing measurable at 8PSK (0.04 dB at QPSK), and the rounding of the
 datapath changes the SER by less than 0.1 %. The fixed taps do not depend on
 the steps, so their rows are the same. Other pairs of steps were run on the
 same 400 8PSK bursts. The feedback step matters most, and a smaller
 feed-forward step adds a little. The pair 2^-10 and 2^-8 gave 1 % fewer errors
-than the pair in force, within the spread of the run.
+than the tried pair, within the spread of the run.
+
+The tried pair was built into the RTL and the model and then taken out again.
+It brought the reduced RTL run of ``make test-targets-loss-8psk`` to SER
+9.705e-3 (interval 8.875e-3 to 1.061e-2, which does not decide the target,
+model 9.440e-3 on the same bursts), but it failed ``make
+test-top-frequency_top``, which passes with the steps in force. One payload
+symbol of the 3 dB burst on carrier 12 lies 0.055 soft LSB from a decision
+boundary in the model, the RTL decides it the other way, and with the larger
+feedback step the differing decision moves the following soft values by 2 to
+7 LSB. The full runs on the RTL were not made with the tried pair.
 
 ========================== ========== ==========
 Steps (feed-forward, DFE)  8PSK SER   loss
 ========================== ========== ==========
-2^-8, 2^-9 (earlier)       9.97e-3    0.50 dB
+2^-8, 2^-9 (in force)      9.97e-3    0.50 dB
 2^-8, 2^-8                 9.82e-3    0.48 dB
 2^-8, 2^-7                 9.80e-3    0.48 dB
 2^-9, 2^-9                 9.64e-3    0.46 dB
-2^-9, 2^-8 (now)           9.44e-3    0.43 dB
+2^-9, 2^-8 (tried)         9.44e-3    0.43 dB
 2^-9, 2^-7                 9.46e-3    0.44 dB
 2^-9, 2^-6                 9.68e-3    0.46 dB
 2^-10, 2^-8                9.34e-3    0.42 dB
@@ -568,7 +579,7 @@ the SER is 0.174 to 0.179. With the true frequency plus a Gaussian error of
 frequency error therefore makes the payload loop slip by a quarter cycle
 before its integrator pulls the frequency in. Other tracking gains (kp from
 0.03 to 0.09 and ki from 3e-4 to 1e-3 rad per rad, on the same 400 bursts at
-0 and 2 % with the earlier equalizer steps) brought the SER to 0.220 at best at 0 % and 0.227 at 2 %. A payload
+0 and 2 % with the equalizer steps in force) brought the SER to 0.220 at best at 0 % and 0.227 at 2 %. A payload
 loop fed by any estimate from a 64-symbol preamble therefore stays above the
 rule.
 
