@@ -478,6 +478,111 @@ of that target.
      - rounded datapath against float
      - largest difference 0.56 soft LSB on bursts with equal decisions
 
+Loss budget
+~~~~~~~~~~~
+
+``dv/model/measure/loss_budget.py`` (``make model-loss-budget``, outside CI)
+runs one set of bursts through the receiver several times. Each run replaces one loop's output with the generator's truth:
+the strobe positions (timing), the carrier phase of the equalized main path
+(carrier), the residual frequency loaded at the end of the preamble in place of
+the fit (frequency), or fixed taps that minimize the squared error over the
+whole burst with the true phase and the true symbols in the feedback line
+(equalizer). The rounded run uses the RTL's sample words, taps and phase
+rounding. A loss is the burst's Es/N0 less the Es/N0 at which theory gives the
+measured SER.
+
+The table gives the SER and loss at theory + 0.5 dB, 400 bursts of 2,048
+symbols per figure with the conditions of ``make test-model-loss-qpsk``,
+without pilots (``loss_budget.py --modulation 8psk --bursts 400``, likewise
+for QPSK), with the steps in force (a decision-directed step of 2^-8 and a
+feedback step of half of it) and with the steps that were tried
+(``--set eq_mu_dd=0.001953125 eq_mu_dfe_scale=2``, a decision-directed step
+of 2^-9 and a feedback step of twice it).
+
+=============== =================== =================== =================== ===================
+Case            8PSK                8PSK, tried steps   QPSK                QPSK, tried steps
+=============== =================== =================== =================== ===================
+model           9.97e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.57e-4 (0.39 dB)   7.74e-4 (0.31 dB)
+rounded         9.98e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.58e-4 (0.39 dB)   7.74e-4 (0.31 dB)
+ideal timing    1.002e-2 (0.50 dB)  9.56e-3 (0.45 dB)   8.18e-4 (0.35 dB)   7.48e-4 (0.29 dB)
+ideal carrier   9.29e-3 (0.41 dB)   8.79e-3 (0.35 dB)   7.91e-4 (0.33 dB)   7.25e-4 (0.27 dB)
+true frequency  not run             9.30e-3 (0.42 dB)   8.45e-4 (0.38 dB)   7.63e-4 (0.30 dB)
+ideal taps      8.38e-3 (0.30 dB)   8.38e-3 (0.30 dB)   6.69e-4 (0.21 dB)   6.69e-4 (0.21 dB)
+all three ideal 7.48e-3 (0.17 dB)   7.48e-3 (0.17 dB)   5.79e-4 (0.11 dB)   5.79e-4 (0.11 dB)
+=============== =================== =================== =================== ===================
+
+The equalizer is the largest part of the 8PSK loss (0.20 dB with the steps in
+force), then the carrier loop (0.09 dB). With the tried steps they cost 0.13
+and 0.08 dB, and 0.17 dB remains with all three ideal. Timing costs
+nothing measurable at 8PSK (0.04 dB at QPSK), and the rounding of the
+datapath changes the SER by less than 0.1 %. The fixed taps do not depend on
+the steps, so their rows are the same. Other pairs of steps were run on the
+same 400 8PSK bursts. The feedback step matters most, and a smaller
+feed-forward step adds a little. The pair 2^-10 and 2^-8 gave 1 % fewer errors
+than the tried pair, within the spread of the run.
+
+The tried pair was built into the RTL and the model and then taken out again.
+It brought the reduced RTL run of ``make test-targets-loss-8psk`` to SER
+9.705e-3 (interval 8.875e-3 to 1.061e-2, which does not decide the target,
+model 9.440e-3 on the same bursts), but it failed ``make
+test-top-frequency_top``, which passes with the steps in force. One payload
+symbol of the 3 dB burst on carrier 12 lies 0.055 soft LSB from a decision
+boundary in the model, the RTL decides it the other way, and with the larger
+feedback step the differing decision moves the following soft values by 2 to
+7 LSB. The full runs on the RTL were not made with the tried pair.
+
+========================== ========== ==========
+Steps (feed-forward, DFE)  8PSK SER   loss
+========================== ========== ==========
+2^-8, 2^-9 (in force)      9.97e-3    0.50 dB
+2^-8, 2^-8                 9.82e-3    0.48 dB
+2^-8, 2^-7                 9.80e-3    0.48 dB
+2^-9, 2^-9                 9.64e-3    0.46 dB
+2^-9, 2^-8 (tried)         9.44e-3    0.43 dB
+2^-9, 2^-7                 9.46e-3    0.44 dB
+2^-9, 2^-6                 9.68e-3    0.46 dB
+2^-10, 2^-8                9.34e-3    0.42 dB
+========================== ========== ==========
+
+Decoding at 3 dB
+~~~~~~~~~~~~~~~~
+
+The capture check's decoding rule asks the found bursts at 3 dB (QPSK,
+L = 64, 256 data symbols, no echo) for SER at most 0.174, the theory at
+2.5 dB. The same bursts, noise and data run at each frequency offset
+(``loss_budget.py --modulation qpsk --esn0 3 --freq 0 0.01 -0.01 0.02 -0.02
+--echo 0 --payload 256 --bursts 400 --seed 51``). A burst counts as slipped
+when more than half of its last 64 symbols are wrong.
+
+====== ============ ======= ======= ======= ======= ========== ===========
+Offset Model        Rounded Ideal   Ideal   Ideal   True       True
+       (slipped)            timing  carrier taps    frequency  frequency
+                                                    (slipped)  + 0.054 %
+====== ============ ======= ======= ======= ======= ========== ===========
+0      0.247 (56)   0.248   0.246   0.165   0.260   0.176 (1)  0.217
++1 %   0.245 (54)   0.246   0.247   0.166   0.251   0.174 (0)  0.211
+-1 %   0.259 (61)   0.259   0.261   0.167   0.272   0.179 (1)  0.215
++2 %   0.257 (61)   0.256   0.249   0.167   0.268   0.179 (2)  0.221
+-2 %   0.255 (60)   0.256   0.257   0.168   0.251   0.178 (0)  0.215
+====== ============ ======= ======= ======= ======= ========== ===========
+
+Fixed least-squares taps give no gain at 3 dB, and a few bursts (1 to 6 of
+400) then fail the handoff checks.
+
+The SER does not grow with the offset, so nothing in the front end or the
+coarse derotation degrades at 2 %. The loss is in the carrier loop. With the
+true residual frequency loaded at the end of the preamble the slips vanish and
+the SER is 0.174 to 0.179. With the true frequency plus a Gaussian error of
+0.054 % RMS, the bound for a 64-symbol preamble at 3 dB, it is 0.211 to 0.221
+(``--cases frequency --frequency-error 0.054``). The whole-preamble fit has
+0.064 to 0.076 % RMS error at 3 dB (capture results above). The residual
+frequency error therefore makes the payload loop slip by a quarter cycle
+before its integrator pulls the frequency in. Other tracking gains (kp from
+0.03 to 0.09 and ki from 3e-4 to 1e-3 rad per rad, on the same 400 bursts at
+0 and 2 % with the equalizer steps in force) brought the SER to 0.220 at best at 0 % and 0.227 at 2 %. A payload
+loop fed by any estimate from a 64-symbol preamble therefore stays above the
+rule.
+
 Known limits
 ------------
 
@@ -487,8 +592,8 @@ Known limits
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.
-- The 8PSK implementation loss without pilots is at the limit (SER 1.010e-2 at
-  theory + 0.5 dB in 40 bursts), so ``make test-model-loss-8psk`` fails.
+- Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
+  offset, 0.245 to 0.259 at L = 64. The loss budget above bounds it.
 - A half-symbol echo moves the estimated arrival towards the echo, because the
   estimator finds the peak of the received pulse. The arrival target is
   specified without echo.

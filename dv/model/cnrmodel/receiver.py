@@ -49,7 +49,7 @@ class WindowResult:
 
 
 def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
-            trace=False):
+            trace=False, ideal=None):
     """Search windows and demodulate what is found, for a batch of carrier streams.
 
     y and hist are (B, n). Candidates are the matched-filter output samples
@@ -61,10 +61,13 @@ def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
 
     if np.all(first == first[0]) and np.all(preamble_bits == preamble_bits[0]):
         searches = [acquisition.search(hist, preamble_bits[0], int(first[0]), count,
-                                       settings.alpha)]
+                                       settings.alpha,
+                                       halfway_candidates=settings.halfway_candidates)]
     else:
         searches = [acquisition.search(hist[row:row + 1], preamble_bits[row], int(first[row]),
-                                       count, settings.alpha) for row in range(batch)]
+                                       count, settings.alpha,
+                                       halfway_candidates=settings.halfway_candidates)
+                    for row in range(batch)]
     search = acquisition.Search(*[np.concatenate([getattr(s, f) for s in searches])
                                   for f in acquisition.Search.__dataclass_fields__])
 
@@ -93,7 +96,9 @@ def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
 
     start = params.LAUNCH_LEAD + search.frac
     coarse = search.freq * params.SPS
-    result = demod.demodulate(segment, start, frame, settings, coarse=coarse, trace=trace)
+    truth = None if ideal is None else ideal(launch, np.floor(search.freq * cycles + 0.5) / cycles)
+    result = demod.demodulate(segment, start, frame, settings, coarse=coarse, trace=trace,
+                              ideal=truth)
 
     reason = np.where(search.found, result.reason, REASON_NO_PEAK)
     outcome = np.where(reason == 0, OUTCOME_FOUND, OUTCOME_MISSED)
@@ -167,10 +172,10 @@ def make_batch(template, count, rng, noise_rms=None, freq_range=0.0, ppm_range=0
     return Batch(specs, truths, np.array(streams), np.array(firsts), window_samples, frame)
 
 
-def run_batch(batch, settings, acq_shift=params.ACQ_SHIFT, trace=False):
+def run_batch(batch, settings, acq_shift=params.ACQ_SHIFT, trace=False, ideal=None):
     y, hist = front_end(batch.x, settings.alpha, acq_shift)
     return receive(y, hist, batch.first, batch.count, batch.frame, settings, acq_shift,
-                   trace=trace)
+                   trace=trace, ideal=ideal)
 
 
 def symbol_errors(batch, result):
