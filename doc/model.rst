@@ -95,17 +95,21 @@ carrier's valid samples.
 Front end
 ~~~~~~~~~
 
-The DC blocker subtracts a first-order estimate, updated after use as
-dc += (x - dc) 2^-DC_SHIFT. The matched filter uses the 17 Q1.15 coefficients
+The DC blocker is the integer one of doc/units.rst: a Q11.15 tracker per
+rail, the output sat12(x - floor((dc + 2^14) / 2^15)) taken before the update
+dc += floor((x 2^15 - dc) / 2^DC_SHIFT). The model keeps these integer words
+because the rounding of the tracker is a slowly varying offset of up to half an
+input LSB, which moves the history and the samples of a whole burst together.
+The matched filter uses the 17 Q1.15 coefficients
 that ``python3 -m cnrmodel tables`` prints, normalized to unit energy before
-rounding. Its 16-bit output word is round(sum(coef x) / 2^13), four times the
+rounding. Its 16-bit output word is floor(sum(coef x) / 2^13 + 1/2), four times the
 input scale. A pulse centred on input sample t peaks at output sample t + 8.
 
 Acquisition
 ~~~~~~~~~~~
 
 The history holds the matched-filter word shifted right by ACQ_SHIFT,
-rounded and saturated to 6-bit rails. The shift must keep the preamble's
+rounded half up and saturated to 6-bit rails. The shift must keep the preamble's
 amplitude below saturation, because the gain estimate is taken from the
 history. For candidate m, C_k(m), S(m) and E(m) are the sums of the
 architecture, and m passes when S(m) >= eta_K 8 E(m), with eta_K as the
@@ -381,8 +385,9 @@ Soft values of the RTL must satisfy, on each rail of every data symbol,
 provided the RTL runs the same algorithm with the same decisions: every slicer
 decision, lock, sector and handoff equal to the model's, and the acquisition
 words (peak, fraction, 16-bit frequency, Q4.12 gain) equal. The model
-quantizes those words exactly as the registers hold them, so they are equal
-when the history is. Because the timing loop now runs over the preamble, its
+quantizes those words exactly as the registers hold them, and it forms the
+DC blocker, matched-filter and history words as the RTL does, so the history
+and the acquisition words are equal. Because the timing loop now runs over the preamble, its
 strobes depend on rounded samples too, and because the carrier phase is seeded
 from a sector of the first preamble symbol, a seed in a different sector is a
 differing decision. The budget, with unit radius equal to 32 soft LSBs, is:
@@ -467,8 +472,8 @@ of that target.
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
      - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
    * - soft-symbol bound
-     - rounded datapath against float
-     - largest difference 0.56 soft LSB on bursts with equal decisions
+     - ``make test-model-bound``, rounded datapath against float
+     - largest difference 0.57 soft LSB on bursts with equal decisions
 
 Known limits
 ------------
