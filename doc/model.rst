@@ -142,6 +142,15 @@ derotator starts at phase 0 on the launch sample and advances by the 16-bit
 coarse frequency word per sample. The gain word scales the samples to unit
 radius.
 
+When the next launch on the carrier comes before a burst has formed all its
+interpolants, the burst ends there as doc/units.rst specifies. The model forms
+only the interpolants whose newest Farrow point lies at or before the next
+launch sample, puts that sample in the burst's stream as the next burst's
+derotator gives it (phase 0 and the next burst's gain), and sends the last
+symbol strobe it formed with zeros in place of the missing interpolants. Its
+later data symbols are exported as zero, and the testbench expects erasures
+there.
+
 The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples
 before preamble symbol 0's strobe (launch + 8 + fraction) and places seven
 interpolants before it, the midpoints and symbols -3 to -1, one sample apart.

@@ -82,6 +82,7 @@ class Result:
     carrier_lock: np.ndarray
     frozen: np.ndarray
     clock: np.ndarray          # samples per symbol at the end of the burst
+    delivered: np.ndarray = None   # data symbols sent before a cut, the rest are erasures
     trace: dict = field(default_factory=dict)
 
 
@@ -192,13 +193,15 @@ def fine_fit(measured, lock_symbol):
     return slope, points
 
 
-def demodulate(y, start, frame, settings, coarse=None, trace=False):
+def demodulate(y, start, frame, settings, coarse=None, trace=False, cut=None):
     """Replay-lane demodulation of a batch.
 
     y is (B, n): matched-filter output from the launch sample on, derotated by the
     coarse frequency and scaled to unit radius. start (B,) is the strobe of
     preamble symbol 0 in samples after the launch sample. coarse (B,) is the
     coarse frequency already removed, in cycles per symbol, for the capture check.
+    cut (B,), where given, is the launch sample of the next burst on the carrier:
+    the burst has only the interpolants whose newest sample lies at or before it.
     """
     batch = y.shape[0]
     if coarse is None:
@@ -273,6 +276,16 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
             newly = (lock_at < 0) & (correlation >= settings.timing_lock_thresh * span * energy)
             lock_at = np.where(newly, k, lock_at)
 
+    # a burst produces interpolants up to its last symbol, and a cut ends it at the
+    # next launch, whose own sample is the newest Farrow point of its last strobe
+    produced = np.broadcast_to(np.arange(count) <= pre + 2 * (nsym - 1), (batch, count))
+    if cut is not None:
+        newest_sample = np.floor(position).astype(np.int64) + 2
+        produced = produced & (newest_sample <= np.asarray(cut)[:, None])
+    strobe_made = produced[:, pre:pre + 2 * nsym:2]
+    last_symbol = np.where(np.any(strobe_made, axis=-1),
+                           nsym - 1 - np.argmax(strobe_made[:, ::-1], axis=-1), -1)
+
     on_time = values[:, pre:pre + 2 * nsym:2]
     strobe = position[:, pre:pre + 2 * nsym:2]
 
@@ -311,6 +324,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
     data_count = int(np.sum(kinds == KIND_DATA))
     soft = np.zeros((batch, data_count), dtype=complex)
     decisions = np.zeros((batch, data_count), dtype=np.int64)
+    delivered = np.zeros(batch, dtype=np.int64)
     smooth_power = 2.0 ** -settings.eq_power_shift
     smooth_lock = 2.0 ** -settings.carrier_lock_shift
     sector_step = np.pi / 4
@@ -324,9 +338,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
         newest = pre + 2 * k + centre
         index = np.clip(newest - taps + 1 + np.arange(taps), 0, count - 1)
         x = values[:, index]
-        # the last symbol leaves after its end record, before any later interpolant
-        if k == nsym - 1 and settings.zero_after_last:
-            x = np.where((index > pre + 2 * k)[None, :], 0.0, x)
+        # the last symbol leaves with zeros in place of the interpolants its burst did not produce
+        if settings.zero_after_last:
+            missing = (k == last_symbol)[:, None] & ~produced[:, index]
+            x = np.where(missing, 0.0, x)
         rotation = np.exp(-1j * theta)
         r = np.sum(w * x, axis=-1)
         if settings.fixed_point:
@@ -418,8 +433,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
                 pilot_count = 0
 
         if kind == KIND_DATA:
-            soft[:, data_index] = z
+            soft[:, data_index] = np.where(k <= last_symbol, z, 0.0)
             decisions[:, data_index] = index
+            delivered += k <= last_symbol
             data_index += 1
 
         # end of the preamble: fine frequency and the handoff checks
@@ -465,7 +481,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False):
 
     carrier_lock = locked & (lock_metric < settings.carrier_lock_thresh)
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
-                    lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
+                    lock_at >= 0, carrier_lock, ever_frozen, clock_at_end, delivered)
     if trace:
         taps_trace = np.stack(traces.pop("taps"), axis=1)
         result.trace = {k: np.array(v).T for k, v in traces.items()}

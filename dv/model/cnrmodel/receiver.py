@@ -46,14 +46,18 @@ class WindowResult:
     freq: np.ndarray             # coarse + fine, cycles per sample
     detail: demod.Result = None
     launch: np.ndarray = None
+    launch_sample: np.ndarray = None   # the launch sample as derotated and scaled for this burst
 
 
 def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
-            trace=False):
+            trace=False, cut=None):
     """Search windows and demodulate what is found, for a batch of carrier streams.
 
     y and hist are (B, n). Candidates are the matched-filter output samples
-    first .. first + count - 1 of each row (first may be an array).
+    first .. first + count - 1 of each row (first may be an array). cut, where
+    given, is (launch, sample) of the next burst on each row's carrier: its
+    launch sample index in y and that sample as the next burst's derotator gives
+    it. The burst then ends at that launch.
     """
     batch = y.shape[0]
     first = np.broadcast_to(np.asarray(first), (batch,))
@@ -90,16 +94,25 @@ def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
     segment = segment * derotate * scale[:, None]
     if settings.fixed_point:
         segment = demod.to_sample(segment)
+    launch_sample = segment[:, 0].copy()
+
+    # the derotator turns the next launch's own sample for the next burst
+    offset = None
+    if cut is not None:
+        offset = np.asarray(cut[0]) - launch
+        inside = (offset >= 0) & (offset < needed)
+        segment[inside, offset[inside]] = np.asarray(cut[1])[inside]
 
     start = params.LAUNCH_LEAD + search.frac
     coarse = search.freq * params.SPS
-    result = demod.demodulate(segment, start, frame, settings, coarse=coarse, trace=trace)
+    result = demod.demodulate(segment, start, frame, settings, coarse=coarse, trace=trace,
+                              cut=offset)
 
     reason = np.where(search.found, result.reason, REASON_NO_PEAK)
     outcome = np.where(reason == 0, OUTCOME_FOUND, OUTCOME_MISSED)
     arrival = launch + result.arrival - params.MF_DELAY
     freq = search.freq + result.fine_freq / params.SPS
-    return WindowResult(outcome, reason, search, arrival, freq, result, launch)
+    return WindowResult(outcome, reason, search, arrival, freq, result, launch, launch_sample)
 
 
 def default_noise(esn0_db, amplitude=200.0, ceiling=64.0):

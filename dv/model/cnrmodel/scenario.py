@@ -343,10 +343,29 @@ def expected_results(scenario, stream, truths, preambles):
             continue
         last_end[command.carrier] = command.start + command.window * params.SPS
         results.append(_receive_window(command, scenario, fronts, truths, preambles))
+
+    # a found burst that reaches past the next launch on its carrier ends at that launch
+    launched = {}
+    for position, item in enumerate(results):
+        window = item.detail.get("window")
+        if window is not None and window.search.found[0]:
+            launched.setdefault(item.command.carrier, []).append(position)
+    for positions in launched.values():
+        for earlier, later in zip(positions, positions[1:]):
+            first, second = results[earlier], results[later]
+            reach = first.detail["span"] + int(first.detail["window"].launch[0])
+            if first.outcome != receiver.OUTCOME_FOUND or second.detail["window"].launch[0] >= reach:
+                continue
+            cut = (second.detail["window"].launch, second.detail["window"].launch_sample)
+            results[earlier] = _receive_window(first.command, scenario, fronts, truths, preambles,
+                                               cut=cut)
+    for item in results:
+        item.detail.pop("window", None)
+        item.detail.pop("span", None)
     return results
 
 
-def _receive_window(command, scenario, fronts, truths, preambles):
+def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
     config = scenario.carriers[command.carrier]
     samples, y, hist = fronts[command.carrier]
     # first carrier sample at or after the start frame
@@ -364,9 +383,11 @@ def _receive_window(command, scenario, fronts, truths, preambles):
     frame = demod.Frame(modulation, layout.kinds, known, length, command.pilot_len)
     settings = demod.Settings(alpha=config.rolloff, ff_taps=scenario.ff_taps)
     result = receiver.receive(y, hist, first_sample + params.MF_DELAY, count, frame, settings,
-                              scenario.acq_shift)
+                              scenario.acq_shift, cut=cut)
 
     expected = Expected(command, int(result.outcome[0]), int(result.reason[0]))
+    expected.detail["window"] = result
+    expected.detail["span"] = frame.symbols * params.SPS + 8 * params.SPS + 2 * params.LAUNCH_LEAD
     if truth is not None:
         expected.truth_arrival = truth.arrival_frame
         expected.detail["truth_freq"] = truth.freq_cps
