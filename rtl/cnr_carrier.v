@@ -154,7 +154,7 @@ module cnr_carrier #(
 
   cnr_carrier_sincos u_sincos (
       .clk    (clk),
-      .phase  (theta_rd[THETA_W-1-:11]),
+      .phase  (theta_rd[THETA_W-1-:12]),
       .cos_out(table_cos),
       .sin_out(table_sin)
   );

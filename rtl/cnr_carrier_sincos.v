@@ -2,22 +2,24 @@
 
 module cnr_carrier_sincos (
     input  wire                     clk,
-    input  wire [             10:0] phase,
+    input  wire [             11:0] phase,
     output reg  [`CNR_SAMPLE_W-1:0] cos_out,
     output reg  [`CNR_SAMPLE_W-1:0] sin_out
 );
 
-  reg [ 2:0] octant_reg;
-  reg [ 7:0] index_reg;
-  reg [ 2:0] octant_table_reg;
-  reg [31:0] sincos_word;
-  reg [31:0] sincos_reg;
+  reg  [ 2:0] octant_reg;
+  reg  [ 8:0] index_reg;
+  reg  [ 2:0] octant_table_reg;
+  reg  [31:0] sincos_word;
+  reg  [31:0] sincos_reg;
 
-  // odd octants read the table backwards, bit inversion replaces 255 - index
-  // because every entry sits at the centre of its phase step
+  // the phase is rounded to the nearest table step, and odd octants read the table backwards from
+  // its entry at pi/4, so that a phase of zero is applied exactly
+  wire [10:0] rounded = phase[11:1] + {10'd0, phase[0]};
+
   always @(posedge clk) begin
-    octant_reg <= phase[10:8];
-    index_reg  <= phase[8] ? ~phase[7:0] : phase[7:0];
+    octant_reg <= rounded[10:8];
+    index_reg  <= rounded[8] ? 9'd256 - {1'b0, rounded[7:0]} : {1'b0, rounded[7:0]};
   end
 
   always @(*) begin

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Writes the constant tables of the carrier unit as Verilog case bodies.
 
-cnr_carrier_sincos_table.vh: cos and sin of (k + 0.5) pi / 1024, k = 0..255,
-scaled to 4096, packed {cos, sin} in 32 bits.
+cnr_carrier_sincos_table.vh: cos and sin of k pi / 1024, k = 0..256, scaled to
+4096, packed {cos, sin} in 32 bits. Entries sit on the step edges, so a phase
+of zero or any multiple of pi / 4 rotates exactly.
 
 cnr_carrier_fit_table.vh: for a least-squares fit over n symbols, the
 pre-shift s, the post-shift r and the 16-bit mantissa m such that
@@ -21,11 +22,11 @@ FIT_MAX = 256
 
 def sincos_lines():
     lines = []
-    for k in range(256):
-        angle = (k + 0.5) * math.pi / 1024.0
+    for k in range(257):
+        angle = k * math.pi / 1024.0
         c = int(round(UNIT * math.cos(angle)))
         s = int(round(UNIT * math.sin(angle)))
-        lines.append(f"  8'd{k}: sincos_word = {{16'sd{c}, 16'sd{s}}};")
+        lines.append(f"  9'd{k}: sincos_word = {{16'sd{c}, 16'sd{s}}};")
     return lines
 
 
