@@ -72,26 +72,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-back_to_back_top``
-     - Both back-to-back pairs are found with full counts, their ``tlast`` beats and the model's frequencies.
-       One soft value of the 4,096-symbol burst at 720 ppm (outside the specification's 100 ppm) lies outside
-       the bound: symbol 4092 is (16, 26) against the model's (17.264, 22.944), whose rounded value (17, 23)
-       allows 1 LSB, so its Q rail is 2 LSB beyond the bound. It is the last symbol delivered before the next
-       burst cuts the burst, so it leaves with zeros in place of the interpolants after its strobe, while the
-       model runs the burst uncut. The model with the zeroed window alone gives (18.4, 25.2), so the cut does
-       not explain the whole difference.
-   * - ``test-top-queue_min_lead_top``, ``test-top-queue_max_lead_top``
-     - Shortest bursts (32-symbol preamble, 1 data symbol, 4-symbol guard) every 74 frames on four
-       carriers: all 96 are found with their data symbol and ``tlast``, and 95 match the model. The last burst
-       of carrier 16 (command 94) reports frequency -287 against the model's -239 (tolerance 8), and its soft
-       value is (27, 31) against the model's (30.623, 29.036). Its carrier lock first asserts at preamble
-       symbol 7 in the RTL and at symbol 11 in the model, where the RTL's lock metric is already lower after
-       symbol 1 (53726 against 55875 in units of 2^-16), so the fine frequency is fitted over 25 symbols
-       instead of 21. Both leads give the same result.
-   * - ``test-top-isolation_c64_top``
-     - Carrier 13's soft beats and descriptor are bit-identical alone and with all 63 neighbours busy. One
-       soft value of a neighbour burst lies 2 LSB outside the bound: symbol 6 of command 95 (carrier 27) is
-       (-20, -29) against the model's (-21.536, -28.355).
+   * - ``test-top-seed_edge_top``
+     - Six short QPSK bursts put their first preamble symbol close to the pi/8 edge of the seed sectors.
+       Four match the model. The bursts on carriers 3 and 8 lie 0.48 and 0.68 mrad above the edge in the
+       model, and the RTL seeds them in the lower sector, so their frequencies differ by 14 and 11 and their
+       soft values by up to 6 LSB. The RTL's first symbol of the six bursts lies between 1.05 mrad below and
+       0.33 mrad above the model's (0.67 mrad below on carrier 3), from the derotator's phase rounding (below)
+       and the sample word roundings. The bound counts such a seed as a differing decision.
+       ``test-top-seed_margin_top`` holds bursts further from the edge.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
@@ -176,3 +164,16 @@ Missing features and weaknesses
        window of a carrier per visit, so no test produces this case at the ports. The closest is
        in ``test-top-abutting_top``, where a 1-symbol window ends two visits after the 64-symbol
        window before it.
+   * - Rotation phase resolution
+     - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
+       doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead
+       of 0.002, and the budget's total 0.78 instead of 0.71, still within the 1 LSB bound. The derotator's
+       table holds the centres of 4,096 steps per cycle, so its phase is rounded to that grid and a phase
+       of exactly zero (every launch sample, and every sample at zero coarse frequency) is turned by half a
+       step, 0.77 mrad. The budget has no derotator phase term. Near a seed sector edge these roundings can
+       still seed the RTL and the model differently, which the bound counts as a differing decision.
+   * - Bursts that fill the history
+     - The preamble amplitude must stay below the 6-bit history's saturation, because the gain is taken
+       from it. With 24 LSB of noise that holds up to about 17 dB. Three of four 32-symbol QPSK bursts at
+       26 dB on 24 LSB of noise got a gain about twice too high, and the RTL missed them with the timing
+       reason while the model found them.
