@@ -82,7 +82,6 @@ class Result:
     carrier_lock: np.ndarray
     frozen: np.ndarray
     clock: np.ndarray          # samples per symbol at the end of the burst
-    delivered: np.ndarray = None   # data symbols sent before a cut, the rest are erasures
     trace: dict = field(default_factory=dict)
 
 
@@ -324,7 +323,6 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, cut=None):
     data_count = int(np.sum(kinds == KIND_DATA))
     soft = np.zeros((batch, data_count), dtype=complex)
     decisions = np.zeros((batch, data_count), dtype=np.int64)
-    delivered = np.zeros(batch, dtype=np.int64)
     smooth_power = 2.0 ** -settings.eq_power_shift
     smooth_lock = 2.0 ** -settings.carrier_lock_shift
     sector_step = np.pi / 4
@@ -435,7 +433,6 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, cut=None):
         if kind == KIND_DATA:
             soft[:, data_index] = np.where(k <= last_symbol, z, 0.0)
             decisions[:, data_index] = index
-            delivered += k <= last_symbol
             data_index += 1
 
         # end of the preamble: fine frequency and the handoff checks
@@ -481,7 +478,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, cut=None):
 
     carrier_lock = locked & (lock_metric < settings.carrier_lock_thresh)
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
-                    lock_at >= 0, carrier_lock, ever_frozen, clock_at_end, delivered)
+                    lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
     if trace:
         taps_trace = np.stack(traces.pop("taps"), axis=1)
         result.trace = {k: np.array(v).T for k, v in traces.items()}
