@@ -196,7 +196,7 @@ def fine_fit(measured, lock_symbol):
     return slope, points
 
 
-def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
+def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, cut=None):
     """Replay-lane demodulation of a batch.
 
     y is (B, n): matched-filter output from the launch sample on, derotated by the
@@ -207,6 +207,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
     truth: "strobe" (B, nsym) strobe positions, "phase" (B, nsym) carrier phase,
     "freq" (B,) the residual frequency loaded at the end of the preamble in place
     of the fit, and "taps" a pair of fixed feed-forward and feedback taps.
+    cut (B,), where given, is the launch sample of the next burst on the carrier:
+    the burst has only the interpolants whose newest sample lies at or before it.
     """
     if ideal is None:
         ideal = {}
@@ -288,6 +290,16 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
             newly = (lock_at < 0) & (correlation >= settings.timing_lock_thresh * span * energy)
             lock_at = np.where(newly, k, lock_at)
 
+    # a burst produces interpolants up to its last symbol, and a cut ends it at the
+    # next launch, whose own sample is the newest Farrow point of its last strobe
+    produced = np.broadcast_to(np.arange(count) <= pre + 2 * (nsym - 1), (batch, count))
+    if cut is not None:
+        newest_sample = np.floor(position).astype(np.int64) + 2
+        produced = produced & (newest_sample <= np.asarray(cut)[:, None])
+    strobe_made = produced[:, pre:pre + 2 * nsym:2]
+    last_symbol = np.where(np.any(strobe_made, axis=-1),
+                           nsym - 1 - np.argmax(strobe_made[:, ::-1], axis=-1), -1)
+
     on_time = values[:, pre:pre + 2 * nsym:2]
     strobe = position[:, pre:pre + 2 * nsym:2]
 
@@ -346,9 +358,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
         newest = pre + 2 * k + centre
         index = np.clip(newest - taps + 1 + np.arange(taps), 0, count - 1)
         x = values[:, index]
-        # the last symbol leaves after its end record, before any later interpolant
-        if k == nsym - 1 and settings.zero_after_last:
-            x = np.where((index > pre + 2 * k)[None, :], 0.0, x)
+        # the last symbol leaves with zeros in place of the interpolants its burst did not produce
+        if settings.zero_after_last:
+            missing = (k == last_symbol)[:, None] & ~produced[:, index]
+            x = np.where(missing, 0.0, x)
         rotation = np.exp(-1j * theta)
         r = np.sum(w * x, axis=-1)
         if settings.fixed_point:
@@ -443,7 +456,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None):
                 pilot_count = 0
 
         if kind == KIND_DATA:
-            soft[:, data_index] = z
+            soft[:, data_index] = np.where(k <= last_symbol, z, 0.0)
             decisions[:, data_index] = index
             data_index += 1
 
