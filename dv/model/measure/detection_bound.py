@@ -30,7 +30,7 @@ def wilson(successes, total, confidence=0.95):
 
 
 def detect(bursts, preamble, esn0, rolloff, seed, phase, offsets, signal_in_e, fixed,
-           halfway=False, reach=1):
+           halfway=False, reach=1, carrier=5):
     """Bursts with a passing candidate within reach samples of the truth.
 
     Every case draws the same noise and data from seed, so the steps between cases
@@ -38,7 +38,7 @@ def detect(bursts, preamble, esn0, rolloff, seed, phase, offsets, signal_in_e, f
     sample phases are added (linear interpolation of the history).
     """
     rng = np.random.default_rng(seed)
-    bits = generator.preamble_table(5)[:preamble]
+    bits = generator.preamble_table(carrier)[:preamble]
     segments = preamble // params.SEGMENT
     eta = acquisition.eta_register(segments)
     noise_rms = receiver.default_noise(esn0)
@@ -123,19 +123,20 @@ def main():
     parser.add_argument("--esn0", type=float, default=3.0)
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--seed", type=int, default=73)
+    parser.add_argument("--carrier", type=int, default=5, help="carrier whose preamble is sent")
     parser.add_argument("--halfway", action="store_true",
                         help="add candidates halfway between the two sample phases")
     args = parser.parse_args()
 
     eta = acquisition.eta_register(args.preamble // params.SEGMENT)
     print(f"L = {args.preamble}, Es/N0 {args.esn0} dB, roll-off {args.rolloff}, eta {eta:.5f}, "
-          f"{args.bursts} bursts per case, same bursts in every case"
+          f"{args.bursts} bursts per case, same bursts in every case, preamble of carrier {args.carrier}"
           + (", halfway candidates" if args.halfway else ""))
     print(f"{'case':40s} {'found':>8s} {'95 % interval':>17s} {'step':>8s}")
     base = None
     for name, phase, offsets, signal_in_e, fixed in CASES:
         hits = detect(args.bursts, args.preamble, args.esn0, args.rolloff, args.seed, phase,
-                      offsets, signal_in_e, fixed, args.halfway)
+                      offsets, signal_in_e, fixed, args.halfway, carrier=args.carrier)
         rate = hits / args.bursts
         low, high = wilson(hits, args.bursts)
         if base is None:
