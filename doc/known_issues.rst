@@ -20,8 +20,9 @@ Missed targets
        its own (``make test-model-detect-32``). 64- and 128-symbol preambles reach 99.7 % in the RTL. Before
        that rule the RTL found 72.2 % and 70.5 % in two runs. The misses are broken down below. The detector
        alone loses 4.7 % of the bursts. The bound below shows that the specified statistic with the reset
-       eta_4 cannot find 99 % of 32-symbol bursts at 3 dB over the stated conditions even with candidates at
-       the pulse peak, so this target stays missed with the false-alarm point unchanged.
+       eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated conditions, and 99.03 % (interval
+       98.88 to 99.16 %) only with every candidate at the pulse peak, which leaves nothing for the checks
+       after the detector. This target therefore stays missed with the false-alarm point unchanged.
    * - Capture limit at 3 dB (``make targets-capture``)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
        with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
@@ -46,9 +47,9 @@ Missed targets
        equalizer steps of doc/units.rst the reduced run gave 1.021e-2 (model 9.95e-3) and the full run
        1.042e-2 (interval 1.031e-2 to 1.054e-2, 2,949,120 symbols). The model's loss budget (doc/model.rst)
        puts 0.13 dB of the remaining 0.43 dB in the equalizer and 0.08 dB in the carrier loop, and the model
-       with the RTL's roundings differs from it by less than 0.1 % in SER. The pilot carriers of the reduced
-       run reach 8.789e-3. QPSK meets its target in the model (SER 7.74e-4 on 400
-       bursts) and REDUCED_QPSK.
+       with the RTL's roundings differs from it by at most 0.2 % in SER on sets of 400 bursts. The pilot carriers of the reduced
+       run reach 8.789e-3. QPSK meets its target in the model (SER 7.74e-4 on 400 bursts) and in the reduced
+       RTL run (SER 7.32e-4 over 49,152 symbols, ``make test-targets-loss-qpsk``).
 
 
 Detection misses by cause
@@ -109,9 +110,14 @@ to the phase turn inside a segment stays in E. With the signal in E, the samplin
 frequency offset 0.7 and the two together 7.0, so the sampling phase is the largest part. Sampled at the pulse
 peak, the statistic still reaches only 99.03 % (98.88 to 99.16 %) over +-2 %. No placement of the candidates
 can therefore take the detector alone above about 99 % at the reset eta_4, and the misses after the detector
-come on top. These bursts all use the preamble of carrier 5. The RTL's detector passes 95.3 % of the 1,000
-bursts of ``make targets-detect``, which use the preambles of all 32 carriers, and the model 95.0 % of the
-same bursts.
+come on top. These bursts all use the preamble of carrier 5, which is the second lowest of the 32 carriers
+in the last two cases. With ``--carrier 0`` to ``31`` (2,000 bursts each) the specified statistic passes
+91.3 to 96.5 % per carrier, 94.6 % over all 64,000 bursts in floating point and 95.0 % with the 6-bit
+history. Off the pulse peak a symbol's neighbours leak into S with the sign of the preamble's lag-1
+autocorrelation, and the preambles are chosen for negative lag-1 autocorrelation (arrival gain), so the
+three preambles with the most negative sum within the segments (-14) pass 92.4 % on average and the two
+with the least negative (-4) pass 95.8 %. The RTL's detector passes 95.3 % of the 1,000 bursts of ``make
+targets-detect``, which use the preambles of all 32 carriers, and the model 95.0 % of the same bursts.
 
 Misses after the detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -138,7 +144,9 @@ bursts, and 8 of 62 meet the rule against 36 % of the found bursts. Their measur
 62 below 1 dB against 25 % of the found bursts), but the found bursts spread over the same range, from below
 1 dB to above 5 dB, because at L = 32 the estimate has a spread of several dB. A lock criterion scaled by that
 estimate cannot tell the two groups apart, and it could recover at most the 8 decoding bursts (0.4 % of the
-bursts), so it was not pursued.
+bursts), so it was not pursued. The detection figure itself does not ask the payload to decode, so by that
+figure such a criterion could add at most the 62 bursts missed in training or carrier lock (3.1 %), which
+still leaves 32-symbol preambles below 93 % in the model.
 
 Candidates halfway between the sample phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -171,11 +179,14 @@ which gives the exceedances at the Beta law's 1e-4, 1e-5 and 1e-6 points and at 
 
 The halfway points recover most of the sampling-phase loss, and the bursts they add decode nearly as often as
 the others (28 of 87 against 36 %), but 32-symbol preambles stay at 93.75 % in the model, well short of 99 %. They also make false alarms
-more likely than the Beta(K, 7K) law from which the ETA table is computed, by 12 to 21 % at the law's 1e-3
-point and 20 to 25 % at its 1e-4 and 1e-5 points. At the reset eta_K the 10^7 positions hold too few
-exceedances to decide (0 at L = 32 and 5 at L = 64 in both forms). If the rise holds there, the per-position
-probability is about 3.6e-7, above the design point of 3e-7, and keeping 3e-7 would need larger eta_K than the
-reset values. The false-alarm point is fixed, so the RTL keeps its candidates on the sample grid.
+more likely than the sample candidates alone, by 20 to 25 % at the Beta(K, 7K) law's 1e-4 and 1e-5 points
+(1,127 against 933 and 102 against 85 at L = 32, 1,242 against 1,036 and 116 against 93 at L = 64). Against
+the law itself, from which the ETA table is computed, the halfway form gave 1,133 to 1,196 exceedances per
+1,000 expected at its 1e-3 point, 1,127 and 1,242 per 1,000 at its 1e-4 point and 102 and 116 per 100 at
+its 1e-5 point, at L = 32 and 64. At the reset eta_K the 10^7 positions hold too few exceedances to decide
+(0 at L = 32 and 5 at L = 64 in both forms). A rise of 20 % on the law's 3e-7 would give about 3.6e-7, above
+the design point of 3e-7, and keeping 3e-7 would need larger eta_K than the reset values. The false-alarm
+point is fixed, so the RTL keeps its candidates on the sample grid.
 
 Failing tests
 -------------
@@ -308,3 +319,15 @@ Missing features and weaknesses
        ``test-top-queue_min_lead_top`` differs in its carrier lock (symbol 7 against 11) and its seed sector
        (0 against 1). No decision differs in the failing burst of ``test-top-isolation_c64_top``, so the
        bound applies there and its 2 LSB difference has another cause, not yet found.
+   * - Preamble of the model's detection figures
+     - ``detection.py``, ``handoff_split.py`` and ``detection_bound.py`` send the preamble of carrier 5,
+       which passes the specified statistic less often at L = 32 than 30 of the other 31 carriers' preambles.
+       Their 32-symbol figures therefore lie about 2 points below the average over the carriers (detection
+       bound above), and below the model on the bursts of ``make targets-detect``.
+   * - Halfway candidates with a larger ETA table
+     - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
+       which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the
+       2,000 bursts of ``detection.py --bursts 2000 --preambles 32 --halfway`` against 93.75 % at the reset
+       eta_4 and 89.50 % on the sample grid, and the detection bound's last floating-point case passes
+       97.72 % against 98.01 % (20,000 bursts). Both runs replaced the model's ETA table in the script's
+       process. The false-alarm rate of halfway candidates at that table was not measured.
