@@ -5,6 +5,11 @@ The architecture was checked before design work by working concrete cases throug
 finding below was shown with a failing case and fixed in the architecture. The last column names the make
 target that covers the finding. Whether it passes on the current RTL is kept in doc/known_issues.rst.
 
+Rows R15 to R22 review the detection bound, the halfway candidates, the equalizer steps and the decoding at
+the capture limit, as doc/units.rst, doc/model.rst and doc/known_issues.rst record them. They were found by
+recomputing the documents' figures, and their Fix column gives the correction made or the reason for none.
+A row whose severity is "none" records a claim that held under the checks it names.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 36 8 30 22
@@ -123,3 +128,89 @@ target that covers the finding. Whether it passes on the current RTL is kept in 
      - The queue entry keeps the command's own start count. The arrival is that count plus the measured
        distance from the window's start on the internal index.
      - ``test-output`` (descriptor arrival), ``test-top-counter_load_top``.
+   * - R15
+     - The detection bound at L = 32 sent only the preamble of carrier 5. Run on every carrier's preamble
+       (2,000 bursts each), the specified statistic passes 91.3 to 96.5 % per carrier and 94.6 % over all 32
+       in floating point (95.0 % with the 6-bit history), carrier 5 being the second lowest at 92.5 %. The
+       bound's 93 % therefore lay below the RTL detector's own 95.3 % on the bursts of ``make
+       targets-detect``. The pass rate follows the preamble's lag-1 autocorrelation within the segments
+       (correlation 0.68 over the carriers), which off the pulse peak adds to or takes from S.
+     - moderate
+     - ``--carrier`` option in ``detection_bound.py``. doc/known_issues.rst gives the spread over the
+       carriers and lists the single preamble of the model's detection scripts as a weakness. The
+       conclusion that 99 % is out of reach at the reset eta_4 stands.
+     - ``detection_bound.py --bursts 2000 --carrier`` 0 to 31 (last two cases), outside CI.
+   * - R16
+     - doc/known_issues.rst said that the statistic cannot find 99 % of 32-symbol bursts even with every
+       candidate at the pulse peak, but that case measured 99.03 % (interval 98.88 to 99.16 %).
+     - minor
+     - Text corrected. The peak placement reaches about 99 % and leaves nothing for the checks after the
+       detector.
+     - ``make model-detect-bound``.
+   * - R17
+     - The rise in false alarms with halfway candidates, 20 to 25 % at the Beta law's 1e-4 and 1e-5 points,
+       was stated against the law but is against the sample candidates (1,127 against 933 and 102 against
+       85 at L = 32). Against the law, the halfway form at L = 32 gave 1,127 per 1,000 expected at 1e-4 and
+       102 per 100 at 1e-5, so at the length of the missed target the data do not show it above the law at
+       1e-5. The 3.6e-7 at the reset eta_4 is an extrapolation of the 20 % rise.
+     - minor
+     - Text corrected to give both comparisons. The figures are those recorded in doc/known_issues.rst and
+       were not run again.
+     - ``false_alarm.py --tail --positions 10000000 --preambles 32 64 --noise 64``, with and without
+       ``--halfway``.
+   * - R18
+     - Halfway candidates were rejected because they raise false alarms at the reset eta_K, but they were
+       not measured with an ETA table computed for the rise. With eta_K from the Beta law at 2.5e-7
+       (eta_4 = 0.54198) the model finds 93.25 % of the 2,000 bursts at L = 32 with halfway candidates,
+       against 93.75 % at the reset eta_4 and 89.50 % for the sample grid in force. The bound's last
+       floating-point case gives 97.72 % against 98.01 % at the reset eta_4, and 92.15 % for the sample
+       grid at the larger eta_4.
+     - moderate
+     - None in the design, whose choice this is. Listed in doc/known_issues.rst as a weakness. The
+       false-alarm rate of halfway candidates at the larger table is not measured, and 32-symbol preambles
+       stay below 99 % either way.
+     - ``detection.py --bursts 2000 --preambles 32 --halfway`` and ``detection_bound.py`` with the model's
+       ETA table replaced in the process, outside CI.
+   * - R19
+     - The bound on lock criteria scaled by the measured SNR, at most 0.4 % of the bursts, counts only the
+       missed bursts whose payload decodes. The detection figure does not ask for decoding, so by that
+       figure such criteria could add at most the 62 bursts of 2,000 (3.1 %) missed in training or carrier
+       lock.
+     - minor
+     - Text adds the 3.1 %. The model's 32-symbol detection stays below 93 % with it, so the conclusion
+       stands.
+     - ``make model-handoff-split``.
+   * - R20
+     - The equalizer steps were chosen on the 400 bursts of ``loss_budget.py`` at seed 23, whose first 40 are
+       the bursts of ``make test-model-loss-8psk`` (768 errors, SER 9.375e-3, in both). On independent
+       bursts the gain held. At seeds 1001 and 1002 (400 bursts each) 8PSK reaches SER 9.553e-3 and
+       9.446e-3 (0.45 and 0.43 dB) with the steps in force, against 9.977e-3 and 9.984e-3 (0.50 dB) with the
+       earlier steps, and QPSK 8.20e-4 against 8.90e-4 at seed 1001. The model with the RTL's roundings
+       differs from the model by 0.06 and 0.19 % in SER at those seeds. The reduced RTL run gave 477 errors
+       against the model's 464 on the same 24 bursts (SER 9.705e-3 and 9.440e-3, as recorded). Its 46 soft
+       values outside the bound all follow a slicer decision that differs from the model's in their burst,
+       and its other 12 mismatches are arrival times against the truth in bursts with the -12 dB echo,
+       which the arrival target excludes.
+     - minor
+     - None in the design. doc/known_issues.rst gives the rounding difference as at most 0.2 %.
+     - ``loss_budget.py --modulation 8psk --bursts 400 --seed 1001 --cases model rounded``, likewise with
+       ``--set eq_mu_dd=0.00390625 eq_mu_dfe_scale=0.5`` and for QPSK, outside CI.
+       ``make test-targets-loss-8psk``.
+   * - R21
+     - The 8PSK status in doc/known_issues.rst ended with the placeholder ``REDUCED_QPSK`` where the reduced
+       RTL QPSK figure belongs.
+     - minor
+     - Replaced by the figure of README.rst (SER 7.32e-4 over 49,152 symbols).
+     - ``make test-targets-loss-qpsk``.
+   * - R22
+     - Checked that no payload loop of the present form fed by a fine frequency from a 64-symbol preamble
+       meets the decoding rule at 3 dB. The 0.054 % used is the Cramer-Rao bound for 64 known symbols at
+       Es/N0 3 dB (5.39e-4 cycles per symbol). At seed 51 and +2 % the model gives SER 0.2565 and the true
+       frequency plus that error 0.2205, as recorded. At seeds 52 and 53 (0 and +2 %, 400 bursts each) the
+       model gives 0.240 to 0.256 and the true frequency plus the error 0.212 to 0.221. The true frequency
+       alone gives 0.174 to 0.179, already at the rule. The tracking gains were scanned with the earlier
+       equalizer steps only.
+     - none
+     - None. The claim held for the loop in force and the gains scanned.
+     - ``loss_budget.py --modulation qpsk --esn0 3 --freq 0.02 0 --echo 0 --payload 256 --bursts 400 --seed
+       52 --cases model frequency --frequency-error 0.054``, outside CI.
