@@ -47,9 +47,9 @@ Missed targets
        equalizer steps of doc/units.rst the reduced run gave 1.021e-2 (model 9.95e-3) and the full run
        1.042e-2 (interval 1.031e-2 to 1.054e-2, 2,949,120 symbols). The model's loss budget (doc/model.rst)
        puts 0.13 dB of the remaining 0.43 dB in the equalizer and 0.08 dB in the carrier loop, and the model
-       with the RTL's roundings differs from it by at most 0.2 % in SER on sets of 400 bursts. The pilot carriers of the reduced
-       run reach 8.789e-3. QPSK meets its target in the model (SER 7.74e-4 on 400 bursts) and in the reduced
-       RTL run (SER 7.32e-4 over 49,152 symbols, ``make test-targets-loss-qpsk``).
+       with the RTL's roundings differs from it by at most 0.2 % in SER on sets of 400 bursts. The pilot
+       carriers of the reduced run reach 8.789e-3. QPSK meets its target in the model (SER 7.74e-4 on 400
+       bursts) and in the reduced RTL run (SER 7.32e-4 over 49,152 symbols, ``make test-targets-loss-qpsk``).
 
 
 Detection misses by cause
