@@ -529,7 +529,7 @@ The equalizer is the largest part of the 8PSK loss (0.20 dB with the steps in
 force), then the carrier loop (0.09 dB). With the tried steps they cost 0.13
 and 0.08 dB, and 0.17 dB remains with all three ideal. Timing costs
 nothing measurable at 8PSK (0.04 dB at QPSK), and the rounding of the
-datapath changes the SER by less than 0.1 %. The fixed taps do not depend on
+datapath changes the SER by at most 0.2 % (two further sets of 400 bursts). The fixed taps do not depend on
 the steps, so their rows are the same. Other pairs of steps were run on the
 same 400 8PSK bursts. The feedback step matters most, and a smaller
 feed-forward step adds a little. The pair 2^-10 and 2^-8 gave 1 % fewer errors
