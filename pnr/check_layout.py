@@ -10,8 +10,21 @@ import sys
 SIGNOFF_KEYS = ("design", "corners", "cells", "area", "signal_nets", "unrouted_nets")
 DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox|congestion|comment|layer|net|inst|obs|pin)")
 PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+|\\\S+)\s*;")
-PORT_DELAY = re.compile(r"^set_(input|output)_delay\s+\S+\s+-clock\s+\[get_clocks \{?\w+\}?\]\s+(-min|-max)"
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s+(\S+)\s+-clock\s+\[get_clocks \{?(\w+)\}?\]\s+(-min|-max)"
                         r"(?:\s+-add_delay)?\s+\[get_ports (?:\{([^}]+)\}|([^\]\s]+))\]$")
+CLOCK_PERIOD = re.compile(r"^create_clock\s+-name\s+(\w+)\s+-period\s+(\S+)")
+SOURCE_LATENCY = re.compile(r"^set_clock_latency\s+-source\s+(-early|-late)\s+(\S+)\s+\[get_clocks \{?(\w+)\}?\]$")
+LATENCY_LINES = (
+    ("clock", re.compile(r"^Clock (\w+)$")),
+    ("edge", re.compile(r"^(rise|fall) -> (rise|fall)$")),
+    ("heading", re.compile(r"^\s+min\s+max$")),
+    ("source", re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+) source latency$")),
+    ("network", re.compile(r"^\s+(-?[\d.]+) network latency \S+$")),
+    ("rule", re.compile(r"^-+$")),
+    ("latency", re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+) latency$")),
+    ("skew", re.compile(r"^\s+(-?[\d.]+) skew$")),
+)
+LATENCY_TOLERANCE = 0.05
 
 
 class ReportError(Exception):
@@ -60,7 +73,29 @@ def drc_count(path):
     return count
 
 
-def ports_without_delays(netlist, sdc, design):
+def read_constraints(path):
+    """port delays, clock periods and source latencies of the routed constraints"""
+    delays = {}
+    periods = {}
+    latencies = {}
+    for line in read_text(path).splitlines():
+        line = line.strip()
+        match = PORT_DELAY.match(line)
+        if match:
+            direction, value, clock, side, braced, bare = match.groups()
+            delays[(braced or bare, direction, side)] = (clock, float(value))
+            continue
+        match = CLOCK_PERIOD.match(line)
+        if match:
+            periods[match.group(1)] = float(match.group(2))
+            continue
+        match = SOURCE_LATENCY.match(line)
+        if match:
+            latencies[(match.group(3), match.group(1)[1:])] = float(match.group(2))
+    return delays, periods, latencies
+
+
+def ports_without_delays(netlist, delays, design):
     ports = {}
     inside = False
     for line in read_text(netlist).splitlines():
@@ -78,13 +113,77 @@ def ports_without_delays(netlist, sdc, design):
                     ports[f"{name}[{index}]"] = direction
     if not ports:
         raise ReportError(f"{netlist}: no ports of {design}")
-    delays = set()
-    for line in read_text(sdc).splitlines():
-        match = PORT_DELAY.match(line.strip())
-        if match:
-            delays.add((match.group(3) or match.group(4), match.group(1), match.group(2)))
     return sorted(name for name, direction in ports.items() if name != "clk"
                   and not all((name, direction, side) in delays for side in ("-min", "-max")))
+
+
+def port_clock(sdc, delays, periods, latencies):
+    """the one clock of the port delays, its period and its early and late source latency"""
+    clocks = {clock for clock, _ in delays.values()}
+    if len(clocks) != 1:
+        raise ReportError(f"{sdc}: port delays on clocks {sorted(clocks)}, expected one")
+    clock = clocks.pop()
+    missing = [edge for edge in ("early", "late") if (clock, edge) not in latencies]
+    if clock not in periods or missing:
+        raise ReportError(f"{sdc}: clock {clock} without a period or a {' and '.join(missing)} source latency")
+    return clock, periods[clock], latencies[(clock, "early")], latencies[(clock, "late")]
+
+
+def insertion_delay(path):
+    """earliest and latest arrival of the clock at the registers, rising edge"""
+    clock = edge = None
+    result = None
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        for kind, pattern in LATENCY_LINES:
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        if kind == "clock":
+            clock = match.group(1)
+        elif kind == "edge":
+            edge = match.groups()
+        elif kind == "latency" and clock == "clk" and edge == ("rise", "rise"):
+            result = (float(match.group(1)), float(match.group(2)))
+    if result is None:
+        raise ReportError(f"{path}: no rising latency of clk")
+    return result
+
+
+def check_port_paths(path, clock, period, early, late, delays, inputs):
+    """the port end of each path must carry the port clock with its source latency"""
+    try:
+        checks = json.loads(read_text(path))["checks"]
+    except (ValueError, KeyError) as error:
+        raise ReportError(f"{path}: cannot parse ({error})")
+    if not checks:
+        raise ReportError(f"{path}: no timed path")
+    side = "-max" if "_max." in path.name else "-min"
+    for check in checks:
+        try:
+            if inputs:
+                port = check["source_path"][0]
+                if check["source_clock"] != clock or port["instance"] != "":
+                    raise ReportError(f"{path}: path from {port['pin']} not launched by {clock} at a port")
+                delay = delays[(port["pin"], "input", side)][1]
+                latency = (late if side == "-max" else early)
+                seen = float(port["arrival"]) * 1e12 - delay
+            else:
+                name = check["endpoint"]
+                if check["target_clock"] != clock:
+                    raise ReportError(f"{path}: path to {name} not captured by {clock}")
+                delay = delays[(name, "output", side)][1]
+                required = float(check["required_time"]) * 1e12
+                latency = (early if side == "-max" else late)
+                seen = required - period + delay if side == "-max" else required + delay
+        except (KeyError, IndexError, TypeError, ValueError) as error:
+            raise ReportError(f"{path}: cannot parse a path ({error})")
+        if abs(seen - latency) > LATENCY_TOLERANCE:
+            raise ReportError(f"{path}: port clock latency {seen:.2f} ps where the constraints give {latency:.2f}")
+    return len(checks)
 
 
 def check_unit(build, unit):
@@ -101,7 +200,19 @@ def check_unit(build, unit):
             row[f"{label} {corner}"] = worst_slack(reports / f"6_paths_{corner}_{side}.json")
             row[f"reset {label} {corner}"] = worst_slack(reports / f"6_reset_{corner}_{side}.json")
     row["drc"] = drc_count(reports / "5_route_drc.rpt")
-    row["open ports"] = ports_without_delays(results / "6_final.v", results / "6_final.sdc", unit)
+    sdc = results / "6_final.sdc"
+    delays, periods, latencies = read_constraints(sdc)
+    row["open ports"] = ports_without_delays(results / "6_final.v", delays, unit)
+    clock, period, early, late = port_clock(sdc, delays, periods, latencies)
+    row["port latency"] = (early, late)
+    for corner in corners:
+        row[f"insertion {corner}"] = insertion_delay(reports / f"6_clock_latency_{corner}.rpt")
+        for side in ("max", "min"):
+            for inputs, kind in ((True, "inputs"), (False, "outputs")):
+                check_port_paths(reports / f"6_{kind}_{corner}_{side}.json", clock, period, early, late,
+                                 delays, inputs)
+    earliest = min(row[f"insertion {corner}"][0] for corner in corners)
+    latest = max(row[f"insertion {corner}"][1] for corner in corners)
     row["seconds"] = int(read_pairs(reports / "6_runtime.rpt", ("seconds",))["seconds"])
     equivalence = read_pairs(build / "eq" / unit / "result.txt", ("equivalence", "seconds"))
     row["equivalence"] = equivalence["equivalence"]
@@ -116,6 +227,9 @@ def check_unit(build, unit):
     if row["open ports"]:
         faults.append(f"{len(row['open ports'])} ports without min and max delays "
                       f"({', '.join(row['open ports'][:4])})")
+    if early > earliest or late < latest:
+        faults.append(f"port clock latency {early:.1f} to {late:.1f} ps does not span the clock insertion "
+                      f"delay of {earliest:.1f} to {latest:.1f} ps")
     if row["equivalence"] != "equivalent":
         faults.append(f"equivalence {row['equivalence']}")
     return row, corners, faults
@@ -141,7 +255,11 @@ def main():
                                                                 "reset hold"))
         print(f"{'FAIL' if faults else 'PASS'} {unit}: cells {row['cells']} area {row['area']:.1f} um2 "
               f"{slacks} ps, nets {row['nets']} unrouted {row['unrouted']}, drc {row['drc']}, "
-              f"{row['equivalence']}, layout {row['seconds']} s, equivalence {row['eq seconds']} s"
+              f"{row['equivalence']}, insertion "
+              + " ".join(f"{corner} {row[f'insertion {corner}'][0]:.1f}..{row[f'insertion {corner}'][1]:.1f}"
+                         for corner in corners)
+              + f" port latency {row['port latency'][0]:.1f}..{row['port latency'][1]:.1f} ps, "
+              f"layout {row['seconds']} s, equivalence {row['eq seconds']} s"
               + (f" | {'; '.join(faults)}" if faults else ""))
         failed += bool(faults)
     print(f"{len(args.units) - failed} passed, {failed} failed")

@@ -8,6 +8,18 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# port paths, which carry the latency of the port clock, and the insertion delay of the clock tree
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+foreach corner $::env(CORNERS) {
+  foreach side {max min} {
+    report_checks -from $data_inputs -path_delay $side -corner $corner -group_path_count 10 -format json \
+      > $reports/6_inputs_${corner}_${side}.json
+    report_checks -to [all_outputs] -path_delay $side -corner $corner -group_path_count 10 -format json \
+      > $reports/6_outputs_${corner}_${side}.json
+  }
+  report_clock_latency -clocks clk -corner $corner > $reports/6_clock_latency_${corner}.rpt
+}
+
 # signal nets with more than one pin and no wire
 set block [ord::get_db_block]
 set signal_nets 0
