@@ -8,14 +8,18 @@ PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   WORK_HOME=$(abspath $(PNR_BUILD)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr
-# one unit after another, each laid out and proved, then one check of all the reports
+.PHONY: pnr pnr-check
+# one unit after another, each laid out and proved, then one check of the reports of every unit, so
+# that a unit left out of PNR_UNITS or a failed run fails the check on its missing reports
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit pnr-eq-$$unit || status=1; \
 	done; \
-	$(PYTHON) pnr/check_layout.py --build $(PNR_BUILD) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
 	exit $$status
+
+pnr-check:
+	@$(PYTHON) pnr/check_layout.py --build $(PNR_BUILD) $(SYNTH_UNIT_MODULES)
 
 # synthesis of the unit, then the whole flow from a clean folder
 pnr-unit-%:

@@ -49,6 +49,7 @@ synth:
 	SYNTH_SDC_DIR=syn SYNTH_SDC=syn/cnr_rx_preplace.sdc \
 	  $(GATESYN) --run-record $(SYNTH_OUT)/run.json tools/synth.tcl > $(SYNTH_OUT)/synth.log 2>&1 || \
 	  { tail -n 30 $(SYNTH_OUT)/synth.log; exit 1; }
+	@! grep "SDC-002" $(SYNTH_OUT)/synth.log || { echo "synth: a constraint was not applied"; exit 1; }
 	@grep -E "FLOW-04[012]|PROOF-001" $(SYNTH_OUT)/synth.log
 	@cat $(SYNTH_OUT)/results.txt
 
