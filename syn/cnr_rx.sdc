@@ -4,20 +4,22 @@ set clk_period 1666.6
 set port_max [expr {0.2 * $clk_period}]
 set port_min 0.0
 
-# clock insertion delay at the registers of each unit, fast corner then slow corner
+# clock insertion delay at the registers and macros of each unit, earliest at the fast corner and latest
+# at the slow corner, rounded outward; the layout check compares them with the routed clock tree
 array set clk_insertion {
   cnr_rx         {0.0 0.0}
-  cnr_regs       {150.0 400.0}
-  cnr_ingest     {150.0 400.0}
-  cnr_mf         {150.0 400.0}
-  cnr_acq        {150.0 400.0}
-  cnr_burst_ctrl {150.0 400.0}
-  cnr_replay     {150.0 400.0}
-  cnr_timing     {150.0 400.0}
-  cnr_eq         {150.0 400.0}
-  cnr_carrier    {150.0 400.0}
-  cnr_output     {150.0 400.0}
+  cnr_regs       {40.0 260.0}
+  cnr_ingest     {40.0 240.0}
+  cnr_mf         {40.0 260.0}
+  cnr_acq        {50.0 360.0}
+  cnr_burst_ctrl {65.0 330.0}
+  cnr_replay     {50.0 400.0}
+  cnr_timing     {50.0 360.0}
+  cnr_eq         {50.0 340.0}
+  cnr_carrier    {40.0 260.0}
+  cnr_output     {50.0 330.0}
 }
+
 # current_design gives a name in some readers and an object in others
 set design [current_design]
 if {![info exists clk_insertion($design)]} {
