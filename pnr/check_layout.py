@@ -19,12 +19,13 @@ LATENCY_LINES = (
     ("edge", re.compile(r"^(rise|fall) -> (rise|fall)$")),
     ("heading", re.compile(r"^\s+min\s+max$")),
     ("source", re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+) source latency$")),
-    ("network", re.compile(r"^\s+(-?[\d.]+) network latency \S+$")),
+    ("network", re.compile(r"^\s+(-?[\d.]+)\s+network latency \S+$")),
     ("rule", re.compile(r"^-+$")),
     ("latency", re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+) latency$")),
     ("skew", re.compile(r"^\s+(-?[\d.]+) skew$")),
 )
-LATENCY_TOLERANCE = 0.05
+# the JSON reports give times to four digits, so within 1 ps of a nanosecond
+LATENCY_TOLERANCE = 1.0
 
 
 class ReportError(Exception):
