@@ -30,6 +30,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Hold repair aims 20 ps above zero, because the routed parasitics took 5 to 7 ps from the hold slack that
+# repair had left on output ports at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 # rst_n is left untimed from synthesis until placement has buffered it
 export POST_SYNTH_TCL = $(abspath $(PNR_DIR)/reset_untimed.tcl)
 export PRE_CTS_TCL = $(abspath $(PNR_DIR)/reset_timed.tcl)
