@@ -8,15 +8,15 @@ set port_min 0.0
 # at the slow corner, rounded outward; the layout check compares them with the routed clock tree
 array set clk_insertion {
   cnr_rx         {0.0 0.0}
-  cnr_regs       {40.0 260.0}
+  cnr_regs       {85.0 210.0}
   cnr_ingest     {40.0 240.0}
-  cnr_mf         {40.0 260.0}
-  cnr_acq        {50.0 360.0}
-  cnr_burst_ctrl {65.0 330.0}
-  cnr_replay     {50.0 400.0}
-  cnr_timing     {50.0 360.0}
-  cnr_eq         {50.0 340.0}
-  cnr_carrier    {40.0 260.0}
+  cnr_mf         {55.0 265.0}
+  cnr_acq        {95.0 445.0}
+  cnr_burst_ctrl {85.0 420.0}
+  cnr_replay     {60.0 520.0}
+  cnr_timing     {70.0 450.0}
+  cnr_eq         {60.0 345.0}
+  cnr_carrier    {60.0 230.0}
   cnr_output     {50.0 330.0}
 }
 
