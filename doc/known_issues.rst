@@ -126,13 +126,14 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 26 ps to spare by the layout estimate of
-       synthesis, on the Farrow product mu^3/6 of the timing unit. Nine of the ten units synthesized alone
-       have less than 40 ps to spare, the acquisition and output units 0 ps. Each of those worst paths holds
+     - The whole block meets 600 MHz at the slow corner with 23 ps to spare by the layout estimate of
+       synthesis, on a feed-forward tap product of the equalizer (``u_eq/state_pipe[2][153]`` to
+       ``u_eq/u_ffsum.ff_rr_reg[3][30]``). In the last ``make synth-units`` run, made on earlier RTL, nine
+       of the ten units had less than 40 ps to spare, the acquisition and output units 0 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
-       layout can therefore take those paths past the clock. In the unit layouts (``make pnr``) eight units
-       met setup and hold at both corners after routing, with the acquisition unit the closest at +13.6 ps.
+       layout can therefore take those paths past the clock. The unit layouts are listed under the layout
+       entries below.
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -153,18 +154,34 @@ Missing features and weaknesses
        Three layouts were made: 1,426 violations with the flow's macro placement and 2 um halos, 1,917 with
        5 um halos, and 412 with the macros set half an M5 track off their pins. Every other unit whose macros
        are of other shapes routes clean.
-   * - Hold in the burst control unit (``make pnr``)
-     - The unit routes with no violation and meets setup (+2.1 ps at WC), but misses hold by 134.7 ps at
-       WC and 109.4 ps at BC, on paths from its input ports, whose minimum delay of 0 meets a hold
-       requirement of 387 ps at WC behind the clock tree. The worst runs from ``counter_offset[23]`` to
-       ``u_intake.i2_start_low_reg[24]``. Hold repair inserted 13,863 buffers and then stopped at its
-       buffer limit and at the setup cost of fixes in rows that were already full. Two layouts were
-       made. The first, before the macros were set off the M5 grid, left 3,624 router violations at its
-       ``fakeregfile_128x64`` macros.
-   * - Layouts against the current RTL
-     - The unit layouts were made on the RTL before the timing estimator, output arbiter, burst control and
-       acquisition changes that followed them, and the eight clean units were laid out before the macro offset
-       step was added. ``make pnr`` has not been run again on the current RTL.
+   * - Layout of the burst control unit (``make pnr``)
+     - The input-port hold miss of the earlier layouts is gone. With the port clock of doc/synthesis.rst the
+       worst input hold path has +48.4 ps at WC (``s_axis_cmd_tdata[91]`` to ``u_intake.i1_cmd_reg[91]``).
+       The unit routes with no violation, is proved equivalent and meets setup at both corners (+2.0 ps at
+       WC), but misses hold by 5.3 ps at BC from ``s_axis_cmd_tdata[4]`` to ``s_axis_cmd_tready``. The ready
+       is a combinational function of the command's carrier field (``cnr_bc_intake``), so the path starts and
+       ends on the port clock and must carry the whole width of its latency range (265 ps) as delay at the
+       fast corner. Its clock tree also reached 414.8 ps at WC against the 330 ps late latency of that layout,
+       so the range did not span it. The latencies of the unit are now set from that tree (85 to 420 ps),
+       which widens what the path must carry to 335 ps, and the unit has not been laid out with them. Two
+       layouts were made. The first was stopped at about 3,000 router violations, before the M3 pin rule.
+   * - Port clock latency across corners (``make pnr``)
+     - One set of constraints serves both corners, so the latency of the port clock is a range from the fast
+       corner's earliest clock arrival to the slow corner's latest, and every check takes the worse end. An
+       output port must then hold its data at the fast corner until the slow corner's latest arrival, and a
+       path from an input port to an output port must carry the whole range as delay. This cost 10,978 hold
+       buffers in burst control at clock tree synthesis and is behind every hold miss of the unit layouts.
+       Constraints per corner would remove it, which one constraint file for both corners does not allow.
+       The range of a unit that has not been laid out since its latencies were set is an estimate.
+   * - Unit layouts on the RTL of commit 71e20bf (``make pnr``)
+     - The ingest, carrier and timing units pass every check of ``pnr/check_layout.py``. Regs, mf, eq and
+       acquisition route clean and are proved equivalent but miss hold at BC on an output port by 4.4 to
+       13.9 ps (doc/synthesis.rst), and the acquisition unit also misses setup at WC on the input
+       ``cfg_hist_shift`` through the history shift, by 15.6 ps in its first layout and 26.9 ps in its
+       second. The latency range of the mf layout did not span its tree, and that of the first eq layout
+       missed it by 5.2 ps at the early end while every slack was met. The replay unit was not laid out on
+       this RTL, and ``make pnr-check`` fails on its missing reports and on those of the output unit.
+       Units were given at most two layouts each.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.

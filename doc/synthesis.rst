@@ -33,20 +33,37 @@ compiled with ``CNR_RAM_MACROS``.
 Constraints
 -----------
 
-``syn/cnr_rx.sdc`` holds the constraints for the block.
+``syn/cnr_rx.sdc`` holds the constraints for the block and for each unit laid out alone.
 
-============================ ========================================================
-item                         value
-============================ ========================================================
-clock ``clk``                1666.6 ps (600 MHz), times in ps
-input delay, every data port 333.3 ps maximum, 0 minimum
-output delay, every port     333.3 ps maximum, 0 minimum
-============================ ========================================================
+================================ ====================================================================
+item                             value
+================================ ====================================================================
+clock ``clk``                    1666.6 ps (600 MHz), times in ps
+port clock ``clk_port``          virtual, 1666.6 ps, with an early and a late source latency per unit
+input delay, every data port     333.3 ps maximum, 0 minimum, against ``clk_port``
+output delay, every port         333.3 ps maximum, 0 minimum, against ``clk_port``
+================================ ====================================================================
 
-The port budget (a fifth of the period) assumes a register next to the block on the far side of every port.
+Every port of a unit faces a register of a neighbouring unit on the same clock tree, which leaves the port a
+fifth of the period. That register is clocked by the tree, so the port budgets are taken against a virtual
+clock whose source latency is the insertion delay of the tree at the unit's registers. One set of constraints
+serves both corners, so the latency is given as a range: early at the fast corner's earliest arrival and late
+at the slow corner's latest. Launch and capture then take whichever end is worse for the check, and neither
+corner is timed optimistically. The cost is hold margin that the ports must carry at the corner the other end
+belongs to (input ports at the slow corner, output ports at the fast corner). Until the clock tree is built,
+``clk`` carries the late latency as an ideal latency, so that port paths keep the budgets that they have after
+it. A source latency is used on ``clk_port`` because an ideal latency of a virtual clock is dropped when the
+clocks are propagated. The whole block (``cnr_rx``) is synthesized with no latency on either clock, because
+its far side is outside the design.
+
+The latencies per unit are set from the clock latency report of the routed layout (see Layout). The layout
+check fails a unit whose range does not span the insertion delay measured on its own routed tree, and one
+whose routed port paths do not carry the latency of the constraints.
+
 Before placement ``syn/cnr_rx_preplace.sdc`` is read instead. It adds a false path from ``rst_n``, because
 the reset reaches every register without buffers until placement and would otherwise set the worst path.
-``rst_n`` is timed after placement under ``syn/cnr_rx.sdc``. This is the only timing exception.
+``rst_n`` is timed after placement under ``syn/cnr_rx.sdc``. This is the only timing exception. Synthesis
+fails on a constraint line that it cannot apply.
 
 Runs
 ----
@@ -72,21 +89,26 @@ Results
 -------
 
 The whole block, ``make synth`` (units kept in place), 32 carriers. The first run was made on the RTL before
-the burst control and arrival changes below, the second on the current RTL:
+the burst control and arrival changes below, the second on the RTL of commit 71e20bf:
 
 ==================== =========================================== ============================================
-item                 first run                                   current RTL
+item                 first run                                   RTL of 71e20bf
 ==================== =========================================== ============================================
-cells                438,649                                     446,738
-registers            104,994                                     107,528
-area                 149,939 um2 (macros included)               151,177 um2 (macros included)
-worst slack          +2 ps (met)                                 +26 ps (met)
-worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_timing/u_farrow.s1_sixth_reg`` to
-                     ``div_rem_reg[5]``                          ``s2_cube_reg`` (mu^3/6)
+cells                438,649                                     453,905
+registers            104,994                                     109,257
+area                 149,939 um2 (macros included)               152,757 um2 (macros included)
+worst slack          +2 ps (met)                                 +23 ps (met)
+worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_eq/state_pipe[2][153]`` to
+                     ``div_rem_reg[5]``                          ``u_eq/u_ffsum.ff_rr_reg[3][30]`` (a tap
+                                                                 product and its sum)
 ==================== =========================================== ============================================
 
-The RTL before the arrival base and output arbiter changes below gave 445,295 cells and +18 ps, from
-``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
+The worst path of the second run starts at a register of the equalizer's state pipeline, selects a tap
+operand (``AO222``), and runs through the carry-save tree and final add of a feed-forward product, 36 cells
+in all, arriving at 1,617 ps against 1,640 ps. The RTL before the launch state, realignment and counter load
+changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/u_farrow.s1_sixth_reg`` to
+``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
++18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -215,11 +237,12 @@ clock                            1666.6 ps, propagated after clock tree synthesi
 ports                            minimum and maximum input and output delays on every port but ``clk``
 ================================ ==========================================================================
 
-After macro placement each macro is moved in x by under half a track (``pnr/macro_offset.tcl``), so that the
-centre of its first signal pin lies midway between two M5 tracks. In the first layouts of the output and burst
-control units, most of the ``fakeregfile_128x64`` macros that kept hundreds of router violations at their pins
-had their pin column within a quarter pitch of an M5 track, and most of those near midway routed clean. The
-move cut the violations of the output unit from 1,426 to 412.
+After macro placement each macro is moved in x by the smallest step that puts its first signal pin midway
+between two M5 tracks and between two M3 tracks, crossing neither (``pnr/macro_offset.tcl``). The
+``fakeregfile_128x64`` macros have their pins on M4 at one edge. In a burst control layout whose 48 macros all
+had their pins midway between M5 tracks, the 39 whose pins crossed an M3 track kept 76 to 147 router
+violations each and the 9 whose pins lay between two M3 tracks kept 0 to 8, and the router stalled near
+3,000 violations. With both rules the next layout routed clean.
 
 The reset is untimed until placement and timed from clock tree synthesis on. ``pnr/reset_untimed.tcl`` adds
 the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
@@ -228,60 +251,75 @@ the false path from ``rst_n`` after the netlist is read, the same exception that
 report time ``rst_n`` under ``syn/cnr_rx.sdc`` alone.
 
 After the final report, ``pnr/signoff_report.tcl`` writes the worst setup and hold paths of each corner, the
-worst paths from ``rst_n`` and a count of the signal nets with two or more pins and no wire. The routed
+worst paths from ``rst_n``, the worst paths from the data inputs and to the outputs, the clock latency at the
+registers and macros of each corner, and a count of the signal nets with two or more pins and no wire. The routed
 netlist is then proved equal to the unit's RTL with the macros compared at their pins.
-``pnr/check_layout.py`` reads these reports, the router's violation report, the port delays of the final
-constraints and the equivalence result. It fails a unit on a missing report or section, a line that it cannot
-parse, a negative slack at either corner, an unrouted net, a router violation, a port without both a
-minimum and a maximum delay, or an equivalence that was not proved. It prints one line per unit.
+``pnr/check_layout.py`` reads these reports, the router's violation report, the port delays and clock
+latencies of the final constraints and the equivalence result. It fails a unit on a missing report or section,
+a line that it cannot parse, a negative slack at either corner, an unrouted net, a router violation, a port
+without both a minimum and a maximum delay, a port path whose port end does not carry the port clock with the
+latency of the constraints, a port clock latency range that does not span the measured clock latency at both
+corners, or an equivalence that was not proved. ``make pnr`` checks every unit of the block whatever
+``PNR_UNITS`` holds, so a unit that was left out or whose layout failed fails on its missing reports
+(``make pnr-check`` runs the check alone). It prints one line per unit.
 
 Layout results
 --------------
 
-``make pnr`` on the current RTL, at 32 carriers. Cells count every placed instance but fill and tap cells,
-macros included, and the area is theirs. Slacks are the worst after routing, with extracted parasitics,
-in ps. Nets are the signal nets with two or more pins, every one of which must carry a wire. Times are wall
-clock on the shared machine with 2 cores (3 for ``cnr_regs``).
+``make pnr`` on the RTL of commit 71e20bf, at 32 carriers, one unit at a time with 4 cores on the shared
+machine. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs.
+Slacks are the worst after routing, with extracted parasitics, in ps. Every signal net with two or more pins
+carries a wire in every layout below. Times are wall clock, layout plus equivalence check. The hold margin of
+``pnr/config.mk`` was added after the regs, ingest, mf, carrier and burst control layouts, which were made
+without it.
 
-============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
-unit         cells    area um2  setup WC hold WC setup BC hold BC DRC   nets     equivalence  time s
-============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
-regs         23,555   3,257     +101.7   +75.3   +674.2   +28.8   0     23,717   equivalent   196+26
-ingest       12,687   1,852     +119.9   +54.1   +926.7   +21.7   0     12,879   equivalent   234+15
-mf           14,507   3,316     +131.2   +50.3   +786.2   +20.9   0     17,360   equivalent   194+80
-acq          124,737  25,668    +13.6    +40.0   +733.3   +8.9    0     139,188  equivalent   511+95
-replay       21,149   56,946    +95.2    +52.6   +767.1   +24.9   0     22,371   equivalent   404+67
-timing       113,576  18,512    +102.7   +41.1   +779.8   +12.9   0     122,477  equivalent   498+253
-eq           96,546   15,187    +27.4    +17.1   +729.1   +12.2   0     108,628  equivalent   915+287
-carrier      29,450   4,830     +78.7    +44.4   +767.9   +12.2   0     31,309   equivalent   332+209
-burst_ctrl   81,538   22,919    +2.1     -134.7  +589.5   -109.4  0     84,455   equivalent   1342+46
-============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
+========== ======= ======== ======== ======= ======== ======= === =========== ========
+unit       cells   area um2 setup WC hold WC setup BC hold BC DRC equivalence time s
+========== ======= ======== ======== ======= ======== ======= === =========== ========
+regs       30,195  3,876    +172.6   +49.9   +494.6   -7.4    0   equivalent  346+84
+ingest     13,964  1,983    +126.2   +44.6   +885.8   +5.6    0   equivalent  215+19
+mf         14,823  3,337    +132.1   +43.2   +636.8   -6.1    0   equivalent  185+192
+acq        129,883 26,964   -15.6    +39.5   +475.7   -13.9   0   equivalent  335+139
+burst_ctrl 86,934  23,534   +2.0     +45.6   +376.0   -5.3    0   equivalent  1017+242
+timing     116,716 18,997   +115.9   +42.2   +548.0   +7.8    0   equivalent  724+378
+eq         94,821  15,072   +32.7    +42.0   +548.3   -4.4    0   equivalent  406+348
+carrier    29,871  4,841    +55.1    +45.6   +614.9   +4.6    0   equivalent  280+422
+========== ======= ======== ======== ======= ======== ======= === =========== ========
 
-The time is that of the flow plus that of the equivalence check. The first eight units were laid out before
-``pnr/macro_offset.tcl`` was added, and have not been laid out again since. Burst control was laid out with
-it. It routes clean but misses hold at both corners, on paths from its input ports (worst from
-``counter_offset[23]`` to ``u_intake.i2_start_low_reg[24]``), where hold repair stopped at its buffer and
-setup limits in rows that were already full. The output unit is not in the table, because the router left
-412 violations and extraction refuses such a layout. Both misses are listed in doc/known_issues.rst.
+The clock latency at the registers and macros of each routed layout (the fast corner's earliest to the slow
+corner's latest), the port clock latency that the layout was made with, whether that range spans the
+measured one, the worst paths from ``rst_n`` and the verdict of ``pnr/check_layout.py``, in ps:
 
-The worst paths from ``rst_n``, in ps:
+========== ============== ============= ===== ======== ======= ======== ======= =====
+unit       clock latency  port latency  spans reset    reset   reset    reset   check
+                                              setup WC hold WC setup BC hold BC
+========== ============== ============= ===== ======== ======= ======== ======= =====
+regs       91.5 to 183.8  40.0 to 260.0 yes   +172.6   +100.7  +494.6   +9.1    FAIL
+ingest     70.0 to 145.0  40.0 to 240.0 yes   +657.4   +62.6   +885.8   +44.6   PASS
+mf         61.1 to 250.7  60.0 to 230.0 no    +448.4   +132.5  +824.4   +76.8   FAIL
+acq        101.2 to 416.0 70.0 to 480.0 yes   +155.2   +165.2  +556.8   +93.5   FAIL
+burst_ctrl 89.3 to 414.8  65.0 to 330.0 no    +78.2    +142.8  +416.9   +34.0   FAIL
+timing     131.4 to 257.7 70.0 to 450.0 yes   +263.9   +157.0  +608.4   +80.6   PASS
+eq         66.7 to 325.2  60.0 to 345.0 yes   +428.0   +97.5   +747.3   +53.2   FAIL
+carrier    83.5 to 167.7  60.0 to 230.0 yes   +609.0   +124.4  +878.6   +64.7   PASS
+========== ============== ============= ===== ======== ======= ======== ======= =====
 
-============ ======== ======= ======== =======
-unit         setup WC hold WC setup BC hold BC
-============ ======== ======= ======== =======
-regs         +316.2   +129.7  +674.2   +44.4
-ingest       +648.7   +98.4   +1027.0  +37.8
-mf           +397.6   +175.3  +935.8   +67.7
-acq          +257.5   +96.0   +859.1   +19.4
-replay       +176.5   +423.2  +830.6   +186.7
-timing       +320.0   +159.5  +893.8   +53.9
-eq           +699.9   +252.7  +1066.0  +99.0
-carrier      +766.0   +155.8  +1083.0  +56.9
-burst_ctrl   +272.0   +173.8  +651.6   +56.0
-============ ======== ======= ======== =======
+Every hold miss above is on an output port at the fast corner, where the port clock's late latency, the slow
+corner's latest arrival, stands for the far register (doc/known_issues.rst). It runs in regs from
+``bvalid_reg`` to ``s_axil_wready``, in mf from ``out_frame_reg[32]`` to ``mf_frame[32]``, in eq to
+``eqo_decision[1]``, in acquisition from ``u_est.u_side.stage_reg[1792]`` to ``res_freq[15]``, and in burst
+control from ``s_axis_cmd_tdata[4]`` to ``s_axis_cmd_tready``, which is combinational from the command. The
+acquisition setup miss runs from ``cfg_hist_shift[3]`` through the history shift to ``u_hist.sample_reg[9]``.
+The clock latency reached beyond the port latency of the layout in mf and burst control, so those ranges were
+too narrow.
 
-Every equivalence above was proved in mode ``replace`` with free registers, which takes the RTL to power up in
-whatever state serves. Where the RTL reads past the end of an array, its x may take any value.
+Two units were laid out twice. The eq row is the second layout, with the hold margin. The first, without it
+and with a port latency of 70 to 450 ps, met every slack (setup WC +14.8, hold BC +1.7) but its tree reached
+64.8 ps at BC, below the early latency. The acquisition row is the first layout. The second, with 95 to 425
+ps, did worse: setup WC -26.9 ps on the same input, hold BC -15.8 ps to ``res_gain[4]``, and a tree that
+reached 436.8 ps. The latencies in ``syn/cnr_rx.sdc`` for regs, mf, acquisition and burst control have since
+been set from their routed trees, rounded outward, and those units have not been laid out with them. The
+output unit is not in the tables, and the replay unit was not laid out on this RTL.
 
 Netlist simulation
 ------------------
@@ -302,7 +340,7 @@ run                           start                     result
 ============================= ========================= ==================================================
 ``make sim-gate``             unknown values, four      PASS: 1 descriptor and 256 soft beats against the
 (``one_qpsk_burst``)          states                    model, worst soft error 1 LSB, 0 failures
-                                                        (8.6 minutes)
+                                                        (14.4 minutes on the shared machine)
 ``make sim-gate-reset-x``     unknown values, four      PASS: every control output known from the last
                               states                    reset cycle to 64 cycles after
 ``cnr_reset_x_tb`` on the RTL unknown values, four      PASS
@@ -312,6 +350,5 @@ run                           start                     result
 With ``rst_n`` left unknown, the same bench reports 195 unknown control samples on the netlist, so the check
 can fail.
 
-The netlist of these runs came from ``make synth`` on the RTL before the differentiator product of the timing
-unit was split: 442,802 cells, 106,645 registers, 150,690 um2, and the clock missed by 19 ps by the layout
-estimate on that product. The results above give the run of the current RTL.
+The netlist of these runs came from ``make synth`` on the RTL of commit 71e20bf (453,905 cells, +23 ps by the
+layout estimate, see Results).
