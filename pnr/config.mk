@@ -36,6 +36,10 @@ ifeq ($(PNR_TOP),cnr_output)
 export CORE_UTILIZATION = 40
 endif
 
+# Hold repair aims 20 ps above zero, because the routed parasitics took 5 to 7 ps from the hold slack that
+# repair had left on output ports at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 # rst_n is left untimed from synthesis until placement has buffered it
 export POST_SYNTH_TCL = $(abspath $(PNR_DIR)/reset_untimed.tcl)
 export PRE_CTS_TCL = $(abspath $(PNR_DIR)/reset_timed.tcl)
