@@ -48,7 +48,15 @@ module cnr_burst_ctrl_sva #(
     input logic [             7:0] rel_carrier,
     input logic [`CNR_FRAME_W-1:0] rel_start,
     input logic [`CNR_COUNT_W-1:0] rel_count,
-    input logic [NUM_CARRIERS-1:0] carrier_busy
+    input logic [NUM_CARRIERS-1:0] carrier_busy,
+
+    // queue pointers, range queue and release register
+    input logic [NUM_CARRIERS*($clog2(QUEUE_DEPTH)+1)-1:0] intake_ptr_flat,
+    input logic [                   $clog2(QUEUE_DEPTH):0] report_ptr     [NUM_CARRIERS],
+    input logic [                                     1:0] range_queued,
+    input logic [           8+`CNR_FRAME_W+`CNR_TAG_W-1:0] range_entry    [           2],
+    input logic                                            range_head,
+    input logic                                            rel_range
 );
 
   localparam integer CIDX_W = $clog2(NUM_CARRIERS);
@@ -202,11 +210,19 @@ module cnr_burst_ctrl_sva #(
   logic entries_consistent;
 
   always_comb begin
-    shadow_consistent = (range_count <= 3'(RANGE_DEPTH)) && (range_count[1:0] == range_wr - range_rd);
+    shadow_consistent = (range_count <= 3'(RANGE_DEPTH)) && (range_count[1:0] == range_wr - range_rd) &&
+        (range_count == 3'(range_queued) + 3'(rel_valid && !rel_in_range));
     entries_consistent = 1'b1;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
+      logic [QBITS:0] used;
       if (shadow_count[c] > CNT_W'(QUEUE_DEPTH + 1) ||
           shadow_count[c][SBITS-1:0] != shadow_wr[c] - shadow_rd[c]) begin
+        shadow_consistent = 1'b0;
+      end
+      // a shadow holds the carrier's queue entries and the descriptor waiting for rel_ready
+      used = intake_ptr_flat[c*(QBITS+1)+:QBITS+1] - report_ptr[c];
+      if (CNT_W'(used) + CNT_W'(rel_valid && rel_in_range && rel_c == CIDX_W'(c)) !=
+          shadow_count[c]) begin
         shadow_consistent = 1'b0;
       end
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -217,6 +233,26 @@ module cnr_burst_ctrl_sva #(
       end
     end
   end
+
+  // the range queue and the release register hold out-of-range commands in command order
+  logic range_placed;
+
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    range_placed = (range_queued <= 2'd2) && (!rel_valid || rel_in_range != rel_range) &&
+        !(rel_valid && rel_range && rel_tag != range_tag[range_rd]);
+    for (int i = 0; i < 2; i++) begin
+      logic [8+`CNR_FRAME_W+`CNR_TAG_W-1:0] entry;
+      logic [1:0] slot;
+      entry = range_entry[range_head^1'(i)];
+      slot  = range_rd + 2'(rel_valid && rel_range) + 2'(i);
+      if (2'(i) < range_queued && (entry[8+`CNR_FRAME_W+`CNR_TAG_W-1-:8] < 8'(NUM_CARRIERS) ||
+                                   entry[`CNR_TAG_W-1:0] != range_tag[slot])) begin
+        range_placed = 1'b0;
+      end
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
 
   wire range_too_old = (AGE_BOUND > 0) && (range_count != 0) && (range_age[range_rd] == AGE_LIMIT);
 
@@ -243,6 +279,7 @@ module cnr_burst_ctrl_sva #(
   wire p_retire_tlast = !ret_final || (entry_owed[ret_c][ret_q] != 2'd0);
   wire p_shadow_consistent = shadow_consistent;
   wire p_entries_consistent = entries_consistent;
+  wire p_range_placed = range_placed;
 
 `ifdef FORMAL
   always_comb begin
@@ -263,6 +300,7 @@ module cnr_burst_ctrl_sva #(
 `ifdef CNR_INVARIANTS
       f_shadow_consistent : assert (p_shadow_consistent);
       f_entries_consistent : assert (p_entries_consistent);
+      f_range_placed : assert (p_range_placed);
 `endif
 `ifdef CNR_BC_LIVE
       f_within_bound : assert (p_within_bound);
@@ -327,6 +365,8 @@ module cnr_burst_ctrl_sva #(
   assert property (p_shadow_consistent);
   a_entries_consistent :
   assert property (p_entries_consistent);
+  a_range_placed :
+  assert property (p_range_placed);
 `endif
 
 endmodule
@@ -364,5 +404,11 @@ bind cnr_burst_ctrl cnr_burst_ctrl_sva #(
     .rel_carrier      (rel_carrier),
     .rel_start        (rel_start),
     .rel_count        (rel_count),
-    .carrier_busy     (carrier_busy)
+    .carrier_busy     (carrier_busy),
+    .intake_ptr_flat  (intake_ptr_flat),
+    .report_ptr       (u_queue.report_ptr_reg),
+    .range_queued     (u_intake.rng_count),
+    .range_entry      (u_intake.u_range_fifo.mem),
+    .range_head       (u_intake.u_range_fifo.rd_ptr_reg),
+    .rel_range        (u_release.out_range_reg)
 );

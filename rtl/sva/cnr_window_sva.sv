@@ -31,7 +31,28 @@ module cnr_window_sva #(
 
     input logic                   m_axis_desc_tvalid,
     input logic                   m_axis_desc_tready,
-    input logic [`CNR_DESC_W-1:0] m_axis_desc_tdata
+    input logic [`CNR_DESC_W-1:0] m_axis_desc_tdata,
+
+    // release from burst control to the output unit
+    input logic                    rel_valid,
+    input logic                    rel_ready,
+    input logic [  `CNR_OUT_W-1:0] rel_outcome,
+    input logic [  `CNR_TAG_W-1:0] rel_tag,
+    input logic [             7:0] rel_carrier,
+    input logic [`CNR_COUNT_W-1:0] rel_count,
+    input logic [`CNR_COUNT_W-1:0] rel_erasures,
+
+    // burst control's queue pointers and the output unit's descriptor stages
+    input logic [NUM_CARRIERS*($clog2(QUEUE_DEPTH)+1)-1:0] intake_ptr_flat,
+    input logic [                   $clog2(QUEUE_DEPTH):0] report_ptr     [NUM_CARRIERS],
+    input logic [                                     1:0] range_queued,
+    input logic [           8+`CNR_FRAME_W+`CNR_TAG_W-1:0] range_entry    [           2],
+    input logic                                            range_head,
+    input logic                                            desc_s1_valid,
+    input logic [                         `CNR_DESC_W-1:0] desc_s1,
+    input logic                                            desc_s2_valid,
+    input logic [                         `CNR_DESC_W-1:0] desc_s2,
+    input logic [                                     2:0] desc_queued
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -62,6 +83,16 @@ module cnr_window_sva #(
   logic [TIME_W-1:0] range_time[RANGE_SLOTS];
   logic [RBITS:0] range_wr;
   logic [RBITS:0] range_rd;
+
+  // windows released by burst control, and the one descriptor inside the output unit
+  logic [SBITS:0] window_rel[NUM_CARRIERS];
+  logic [RBITS:0] range_rel;
+  logic held_valid;
+  logic [`CNR_OUT_W-1:0] held_outcome;
+  logic [`CNR_TAG_W-1:0] held_tag;
+  logic [7:0] held_carrier;
+  logic [COUNT_W-1:0] held_count;
+  logic [COUNT_W-1:0] held_erasures;
 
   // descriptors keep command order, so a window is due no earlier than every window commanded before it
   logic [LO_W-1:0] latest_end[NUM_CARRIERS];
@@ -115,15 +146,31 @@ module cnr_window_sva #(
   wire [SBITS:0] desc_windows = window_wr[desc_c] - window_rd[desc_c];
   wire [SBITS:0] desc_streams = stream_wr[desc_c] - stream_rd[desc_c];
   wire [SBITS:0] cmd_windows = window_wr[cmd_c] - window_rd[cmd_c];
+
+  // release fields
+  wire rel_fire = rel_valid && rel_ready;
+  wire rel_in_range = rel_carrier < 8'(NUM_CARRIERS);
+  wire [CIDX_W-1:0] rel_c = rel_carrier[CIDX_W-1:0];
+  wire rel_found = rel_outcome == `CNR_OUT_FOUND;
+  wire [SBITS-1:0] rel_slot = window_rel[rel_c][SBITS-1:0];
+  wire [SBITS-1:0] rel_stream = stream_rd[rel_c][SBITS-1:0];
+  wire held_in_range = held_carrier < 8'(NUM_CARRIERS);
+  wire [CIDX_W-1:0] held_c = held_carrier[CIDX_W-1:0];
+  wire held_found = held_outcome == `CNR_OUT_FOUND;
+  wire [SBITS-1:0] held_slot = window_rd[held_c][SBITS-1:0];
+  wire [SBITS-1:0] held_stream = stream_rd[held_c][SBITS-1:0];
   wire [RBITS:0] range_count = range_wr - range_rd;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      range_wr <= '0;
-      range_rd <= '0;
+      range_wr   <= '0;
+      range_rd   <= '0;
+      range_rel  <= '0;
+      held_valid <= 1'b0;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         window_wr[c] <= '0;
         window_rd[c] <= '0;
+        window_rel[c] <= '0;
         stream_wr[c] <= '0;
         stream_rd[c] <= '0;
         open_beats[c] <= '0;
@@ -153,6 +200,19 @@ module cnr_window_sva #(
         stream_erasures[soft_c][stream_wr[soft_c][SBITS-1:0]] <= erasures_next;
         stream_abort[soft_c][stream_wr[soft_c][SBITS-1:0]] <= soft_abort;
         stream_wr[soft_c] <= stream_wr[soft_c] + 1'b1;
+      end
+
+      if (rel_fire && rel_in_range) window_rel[rel_c] <= window_rel[rel_c] + 1'b1;
+      if (rel_fire && !rel_in_range) range_rel <= range_rel + 1'b1;
+      if (rel_fire) begin
+        held_valid <= 1'b1;
+        held_outcome <= rel_outcome;
+        held_tag <= rel_tag;
+        held_carrier <= rel_carrier;
+        held_count <= rel_count;
+        held_erasures <= rel_erasures;
+      end else if (desc_fire) begin
+        held_valid <= 1'b0;
       end
 
       if (desc_fire && desc_in_range) window_rd[desc_c] <= window_rd[desc_c] + 1'b1;
@@ -241,6 +301,92 @@ module cnr_window_sva #(
   end
   wire p_stream_open = streams_open_owned;
 
+  // a release names the oldest window not yet released and carries what its descriptor will
+  wire p_rel_window = !rel_fire ||
+      (rel_in_range ? window_wr[rel_c] != window_rel[rel_c] : range_wr != range_rel);
+  wire p_rel_order = !rel_fire ||
+      (rel_tag == (rel_in_range ? window_tag[rel_c][rel_slot] : range_tag[range_rel[RBITS-1:0]]));
+  wire p_rel_length = !(rel_fire && rel_in_range && rel_found) ||
+      (rel_count == COUNT_W'(window_length[rel_c][rel_slot]));
+  wire p_rel_stream = !(rel_fire && rel_in_range && rel_count != '0) ||
+      (stream_wr[rel_c] != stream_rd[rel_c] && stream_beats[rel_c][rel_stream] == rel_count &&
+       stream_erasures[rel_c][rel_stream] == rel_erasures &&
+       !(rel_found && stream_abort[rel_c][rel_stream]));
+  wire p_rel_quiet = !(rel_fire && rel_count == '0) || (!rel_found && rel_erasures == '0);
+
+  // the output unit takes a release only while it holds no descriptor, and sends it as released
+  localparam integer FIELDS_W = `CNR_OUT_W + `CNR_TAG_W + 8 + 2 * COUNT_W;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic [FIELDS_W-1:0] fields(input logic [`CNR_DESC_W-1:0] word);
+    fields = {
+      word[`CNR_DESC_OUTCOME],
+      word[`CNR_DESC_TAG],
+      word[`CNR_DESC_CARRIER],
+      word[`CNR_DESC_COUNT],
+      word[`CNR_DESC_ERASURES]
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [FIELDS_W-1:0] held_fields = {
+    held_outcome, held_tag, held_carrier, held_count, held_erasures
+  };
+  wire p_rel_single = !(rel_fire && held_valid);
+
+  // windows not yet released are burst control's queue entries and its release register, a released
+  // window is the descriptor held in the output unit's stages
+  localparam integer PTR_W = $clog2(QUEUE_DEPTH) + 1;
+  logic windows_placed;
+
+  wire rel_range = rel_valid && !rel_in_range;
+  wire held_range = held_valid && !held_in_range;
+  wire [`CNR_TAG_W-1:0] rel_expected =
+      rel_in_range ? window_tag[rel_c][rel_slot] : range_tag[range_rel[RBITS-1:0]];
+
+  always_comb begin
+    windows_placed = ((range_rel - range_rd) == (RBITS + 1)'(held_range)) &&
+        ((range_wr - range_rel) == (RBITS + 1)'(range_queued) + (RBITS + 1)'(rel_range)) &&
+        !(rel_valid && rel_tag != rel_expected);
+    for (int i = 0; i < 2; i++) begin
+      logic [`CNR_TAG_W-1:0] entry_tag;
+      logic [RBITS-1:0] entry_slot;
+      entry_tag  = range_entry[range_head^1'(i)][`CNR_TAG_W-1:0];
+      entry_slot = range_rel[RBITS-1:0] + RBITS'(rel_range) + RBITS'(i);
+      if (2'(i) < range_queued && entry_tag != range_tag[entry_slot]) windows_placed = 1'b0;
+    end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      logic [PTR_W-1:0] used;
+      logic rel_here;
+      logic held_here;
+      used = intake_ptr_flat[c*PTR_W+:PTR_W] - report_ptr[c];
+      rel_here = rel_valid && rel_in_range && rel_c == CIDX_W'(c);
+      held_here = held_valid && held_in_range && held_c == CIDX_W'(c);
+      if ((window_wr[c] - window_rel[c]) != (SBITS + 1)'(used) + (SBITS + 1)'(rel_here) ||
+          (window_rel[c] - window_rd[c]) != (SBITS + 1)'(held_here)) begin
+        windows_placed = 1'b0;
+      end
+    end
+  end
+
+  wire p_windows_placed = windows_placed;
+  wire [FIELDS_W-1:0] s1_fields = fields(desc_s1);
+  wire [FIELDS_W-1:0] s2_fields = fields(desc_s2);
+  wire [FIELDS_W-1:0] port_fields = fields(m_axis_desc_tdata);
+  wire [2:0] desc_inside = {2'd0, desc_s1_valid} + {2'd0, desc_s2_valid} + desc_queued;
+  wire p_desc_stages = (desc_inside == {2'd0, held_valid}) &&
+      (!desc_s1_valid || s1_fields == held_fields) && (!desc_s2_valid || s2_fields == held_fields) &&
+      (desc_queued == '0 || port_fields == held_fields);
+  wire p_desc_held = !desc_fire || (held_valid && port_fields == held_fields);
+  wire p_held_fits = !held_valid ||
+      ((held_tag == (held_in_range ? window_tag[held_c][held_slot] : range_tag[range_rd[RBITS-1:0]])) &&
+       !(held_in_range && held_found && held_count != COUNT_W'(window_length[held_c][held_slot])) &&
+       !(held_in_range && held_count != '0 &&
+         !(stream_wr[held_c] != stream_rd[held_c] && stream_beats[held_c][held_stream] == held_count &&
+           stream_erasures[held_c][held_stream] == held_erasures &&
+           !(held_found && stream_abort[held_c][held_stream]))) &&
+       !(held_count == '0 && (held_found || held_erasures != '0)));
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
@@ -253,6 +399,16 @@ module cnr_window_sva #(
       f_stream_owner : assert (p_stream_owner);
 `ifdef CNR_INVARIANTS
       f_stream_open : assert (p_stream_open);
+      f_rel_window : assert (p_rel_window);
+      f_rel_order : assert (p_rel_order);
+      f_rel_length : assert (p_rel_length);
+      f_rel_stream : assert (p_rel_stream);
+      f_rel_quiet : assert (p_rel_quiet);
+      f_rel_single : assert (p_rel_single);
+      f_desc_held : assert (p_desc_held);
+      f_windows_placed : assert (p_windows_placed);
+      f_desc_stages : assert (p_desc_stages);
+      f_held_fits : assert (p_held_fits);
 `endif
       f_abort_beat : assert (p_abort_beat);
       f_soft_carrier : assert (p_soft_carrier);
@@ -285,6 +441,30 @@ module cnr_window_sva #(
   assert property (p_stream_open);
   a_abort_beat :
   assert property (p_abort_beat);
+
+  // releases in command order, one descriptor at a time in the output unit
+  a_rel_window :
+  assert property (p_rel_window);
+  a_rel_order :
+  assert property (p_rel_order);
+  a_rel_length :
+  assert property (p_rel_length);
+  a_rel_stream :
+  assert property (p_rel_stream);
+  a_rel_quiet :
+  assert property (p_rel_quiet);
+  a_rel_single :
+  assert property (p_rel_single);
+  a_desc_held :
+  assert property (p_desc_held);
+
+  // invariants that tie the checker's windows to burst control and the output unit
+  a_windows_placed :
+  assert property (p_windows_placed);
+  a_desc_stages :
+  assert property (p_desc_stages);
+  a_held_fits :
+  assert property (p_held_fits);
   a_soft_carrier :
   assert property (p_soft_carrier);
 
@@ -315,6 +495,23 @@ bind cnr_rx cnr_window_sva #(
     .m_axis_soft_tlast (m_axis_soft_tlast),
     .m_axis_desc_tvalid(m_axis_desc_tvalid),
     .m_axis_desc_tready(m_axis_desc_tready),
-    .m_axis_desc_tdata (m_axis_desc_tdata)
+    .m_axis_desc_tdata (m_axis_desc_tdata),
+    .rel_valid         (rel_valid),
+    .rel_ready         (rel_ready),
+    .rel_outcome       (rel_outcome),
+    .rel_tag           (rel_tag),
+    .rel_carrier       (rel_carrier),
+    .rel_count         (rel_count),
+    .rel_erasures      (rel_erasures),
+    .intake_ptr_flat   (u_burst_ctrl.intake_ptr_flat),
+    .report_ptr        (u_burst_ctrl.u_queue.report_ptr_reg),
+    .range_queued      (u_burst_ctrl.u_intake.rng_count),
+    .range_entry       (u_burst_ctrl.u_intake.u_range_fifo.mem),
+    .range_head        (u_burst_ctrl.u_intake.u_range_fifo.rd_ptr_reg),
+    .desc_s1_valid     (u_output.u_desc.s1_valid_reg),
+    .desc_s1           (u_output.u_desc.s1_desc_reg),
+    .desc_s2_valid     (u_output.u_desc.s2_valid_reg),
+    .desc_s2           (u_output.u_desc.s2_desc_reg),
+    .desc_queued       (u_output.u_desc.fifo_count)
 );
 `endif

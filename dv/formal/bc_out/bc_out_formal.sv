@@ -455,7 +455,24 @@ module bc_out_formal (
       .m_axis_soft_tlast (soft_last),
       .m_axis_desc_tvalid(desc_valid),
       .m_axis_desc_tready(desc_ready),
-      .m_axis_desc_tdata (desc_data)
+      .m_axis_desc_tdata (desc_data),
+      .rel_valid         (rel_valid),
+      .rel_ready         (rel_ready),
+      .rel_outcome       (rel_outcome),
+      .rel_tag           (rel_tag),
+      .rel_carrier       (rel_carrier),
+      .rel_count         (rel_count),
+      .rel_erasures      (rel_erasures),
+      .intake_ptr_flat   (u_bc.intake_ptr_flat),
+      .report_ptr        (u_bc.u_queue.report_ptr_reg),
+      .range_queued      (u_bc.u_intake.rng_count),
+      .range_entry       (u_bc.u_intake.u_range_fifo.mem),
+      .range_head        (u_bc.u_intake.u_range_fifo.rd_ptr_reg),
+      .desc_s1_valid     (u_output.u_desc.s1_valid_reg),
+      .desc_s1           (u_output.u_desc.s1_desc_reg),
+      .desc_s2_valid     (u_output.u_desc.s2_valid_reg),
+      .desc_s2           (u_output.u_desc.s2_desc_reg),
+      .desc_queued       (u_output.u_desc.fifo_count)
   );
 
   // reach checks: a found descriptor, and a launch of a carrier's second window

@@ -23,7 +23,7 @@ formal-bc:
 	mkdir -p $(BC_FORMAL)
 	@status=0; \
 	(cd dv/formal/bc && TMPDIR=/tmp $(SBY) -f -d $(abspath $(BC_FORMAL))/bmc bc.sby bmc) || status=1; \
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_BC_TIME -I$(RTL_DIR) \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_INVARIANTS -DCNR_BC_TIME -I$(RTL_DIR) \
 		--top-module bc_random -Mdir $(BC_FORMAL)/random -o bc_random $(BC_FORMAL_RTL) $(BC_HARNESS) \
 		dv/formal/bc/bc_formal.sv dv/formal/bc/bc_random.sv > $(BC_FORMAL)/random.log 2>&1 || \
 		{ cat $(BC_FORMAL)/random.log; status=1; }; \
@@ -46,7 +46,7 @@ formal-bc-out:
 	for task in free steady window; do \
 	  (cd dv/formal/bc_out && TMPDIR=/tmp $(SBY) -f -d $(BC_OUT_FORMAL)/$$task bc_out.sby $$task) || status=1; \
 	done; \
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -I$(RTL_DIR) \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_INVARIANTS -I$(RTL_DIR) \
 		--top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/random -o bc_out_random $(BC_OUT_FORMAL_RTL) $(BC_HARNESS) \
 		dv/formal/bc_out/bc_out_formal.sv dv/formal/bc_out/bc_out_random.sv > $(BC_OUT_FORMAL)/random.log 2>&1 || \
 		{ cat $(BC_OUT_FORMAL)/random.log; status=1; }; \
@@ -54,7 +54,7 @@ formal-bc-out:
 	  $(BC_OUT_FORMAL)/random/bc_out_random +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +flush_rate=$$((100 * seed)) +stall_rate=$$((seed + 1)) || { echo "FAIL bc_out_random: seed $$seed"; status=1; }; \
 	done; \
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_BC_OUT_FAIR -DCNR_WINDOW_BOUND=$(BC_OUT_BOUND) \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -DFORMAL -DCNR_INVARIANTS -DCNR_BC_OUT_FAIR -DCNR_WINDOW_BOUND=$(BC_OUT_BOUND) \
 		-I$(RTL_DIR) --top-module bc_out_random -Mdir $(BC_OUT_FORMAL)/fair -o bc_out_random $(BC_OUT_FORMAL_RTL) $(BC_HARNESS) \
 		dv/formal/bc_out/bc_out_formal.sv dv/formal/bc_out/bc_out_random.sv > $(BC_OUT_FORMAL)/fair.log 2>&1 || \
 		{ cat $(BC_OUT_FORMAL)/fair.log; status=1; }; \
