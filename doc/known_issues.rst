@@ -250,23 +250,27 @@ Missing features and weaknesses
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
-       on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and ready
-       sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step 48)
-       but no second launch on that carrier. Without a flush the overlap rule puts the next peak at least
+       on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and
+       ready sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step
+       48) but no second launch on that carrier. Without a flush the overlap rule puts the next peak at least
        2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). A flush
-       clears that history, and the ``next`` task of ``dv/formal/bc_out`` looks for a second launch after
-       one, which needs about 60 steps. It has not been run to an answer. An unbounded proof with commands on one carrier was
-       attempted by k-induction at depth 6 with strengthening invariants (queue and window list pointers in
-       command order, the checkers' shadows against their own counts, tlast reports owed only after a status,
-       and an open soft stream owned by a window without a descriptor). The base case passes and the
-       induction step fails on p_window_room from a state that reset cannot reach: the window checker holds
-       8 windows of carrier 0 without a descriptor while burst control's 2-entry queue still takes a command.
-       Excluding it needs an invariant that ties the checker's windows to burst control's queue and the
-       descriptors waiting in the output unit, which no checker states. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes). The window bound
-       (96 cycles in the harness build) is checked only under random stimulus, where the longest time seen was
-       84 cycles. The same properties run as assertions under random stimulus and in every top-level test.
-       The ``live`` task of ``dv/formal/bc``, which ``make formal-bc`` does not run, now has a descriptor
-       sink that is ready at least every third cycle. It was undecided after 15 minutes (PDR frame 26).
+       clears that history, and the ``next`` task of ``dv/formal/bc_out`` reaches a second launch on one
+       carrier after a flush at step 55 of a bounded run, where no property is checked beyond depth 52. An
+       unbounded proof with commands on one carrier was attempted by k-induction at depth 6 with strengthening
+       invariants, which tie the checkers' shadows and windows to burst control's queue occupancy, range queue
+       and release register and to the descriptor held in the output unit. The base case passes and the
+       induction step fails on p_rel_stream from a state that reset cannot reach: burst control releases a
+       descriptor of carrier 2 with count 4,096 that does not match the oldest closed soft stream the window
+       checker holds for that carrier. Excluding it needs invariants between each queue entry's status word,
+       the symbols still held in the output unit's soft ring and end list, and the checker's closed streams,
+       which no checker states. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes),
+       before these invariants were added. The window bound (96 cycles in the harness build) is checked only
+       under random stimulus, where the longest time seen was 84 cycles. The same properties and invariants
+       run as assertions under random stimulus and in every top-level test. The ``live`` task of
+       ``dv/formal/bc``, which ``make formal-bc`` does not run, has a descriptor sink that is ready at least
+       every third cycle. With the invariants it was stopped undecided after 38 minutes at PDR frame 34, with 9
+       of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
+       the age bound f_within_bound still open.
    * - Hold in the burst control unit (``make pnr``)
      - The unit routes with no violation and meets setup (+2.1 ps at WC), but misses hold by 134.7 ps at
        WC and 109.4 ps at BC, on paths from its input ports, whose minimum delay of 0 meets a hold
