@@ -207,16 +207,17 @@ Failing tests
        and the sample word roundings. The bound counts such a seed as a differing decision.
        ``test-top-seed_margin_top`` holds bursts further from the edge.
    * - ``test-targets-detect``
-     - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
-       model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
+     - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
+       the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
+       above.
    * - ``test-targets-loss-8psk``
-     - The reduced run's SER without pilots is 1.021e-2 over 49,152 symbols (Wilson interval 0.936e-2 to
-       1.114e-2) against 1e-2, and the model's on the same bursts 9.95e-3. The run passes only when the
+     - The reduced run's SER without pilots is 1.017e-2 over 49,152 symbols (Wilson interval 0.932e-2 to
+       1.110e-2) against 1e-2, and the model's on the same bursts 9.91e-3. The run passes only when the
        interval shows the target met.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.43
-       against 0.174 (the model 0.435 on the same bursts).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.433
+       against 0.174 (the model 0.436 on the same bursts).
 
 Missing features and weaknesses
 -------------------------------
