@@ -153,6 +153,14 @@ def main():
         return target, code == 0
 
     def run(row):
+        # a row's bench objects go once it has its verdict, and its logs stay, so that the run's disk use
+        # does not grow with the table
+        try:
+            return judge(row)
+        finally:
+            shutil.rmtree(build / row[0] / "build", ignore_errors=True)
+
+    def judge(row):
         ident = row[0]
         target, variables = tests[ident]
         work = build / ident
