@@ -228,10 +228,6 @@ Missing features and weaknesses
 
    * - Item
      - Status
-   * - CI time on two cores
-     - ``.ci/run`` took 52 minutes on 8 cores and 213 minutes of processor time, so a 2-core machine needs at
-       least about 107 minutes against the aim of 60. It was not run on two cores. Coverage reruns every bench
-       with its own builds (19 minutes), the mutants 19 and ``make formal-bc-out`` 17.
    * - Model beside the RTL target runs
      - The full false-alarm, implementation-loss and capture runs (``make targets-false-alarm``,
        ``targets-loss-qpsk``, ``targets-loss-8psk``, ``targets-capture``) skip the reference model on their
