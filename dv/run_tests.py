@@ -13,7 +13,6 @@ make call and everything that call ran.
 import argparse
 import os
 import pathlib
-import subprocess
 import sys
 import threading
 import time
@@ -22,6 +21,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "coverage")]
 import collect  # noqa: E402
 import run_top  # noqa: E402
+from timed_run import run_timed  # noqa: E402
 
 
 def read_list(path):
@@ -101,20 +101,8 @@ def plan(targets, coverage):
 
 def run_make(job, logs, timeout):
     log = logs / (job.name + ".log")
-    start = time.time()
-    with open(log, "w") as out:
-        process = subprocess.Popen(["make", "--no-print-directory"] + job.make_args, stdout=out,
-                                   stderr=subprocess.STDOUT)
-        timer = threading.Timer(timeout, process.kill)
-        timer.start()
-        # the child's usage covers every process below it that was waited for
-        _, status, usage = os.wait4(process.pid, 0)
-        timer.cancel()
-        process.returncode = os.waitstatus_to_exitcode(status)
-    rc = process.returncode
-    if rc < 0 and time.time() - start >= timeout:
-        rc = "timeout"
-    return rc, time.time() - start, usage.ru_utime + usage.ru_stime, log
+    rc, seconds, cpu = run_timed(["make", "--no-print-directory"] + job.make_args, log, timeout)
+    return ("timeout" if rc is None else rc), seconds, cpu, log
 
 
 def default_jobs():

@@ -15,14 +15,12 @@ import os
 import pathlib
 import re
 import shutil
-import signal
-import subprocess
 import sys
-import threading
-import time
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent / "equiv"))
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path[:0] = [str(HERE / "equiv"), str(HERE.parent)]
 from prove import apply_row  # noqa: E402
+from timed_run import run_timed  # noqa: E402
 
 # a verdict of a test; a bench's report of a failed build is none
 KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b)|Assertion failed|watchdog", re.MULTILINE)
@@ -57,29 +55,6 @@ def make_tree(work):
     shutil.copytree("rtl", work / "rtl")
     for entry in REPOSITORY_ENTRIES:
         (work / entry).symlink_to(pathlib.Path(entry).resolve())
-
-
-def run_timed(command, log, timeout, environment=None, cwd=None):
-    """Run a command and return its exit code (None on time-out) with wall and processor seconds."""
-    start = time.time()
-    with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=environment,
-                                   start_new_session=True)
-        expired = threading.Event()
-
-        def expire():
-            expired.set()
-            os.killpg(process.pid, signal.SIGKILL)
-
-        timer = threading.Timer(timeout, expire) if timeout else None
-        if timer:
-            timer.start()
-        _, status, usage = os.wait4(process.pid, 0)
-        if timer:
-            timer.cancel()
-        process.returncode = os.waitstatus_to_exitcode(status)
-    cpu = usage.ru_utime + usage.ru_stime
-    return (None if expired.is_set() else process.returncode), time.time() - start, cpu
 
 
 def run_make(work, arguments, log, timeout, environment):
