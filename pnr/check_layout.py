@@ -11,21 +11,25 @@ SIGNOFF_KEYS = ("design", "corners", "cells", "area", "signal_nets", "unrouted_n
 DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox|congestion|comment|layer|net|inst|obs|pin)")
 PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+|\\\S+)\s*;")
 PORT_DELAY = re.compile(r"^set_(input|output)_delay\s+(\S+)\s+-clock\s+\[get_clocks \{?(\w+)\}?\]\s+(-min|-max)"
-                        r"(?:\s+-add_delay)?\s+\[get_ports (?:\{([^}]+)\}|([^\]\s]+))\]$")
+                        r"(?:\s+-add_delay)?(?:\s+-reference_pin\s+\[get_pins \{([^}]+)\}\])?"
+                        r"\s+\[get_ports (?:\{([^}]+)\}|([^\]\s]+))\]$")
 CLOCK_PERIOD = re.compile(r"^create_clock\s+-name\s+(\w+)\s+-period\s+(\S+)")
-SOURCE_LATENCY = re.compile(r"^set_clock_latency\s+-source\s+(-early|-late)\s+(\S+)\s+\[get_clocks \{?(\w+)\}?\]$")
+REFERENCE_ARRIVAL = re.compile(r"^\((\w+) ([\^v])\) r (\S+):(\S+) f (\S+):(\S+)$")
 LATENCY_LINES = (
     ("clock", re.compile(r"^Clock (\w+)$")),
     ("edge", re.compile(r"^(rise|fall) -> (rise|fall)$")),
     ("heading", re.compile(r"^\s+min\s+max$")),
-    ("source", re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+) source latency$")),
-    ("network", re.compile(r"^\s+(-?[\d.]+)\s+network latency \S+$")),
+    ("source", re.compile(r"^\s*(-?[\d.]+)\s+(-?[\d.]+) source latency$")),
+    ("network", re.compile(r"^\s*(-?[\d.]+)\s+network latency \S+$")),
     ("rule", re.compile(r"^-+$")),
-    ("latency", re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+) latency$")),
-    ("skew", re.compile(r"^\s+(-?[\d.]+) skew$")),
+    ("latency", re.compile(r"^\s*(-?[\d.]+)\s+(-?[\d.]+) latency$")),
+    ("skew", re.compile(r"^\s*(-?[\d.]+) skew$")),
 )
 # the JSON reports give times to four digits, so within 1 ps of a nanosecond
 LATENCY_TOLERANCE = 1.0
+# the clock latency and arrival reports print three decimals
+ARRIVAL_TOLERANCE = 0.002
+PORT_BUDGET = 0.2
 
 
 class ReportError(Exception):
@@ -74,26 +78,28 @@ def drc_count(path):
     return count
 
 
+def unescape(name):
+    return name.replace("\\", "")
+
+
 def read_constraints(path):
-    """port delays, clock periods and source latencies of the routed constraints"""
+    """port delays and clock periods of the routed constraints"""
     delays = {}
     periods = {}
-    latencies = {}
-    for line in read_text(path).splitlines():
+    for number, line in enumerate(read_text(path).splitlines(), 1):
         line = line.strip()
-        match = PORT_DELAY.match(line)
-        if match:
-            direction, value, clock, side, braced, bare = match.groups()
-            delays[(braced or bare, direction, side)] = (clock, float(value))
+        if line.startswith(("set_input_delay", "set_output_delay")):
+            match = PORT_DELAY.match(line)
+            if not match:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+            direction, value, clock, side, reference, braced, bare = match.groups()
+            reference = unescape(reference) if reference else None
+            delays[(unescape(braced or bare), direction, side)] = (clock, float(value), reference)
             continue
         match = CLOCK_PERIOD.match(line)
         if match:
             periods[match.group(1)] = float(match.group(2))
-            continue
-        match = SOURCE_LATENCY.match(line)
-        if match:
-            latencies[(match.group(3), match.group(1)[1:])] = float(match.group(2))
-    return delays, periods, latencies
+    return delays, periods
 
 
 def ports_without_delays(netlist, delays, design):
@@ -118,16 +124,44 @@ def ports_without_delays(netlist, delays, design):
                   and not all((name, direction, side) in delays for side in ("-min", "-max")))
 
 
-def port_clock(sdc, delays, periods, latencies):
-    """the one clock of the port delays, its period and its early and late source latency"""
-    clocks = {clock for clock, _ in delays.values()}
-    if len(clocks) != 1:
-        raise ReportError(f"{sdc}: port delays on clocks {sorted(clocks)}, expected one")
-    clock = clocks.pop()
-    missing = [edge for edge in ("early", "late") if (clock, edge) not in latencies]
-    if clock not in periods or missing:
-        raise ReportError(f"{sdc}: clock {clock} without a period or a {' and '.join(missing)} source latency")
-    return clock, periods[clock], latencies[(clock, "early")], latencies[(clock, "late")]
+def port_delay_faults(sdc, delays, periods):
+    """every port delay on clk at the reference pin, the maximum a fifth of the period and the minimum zero"""
+    if "clk" not in periods:
+        raise ReportError(f"{sdc}: no clock clk")
+    period = periods["clk"]
+    faults = []
+    clocks = sorted({clock for clock, _, _ in delays.values()} - {"clk"})
+    if clocks:
+        faults.append(f"port delays on clocks {', '.join(clocks)}")
+    bare = sorted(port for (port, _, _), (_, _, reference) in delays.items() if reference is None)
+    if bare:
+        faults.append(f"{len(bare)} port delays without a reference pin ({', '.join(bare[:4])})")
+    budgets = {"-max": PORT_BUDGET * period, "-min": 0.0}
+    off = sorted(port for (port, _, side), (_, value, _) in delays.items()
+                 if abs(value - budgets[side]) > 0.01)
+    if off:
+        faults.append(f"{len(off)} port delays off the budget ({', '.join(off[:4])})")
+    references = sorted({reference for _, _, reference in delays.values() if reference is not None})
+    return period, references, faults
+
+
+def reference_arrival(path, clock):
+    """earliest and latest rising arrival of the clock at the reference pin"""
+    result = None
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        match = REFERENCE_ARRIVAL.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        if match.group(1) == clock and match.group(2) == "^":
+            try:
+                result = (float(match.group(3)), float(match.group(4)))
+            except ValueError:
+                raise ReportError(f"{path}:{number}: no rising arrival in '{line}'")
+    if result is None:
+        raise ReportError(f"{path}: no rising arrival of {clock}")
+    return result
 
 
 def insertion_delay(path):
@@ -154,8 +188,8 @@ def insertion_delay(path):
     return result
 
 
-def check_port_paths(path, clock, period, early, late, delays, inputs):
-    """the port end of each path must carry the port clock with its source latency"""
+def check_port_paths(path, period, arrival, delays, inputs):
+    """the port end of each path must carry the clock arrival at the reference pin"""
     try:
         checks = json.loads(read_text(path))["checks"]
     except (ValueError, KeyError) as error:
@@ -166,24 +200,25 @@ def check_port_paths(path, clock, period, early, late, delays, inputs):
     for check in checks:
         try:
             if inputs:
-                port = check["source_path"][0]
-                if check["source_clock"] != clock or port["instance"] != "":
-                    raise ReportError(f"{path}: path from {port['pin']} not launched by {clock} at a port")
-                delay = delays[(port["pin"], "input", side)][1]
-                latency = (late if side == "-max" else early)
-                seen = float(port["arrival"]) * 1e12 - delay
+                name = check["startpoint"]
+                ports = [point for point in check["source_path"]
+                         if point["instance"] == "" and point["pin"] == name]
+                if check["source_clock"] != "clk" or len(ports) != 1:
+                    raise ReportError(f"{path}: path from {name} not launched by clk at that port")
+                delay = delays[(name, "input", side)][1]
+                seen = float(ports[0]["arrival"]) * 1e12 - delay
             else:
                 name = check["endpoint"]
-                if check["target_clock"] != clock:
-                    raise ReportError(f"{path}: path to {name} not captured by {clock}")
+                if check["target_clock"] != "clk":
+                    raise ReportError(f"{path}: path to {name} not captured by clk")
                 delay = delays[(name, "output", side)][1]
-                required = float(check["required_time"]) * 1e12
-                latency = (early if side == "-max" else late)
+                required = (float(check["required_time"]) - float(check["crpr"])) * 1e12
                 seen = required - period + delay if side == "-max" else required + delay
         except (KeyError, IndexError, TypeError, ValueError) as error:
             raise ReportError(f"{path}: cannot parse a path ({error})")
-        if abs(seen - latency) > LATENCY_TOLERANCE:
-            raise ReportError(f"{path}: port clock latency {seen:.2f} ps where the constraints give {latency:.2f}")
+        if not arrival[0] - LATENCY_TOLERANCE <= seen <= arrival[1] + LATENCY_TOLERANCE:
+            raise ReportError(f"{path}: port end of {name} at {seen:.2f} ps where the reference pin has "
+                              f"{arrival[0]:.2f} to {arrival[1]:.2f}")
     return len(checks)
 
 
@@ -202,18 +237,28 @@ def check_unit(build, unit):
             row[f"reset {label} {corner}"] = worst_slack(reports / f"6_reset_{corner}_{side}.json")
     row["drc"] = drc_count(reports / "5_route_drc.rpt")
     sdc = results / "6_final.sdc"
-    delays, periods, latencies = read_constraints(sdc)
+    delays, periods = read_constraints(sdc)
     row["open ports"] = ports_without_delays(results / "6_final.v", delays, unit)
-    clock, period, early, late = port_clock(sdc, delays, periods, latencies)
-    row["port latency"] = (early, late)
+    period, references, delay_faults = port_delay_faults(sdc, delays, periods)
+    reference = read_pairs(reports / "6_reference_pin.rpt", ("pin", "flip_flop_clock_pin"))
+    row["reference"] = reference["pin"]
+    if references != [reference["pin"]]:
+        delay_faults.append(f"port delays at reference pins {', '.join(references) or 'none'}, the report "
+                            f"gives {reference['pin']}")
+    if reference["flip_flop_clock_pin"] != "yes":
+        delay_faults.append(f"reference pin {reference['pin']} is not a flip-flop clock pin "
+                            f"({reference['flip_flop_clock_pin']})")
     for corner in corners:
-        row[f"insertion {corner}"] = insertion_delay(reports / f"6_clock_latency_{corner}.rpt")
+        insertion = insertion_delay(reports / f"6_clock_latency_{corner}.rpt")
+        arrival = reference_arrival(reports / f"6_reference_arrival_{corner}.rpt", "clk")
+        row[f"insertion {corner}"] = insertion
+        row[f"reference {corner}"] = arrival
+        if arrival[0] < insertion[0] - ARRIVAL_TOLERANCE or arrival[1] > insertion[1] + ARRIVAL_TOLERANCE:
+            delay_faults.append(f"reference arrival {arrival[0]:.1f} to {arrival[1]:.1f} ps at {corner} outside "
+                                f"the tree's {insertion[0]:.1f} to {insertion[1]:.1f} ps")
         for side in ("max", "min"):
             for inputs, kind in ((True, "inputs"), (False, "outputs")):
-                check_port_paths(reports / f"6_{kind}_{corner}_{side}.json", clock, period, early, late,
-                                 delays, inputs)
-    earliest = min(row[f"insertion {corner}"][0] for corner in corners)
-    latest = max(row[f"insertion {corner}"][1] for corner in corners)
+                check_port_paths(reports / f"6_{kind}_{corner}_{side}.json", period, arrival, delays, inputs)
     row["seconds"] = int(read_pairs(reports / "6_runtime.rpt", ("seconds",))["seconds"])
     equivalence = read_pairs(build / "eq" / unit / "result.txt", ("equivalence", "seconds"))
     row["equivalence"] = equivalence["equivalence"]
@@ -228,9 +273,7 @@ def check_unit(build, unit):
     if row["open ports"]:
         faults.append(f"{len(row['open ports'])} ports without min and max delays "
                       f"({', '.join(row['open ports'][:4])})")
-    if early > earliest or late < latest:
-        faults.append(f"port clock latency {early:.1f} to {late:.1f} ps does not span the clock insertion "
-                      f"delay of {earliest:.1f} to {latest:.1f} ps")
+    faults.extend(delay_faults)
     if row["equivalence"] != "equivalent":
         faults.append(f"equivalence {row['equivalence']}")
     return row, corners, faults
@@ -256,11 +299,11 @@ def main():
                                                                 "reset hold"))
         print(f"{'FAIL' if faults else 'PASS'} {unit}: cells {row['cells']} area {row['area']:.1f} um2 "
               f"{slacks} ps, nets {row['nets']} unrouted {row['unrouted']}, drc {row['drc']}, "
-              f"{row['equivalence']}, insertion "
-              + " ".join(f"{corner} {row[f'insertion {corner}'][0]:.1f}..{row[f'insertion {corner}'][1]:.1f}"
+              f"{row['equivalence']}, reference {row['reference']} "
+              + " ".join(f"{corner} {row[f'reference {corner}'][1]:.1f} in "
+                         f"{row[f'insertion {corner}'][0]:.1f}..{row[f'insertion {corner}'][1]:.1f}"
                          for corner in corners)
-              + f" port latency {row['port latency'][0]:.1f}..{row['port latency'][1]:.1f} ps, "
-              f"layout {row['seconds']} s, equivalence {row['eq seconds']} s"
+              + f" ps, layout {row['seconds']} s, equivalence {row['eq seconds']} s"
               + (f" | {'; '.join(faults)}" if faults else ""))
         failed += bool(faults)
     print(f"{len(args.units) - failed} passed, {failed} failed")

@@ -8,7 +8,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# port paths, which carry the latency of the port clock, and the insertion delay of the clock tree
+# port paths, whose far end is the clock at the reference pin, and the insertion delay of the clock tree
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 foreach corner $::env(CORNERS) {
   foreach side {max min} {
@@ -17,8 +17,42 @@ foreach corner $::env(CORNERS) {
     report_checks -to [all_outputs] -path_delay $side -corner $corner -group_path_count 10 -format json \
       > $reports/6_outputs_${corner}_${side}.json
   }
-  report_clock_latency -clocks clk -corner $corner > $reports/6_clock_latency_${corner}.rpt
+  report_clock_latency -clocks clk -corner $corner -digits 3 > $reports/6_clock_latency_${corner}.rpt
 }
+
+# reference pins of the port delays as this stage read them, whether each is a flip-flop clock pin, and
+# the clock arrival at each per corner
+set constraints [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+set reference_names {}
+foreach {match name} [regexp -all -inline -- {-reference_pin \[get_pins \{([^\}]+)\}\]} [read $constraints]] {
+  lappend reference_names $name
+}
+close $constraints
+
+set flip_flop_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set cell [get_lib_cells -of_objects [get_cells -of_objects $pin]]
+  if {[get_property $cell is_sequential] && ![get_property $cell is_memory]} {
+    lappend flip_flop_pins [get_full_name $pin]
+  }
+}
+
+set report [open $reports/6_reference_pin.rpt w]
+foreach name [lsort -unique $reference_names] {
+  set pin [get_pins -quiet $name]
+  if {$pin eq ""} {
+    puts $report "pin $name"
+    puts $report "flip_flop_clock_pin missing"
+    continue
+  }
+  set full_name [get_full_name $pin]
+  puts $report "pin $full_name"
+  puts $report "flip_flop_clock_pin [expr {$full_name in $flip_flop_pins ? {yes} : {no}}]"
+  foreach corner $::env(CORNERS) {
+    report_arrival -scene $corner -digits 3 $pin > $reports/6_reference_arrival_${corner}.rpt
+  }
+}
+close $report
 
 # signal nets with more than one pin and no wire
 set block [ord::get_db_block]
