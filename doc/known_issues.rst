@@ -294,7 +294,9 @@ Missing features and weaknesses
        acquisition route clean and are proved equivalent but miss hold at BC on an output port by 4.4 to
        13.9 ps (doc/synthesis.rst), and the acquisition unit also misses setup at WC on the input
        ``cfg_hist_shift`` through the history shift, by 15.6 ps in its first layout and 26.9 ps in its
-       second. The latency range of the mf layout did not span its tree, and that of the first eq layout
+       second. The unit has since been changed to register that input and the matched-filter sample at its
+       boundary, and has not been laid out again. The latency range of the mf layout did not span its tree,
+       and that of the first eq layout
        missed it by 5.2 ps at the early end while every slack was met. The replay unit was not laid out on
        this RTL, and the output unit only under the earlier port constraints (doc/synthesis.rst), so ``make
        pnr-check`` fails on both. The carrier unit's rotation table has changed since that commit, so its

@@ -46,7 +46,11 @@ Acquisition
 -----------
 
 The history holds each rail at 6 bits: round-half-up after the programmable shift, saturated to +-31. The
-correlations, the threshold test and the peak search follow doc/interface.rst. The runner-up is the largest S
+unit registers the history shift and the matched-filter sample at its inputs and quantizes in the following
+cycle, so the quantizer uses the shift of the sample's arrival cycle and the gain estimate sees a new shift
+one clock later.
+
+The correlations, the threshold test and the peak search follow doc/interface.rst. The runner-up is the largest S
 more than two candidates from the peak, passing or not. The gain is 2^24 / (2^shift sqrt((S - E) / (56 K)))
 at the peak. The fractional timing is the parabola vertex v through the peak and its neighbours, corrected by
 c1 v + c3 v^3 + c5 v^5 with c1 = 1.4738, c3 = -3.1371 and c5 = 5.1044 for every roll-off. The coarse frequency

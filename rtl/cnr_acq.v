@@ -67,6 +67,8 @@ module cnr_acq #(
     end
   endgenerate
 
+  reg  [         `CNR_SHIFT_W-1:0] hist_shift_reg;
+
   // record up to the search tag
   reg  [                      2:0] valid_pipe_reg;
   reg  [                      2:0] sample_valid_pipe_reg;
@@ -106,6 +108,14 @@ module cnr_acq #(
     end
   end
 
+  // The history shift is registered at the input, because the quantizer rounds, shifts and saturates by
+  // it in one cycle, which is more than the input port budget leaves. The quantizer works in the cycle
+  // after the sample's arrival, so it sees the shift of that arrival cycle as before, and the gain
+  // estimate sees a change one clock later.
+  always @(posedge clk) begin
+    hist_shift_reg <= cfg_hist_shift;
+  end
+
   always @(posedge clk) begin
     sample_valid_pipe_reg <= {sample_valid_pipe_reg[1:0], mf_sample_valid};
     carrier_pipe_reg      <= {carrier_pipe_reg[2*`CNR_CAR_W-1:0], mf_carrier};
@@ -119,7 +129,7 @@ module cnr_acq #(
   ) u_hist (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_hist_shift (cfg_hist_shift),
+      .cfg_hist_shift (hist_shift_reg),
       .pre_wr_en      (pre_wr_en && ({1'b0, pre_wr_carrier} < CARRIERS)),
       .pre_wr_carrier (pre_wr_carrier[CAR_W-1:0]),
       .pre_wr_word    (pre_wr_word),
@@ -222,7 +232,7 @@ module cnr_acq #(
   ) u_est (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg_hist_shift(cfg_hist_shift),
+      .cfg_hist_shift(hist_shift_reg),
       .in_valid      (end_valid),
       .in_carrier    (end_carrier),
       .in_qidx       (end_qidx),

@@ -34,13 +34,14 @@ module cnr_acq_hist #(
   localparam signed [ROUND_W-1:0] HIST_MAX = (1 <<< (HIST_W - 1)) - 1;
   localparam signed [ROUND_W-1:0] HIST_MIN = -HIST_MAX;
 
-  reg                write_reg;
-  reg  [  CAR_W-1:0] carrier_reg;
-  reg  [ PAIR_W-1:0] sample_reg;
-  wire [ WORD_W-1:0] word;
-  wire [ WORD_W-1:0] word_next;
-  wire [ PAIR_W-1:0] sample_next;
-  wire [ROUND_W-1:0] round_bias;
+  reg                  write_reg;
+  reg  [    CAR_W-1:0] carrier_reg;
+  reg  [`CNR_MF_W-1:0] sample_i_reg;
+  reg  [`CNR_MF_W-1:0] sample_q_reg;
+  wire [   WORD_W-1:0] word;
+  wire [   WORD_W-1:0] word_next;
+  wire [   PAIR_W-1:0] sample;
+  wire [  ROUND_W-1:0] round_bias;
 
   // quantizer, round half up then saturate symmetrically
   assign round_bias = {{(ROUND_W - 1) {1'b0}}, 1'b1} << cfg_hist_shift >> 1;
@@ -63,10 +64,6 @@ module cnr_acq_hist #(
     end
   endfunction
 
-  assign sample_next = {
-    quantize(in_q, round_bias, cfg_hist_shift), quantize(in_i, round_bias, cfg_hist_shift)
-  };
-
   always @(posedge clk) begin
     if (!rst_n) begin
       write_reg <= 1'b0;
@@ -75,10 +72,18 @@ module cnr_acq_hist #(
     end
   end
 
+  // The sample is quantized after its register, in the write cycle, so that the input ports reach
+  // no more than a register.
   always @(posedge clk) begin
-    carrier_reg <= in_carrier;
-    sample_reg  <= sample_next;
+    carrier_reg  <= in_carrier;
+    sample_i_reg <= in_i;
+    sample_q_reg <= in_q;
   end
+
+  assign sample = {
+    quantize(sample_q_reg, round_bias, cfg_hist_shift),
+    quantize(sample_i_reg, round_bias, cfg_hist_shift)
+  };
 
   // history word, sample j is the j-th newest valid sample before this one
   cnr_context_ram #(
@@ -95,7 +100,7 @@ module cnr_acq_hist #(
       .wr_data   (word_next)
   );
 
-  assign word_next = {word[WORD_W-PAIR_W-1:0], sample_reg};
+  assign word_next = {word[WORD_W-PAIR_W-1:0], sample};
 
   // candidate samples, every other history entry, oldest first
   genvar n;
