@@ -33,9 +33,9 @@ FIGURES = {
 # full runs that also run the model on their stimulus, which takes about 0.2 s per window
 MODEL_FULL = ("arrival", "detect")
 
-# The bench waits for every output the model expects, so a burst that the model finds and the RTL
-# misses holds it until its watchdog. The watchdog is set this many clocks past the stream, and the
-# run counts as complete when every window has its descriptor.
+# The bench waits for every descriptor and for the soft symbols of every burst that the RTL finds,
+# and ends on its own once they are in. The watchdog is set this many clocks past the stream, and a
+# run that reaches it fails.
 TAIL_CLOCKS = 100_000
 
 
@@ -154,6 +154,7 @@ def main():
         # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
         assertions = sum(args.error_pattern in text and "finish_test" not in text
                          for text in log.splitlines())
+        stopped = [text for text in log.splitlines() if text.startswith(f"FAIL {name}: timeout")]
         windows = results.collect(outdir, vectors, plan.meta)
         model_soft = results.read_truth_symbols(vectors / "expected_soft.txt")
         passed, lines = evaluate(windows, model_soft, args.full)
@@ -165,7 +166,9 @@ def main():
         print(text)
     if assertions:
         print(f"{assertions} assertion failures in the run")
-    verdict = "PASS" if passed and not assertions else "FAIL"
+    if stopped:
+        print(f"the bench stopped at its watchdog: {stopped[0].split(': ', 1)[1]}")
+    verdict = "PASS" if passed and not assertions and not stopped else "FAIL"
     print(f"{verdict} targets-{args.figure} ({time.time() - started:.0f} s)")
     return 0 if verdict == "PASS" else 1
 

@@ -493,6 +493,15 @@ module cnr_tb_scoreboard #(
            open[carrier] ? $sformatf("burst open at symbol %0d", position[carrier])
            : "no abort beat");
     end
+
+    // a window that ends without a found burst sends no soft symbols after its descriptor, so
+    // the burst expected for it is failed now rather than waited for
+    if (outcome != int'(`CNR_OUT_FOUND) && burst_expect[carrier].size() != 0
+        && burst_expect[carrier][0].index == want.index) begin
+      fail("soft burst missing", name, $sformatf("%0d symbols", burst_expect[carrier][0].length),
+           $sformatf("none before the descriptor, outcome %0d", outcome));
+      void'(burst_expect[carrier].pop_front());
+    end
   endtask
 
   function automatic void note_shift(int index, longint frames);
