@@ -378,7 +378,7 @@ replay depth and the equalizer length. ``export`` writes these files.
    * - truth_symbols.txt
      - per burst with a truth, a line ``burst CARRIER TAG COUNT``, then the transmitted data symbols
    * - truth.json
-     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips and gap
+     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips and gap
 
 The soft values are unrounded and unsaturated. The testbench applies
 sat8(round()) to them before it compares. Outcome and reason codes are the

@@ -53,6 +53,8 @@ def truth_results(plan, stream, truths, preambles):
                                      truth_arrival=truth.arrival_frame, truth_symbols=symbols,
                                      soft=symbols)
         item.detail["model"] = False
+        if command.burst is not None:
+            item.detail["truth_echo_db"] = truths[command.burst].spec.echo_db
         items.append(item)
     return items
 

@@ -80,6 +80,7 @@ module cnr_tb_scoreboard #(
     int     abort;
     int     gap;
     int     slips;
+    int     echo;
   } desc_expect_t;
 
   typedef struct {
@@ -155,6 +156,26 @@ module cnr_tb_scoreboard #(
     return a > b ? a - b : b - a;
   endfunction
 
+  // The truth check compares with the generator, not the model. Where the RTL lies within the
+  // model tolerance, the model's estimate is off the truth by about as much (noise, or an echo),
+  // so the mismatch names that instead of the decisions and is not counted against the model.
+  function automatic void fail_truth(desc_expect_t want, string name, longint arrival);
+    string expected;
+    string seen;
+    string echo;
+    expected = $sformatf("%0d +- %0d (1/256 symbol)", want.arrival_truth, truth_tolerance);
+    seen = $sformatf("%0d", arrival);
+    if (distance(arrival, want.arrival) > longint'(arrival_tolerance)) begin
+      fail_noted("arrival against the truth", want.index, -1, name, expected, seen);
+      return;
+    end
+    echo = "";
+    if (want.echo != 0) echo = ", in an echo burst, which the arrival target excludes";
+    fail("arrival against the truth", name, expected, $sformatf(
+         "%s | the model is %0d from the truth and the RTL within %0d of the model%s", seen,
+         want.arrival - want.arrival_truth, arrival_tolerance, echo));
+  endfunction
+
   function automatic string burst_name(int index, int carrier);
     return $sformatf("command %0d carrier %0d", index, carrier);
   endfunction
@@ -201,7 +222,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -218,9 +239,10 @@ module cnr_tb_scoreboard #(
           d.erasures_max,
           d.abort,
           d.gap,
-          d.slips
+          d.slips,
+          d.echo
       );
-      if (fields != 17 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 18 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -439,9 +461,7 @@ module cnr_tb_scoreboard #(
                    "%0d +- %0d (1/256 symbol)", want.arrival, arrival_tolerance), $sformatf(
                    "%0d", arrival));
       if (want.truth_valid && distance(arrival, want.arrival_truth) > longint'(truth_tolerance))
-        fail_noted("arrival against the truth", want.index, -1, name, $sformatf(
-                   "%0d +- %0d (1/256 symbol)", want.arrival_truth, truth_tolerance), $sformatf(
-                   "%0d", arrival));
+        fail_truth(want, name, arrival);
       if (want.slips >= 0 && int'(desc_tdata[`CNR_DESC_SLIPS]) != want.slips)
         fail_noted("slip count", want.index, -1, name, $sformatf("%0d", want.slips), $sformatf(
                    "%0d", desc_tdata[`CNR_DESC_SLIPS]));

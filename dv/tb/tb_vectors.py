@@ -86,20 +86,21 @@ def convert_registers(vectors, target, num_carriers, extra_regs):
     target.write_text("".join(f"{address:04x} {value:08x}\n" for address, value in lines))
 
 
-def model_slips(source):
-    """Slip count of every window the model found, in command order (None where not found)."""
+def window_records(source):
+    """The export's record of every window, in command order."""
     if not source.exists():
         raise VectorError(f"model export lacks {source.name}")
-    return [item.get("slips") for item in json.loads(source.read_text())]
+    return json.loads(source.read_text())
 
 
-def convert_desc(source, target, expects=(), slips=None):
+def convert_desc(source, target, expects=(), records=None):
     """One line per window, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort gap slips
+    truncated overflow erasures_min erasures_max abort gap slips echo
     (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
     outcome, reason and count, and set the status checks of the window with that tag. The slip
-    count of a window the model finds is the model's, and an expected count must agree with it."""
+    count of a window the model finds is the model's, and an expected count must agree with it.
+    echo is 1 for a burst sent with an echo."""
     by_tag = {}
     for tag, field, values in expects:
         if field not in EXPECT_FIELDS:
@@ -134,7 +135,9 @@ def convert_desc(source, target, expects=(), slips=None):
             erasures = erasures * 2
         abort = int(want.get("abort", [UNCHECKED])[0])
         gap = int(want.get("gap", [UNCHECKED])[0])
-        model = slips[index] if slips is not None and index < len(slips) else None
+        record = records[index] if records is not None and index < len(records) else {}
+        model = record.get("slips")
+        echo = int(record.get("truth_echo_db") is not None)
         # the descriptor's 4-bit slip field saturates
         slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
             else min(int(model), SLIPS_MAX)
@@ -144,7 +147,7 @@ def convert_desc(source, target, expects=(), slips=None):
 
         lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                      f"{frequency} {int(truth_valid)} {truncated} {overflow} "
-                     f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count}")
+                     f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo}")
         # the model's soft symbols stay expected where the window is still found, where the
         # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that is
         # not found
@@ -255,7 +258,7 @@ def prepare(test, vectors, outdir):
     convert_commands(vectors / "commands.hex", files["commands"])
     convert_registers(vectors, files["regs"], test["params"]["NUM_CARRIERS"], test["regs"])
     kept = convert_desc(vectors / "expected_desc.txt", files["exp_desc"], test.get("expects", ()),
-                        model_slips(vectors / "truth.json"))
+                        window_records(vectors / "truth.json"))
     convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
                  files["exp_desc"].read_text().splitlines(), kept)
     convert_states(vectors / "expected_states.txt", files["states"], len(kept))

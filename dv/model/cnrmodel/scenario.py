@@ -395,6 +395,7 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
         expected.detail["truth_phase"] = truth.spec.phase
         expected.detail["truth_amplitude"] = truth.amplitude
         expected.detail["truth_ppm"] = truth.spec.ppm
+        expected.detail["truth_echo_db"] = truth.spec.echo_db
         expected.truth_symbols = truth.layout.symbols[truth.layout.kinds == generator.KIND_DATA]
     expected.detail["peak_s"] = float(result.search.peak_s[0])
     expected.detail["runner_s"] = float(result.search.runner_s[0])
