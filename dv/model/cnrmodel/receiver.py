@@ -138,21 +138,23 @@ class Batch:
 def make_batch(template, count, rng, noise_rms=None, freq_range=0.0, ppm_range=0.0,
                echo_db=None, random_phase=True, window=16, carrier=5, esn0_db=None,
                with_burst=True, fixed_freq=None, phase_jump=None):
-    """count streams, one burst each, with offsets drawn uniformly."""
+    """count streams, one burst each, with offsets drawn uniformly. carrier, one for every
+    burst or one per burst, selects the preamble."""
     if noise_rms is None:
         noise_rms = default_noise(template.esn0_db if esn0_db is None else esn0_db)
-    preamble_bits = generator.preamble_table(carrier)
+    carriers = np.broadcast_to(np.asarray(carrier, dtype=np.int64), (count,))
+    tables = {c: generator.preamble_table(c) for c in set(carriers.tolist())}
     specs, truths, streams = [], [], []
     window_samples = params.SPS * window
     lead = 64 + window_samples
     duration = generator.burst_duration(replace(template, ppm=ppm_range))
     length = int(lead + duration + window_samples + 96)
     firsts = []
-    for _ in range(count):
+    for row in range(count):
         arrival = lead + rng.uniform(0.0, 1.0) + rng.integers(-window // 2, window // 2)
         spec = replace(
             template,
-            carrier=carrier,
+            carrier=int(carriers[row]),
             esn0_db=template.esn0_db if esn0_db is None else esn0_db,
             freq=rng.uniform(-freq_range, freq_range) if fixed_freq is None else fixed_freq,
             ppm=rng.uniform(-ppm_range, ppm_range),
@@ -163,7 +165,7 @@ def make_batch(template, count, rng, noise_rms=None, freq_range=0.0, ppm_range=0
             seed=int(rng.integers(1 << 31)),
             phase_jump=phase_jump,
         )
-        wave, truth = generator.burst_signal(spec, preamble_bits, noise_rms, length,
+        wave, truth = generator.burst_signal(spec, tables[spec.carrier], noise_rms, length,
                                              np.random.default_rng(spec.seed))
         if not with_burst:
             wave[:] = 0.0

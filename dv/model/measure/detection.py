@@ -1,7 +1,7 @@
 import argparse
 import sys
 
-from common import demod, np, run_batches, verdict
+from common import carrier_label, demod, draw_carriers, np, run_batches, verdict
 
 from cnrmodel import params
 from cnrmodel.generator import BurstSpec
@@ -21,6 +21,9 @@ def main():
     parser.add_argument("--ppm", type=float, default=100.0)
     parser.add_argument("--window", type=int, default=16)
     parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--carrier", type=int, choices=range(params.NUM_CARRIERS), metavar="CARRIER",
+                        help="send this carrier's preamble only (default: the carrier of each burst "
+                        "drawn over all carriers)")
     parser.add_argument("--halfway", action="store_true",
                         help="also test the points halfway between the two sample phases")
     args = parser.parse_args()
@@ -28,8 +31,8 @@ def main():
         args.bursts = 2000 if args.full else 300
 
     print(f"{args.modulation.upper()}, Es/N0 {args.esn0} dB, {args.bursts} bursts per length, "
-          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, window {args.window} symbols"
-          + (", halfway candidates" if args.halfway else ""))
+          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, window {args.window} symbols, "
+          f"{carrier_label(args.carrier)}" + (", halfway candidates" if args.halfway else ""))
     print("   L   passed   located   found    missed by reason")
     ok = True
     for preamble in args.preambles:
@@ -38,8 +41,10 @@ def main():
         passed = found = located = total = 0
         reasons = np.zeros(16, dtype=np.int64)
         settings = demod.Settings(alpha=args.rolloff, halfway_candidates=args.halfway)
-        for batch, result in run_batches(template, args.bursts, args.seed + preamble,
-                                         settings=settings, freq_range=args.freq,
+        seed = args.seed + preamble
+        carriers = draw_carriers(args.bursts, seed, args.carrier)
+        for batch, result in run_batches(template, args.bursts, seed, settings=settings,
+                                         carriers=carriers, freq_range=args.freq,
                                          ppm_range=args.ppm, window=args.window):
             truth = np.array([t.arrival for t in batch.truths]) + params.MF_DELAY
             coarse = result.search.peak + result.search.frac

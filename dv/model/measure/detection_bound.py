@@ -1,7 +1,7 @@
 import argparse
 import sys
 
-from common import np, receiver
+from common import carrier_label, draw_carriers, np, receiver
 from scipy.stats import norm
 
 from cnrmodel import acquisition, frontend, generator, params
@@ -30,15 +30,17 @@ def wilson(successes, total, confidence=0.95):
 
 
 def detect(bursts, preamble, esn0, rolloff, seed, phase, offsets, signal_in_e, fixed,
-           halfway=False, reach=1, carrier=5):
+           halfway=False, reach=1, carrier=None):
     """Bursts with a passing candidate within reach samples of the truth.
 
-    Every case draws the same noise and data from seed, so the steps between cases
-    compare the same bursts. With halfway, candidates halfway between the two
-    sample phases are added (linear interpolation of the history).
+    Every case draws the same noise, data and carriers from seed, so the steps between
+    cases compare the same bursts. Each burst sends the preamble of its carrier, or of
+    the given carrier only. With halfway, candidates halfway between the two sample
+    phases are added (linear interpolation of the history).
     """
     rng = np.random.default_rng(seed)
-    bits = generator.preamble_table(carrier)[:preamble]
+    carriers = draw_carriers(bursts, seed, carrier)
+    tables = {c: generator.preamble_table(c)[:preamble] for c in set(carriers.tolist())}
     segments = preamble // params.SEGMENT
     eta = acquisition.eta_register(segments)
     noise_rms = receiver.default_noise(esn0)
@@ -51,6 +53,7 @@ def detect(bursts, preamble, esn0, rolloff, seed, phase, offsets, signal_in_e, f
         signal = np.zeros((count, length), dtype=complex)
         noise = np.zeros((count, length), dtype=complex)
         truth = np.zeros(count)
+        bits = np.array([tables[c] for c in carriers[done:done + count]])
         for row in range(count):
             fraction = rng.uniform(0.0, 1.0)
             freq = rng.uniform(-0.02, 0.02)
@@ -61,8 +64,9 @@ def detect(bursts, preamble, esn0, rolloff, seed, phase, offsets, signal_in_e, f
             spec = BurstSpec(modulation="qpsk", preamble=preamble, payload=16, esn0_db=esn0,
                              rolloff=rolloff, arrival=lead + (fraction if phase else 0.0),
                              freq=freq if offsets else 0.0, ppm=ppm if offsets else 0.0,
-                             phase=carrier_phase, seed=burst_seed)
-            wave, _ = generator.burst_signal(spec, bits, noise_rms, length,
+                             phase=carrier_phase, seed=burst_seed,
+                             carrier=int(carriers[done + row]))
+            wave, _ = generator.burst_signal(spec, bits[row], noise_rms, length,
                                              np.random.default_rng(burst_seed))
             signal[row] = wave
             truth[row] = spec.arrival + params.MF_DELAY
@@ -100,16 +104,17 @@ def _halfway(y):
 
 
 def statistic(y, y_energy, bits, first, span, stride):
-    """S and E for candidates first .. first + span - 1, symbols stride samples apart."""
+    """S and E for candidates first .. first + span - 1, symbols stride samples apart. bits
+    holds one preamble, or one per row of y."""
     symbols = 1.0 - 2.0 * np.asarray(bits, dtype=float)
-    segments = len(bits) // params.SEGMENT
+    segments = symbols.shape[-1] // params.SEGMENT
     s = np.zeros(y.shape[:-1] + (span,))
     e = np.zeros(y.shape[:-1] + (span,))
     for k in range(segments):
         corr = np.zeros(y.shape[:-1] + (span,), dtype=complex)
         for i in range(params.SEGMENT):
             start = first + stride * (params.SEGMENT * k + i)
-            corr += symbols[params.SEGMENT * k + i] * y[..., start:start + span]
+            corr += symbols[..., params.SEGMENT * k + i, None] * y[..., start:start + span]
             e += np.abs(y_energy[..., start:start + span]) ** 2
         s += np.abs(corr) ** 2
     return s, e
@@ -123,14 +128,16 @@ def main():
     parser.add_argument("--esn0", type=float, default=3.0)
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--seed", type=int, default=73)
-    parser.add_argument("--carrier", type=int, default=5, help="carrier whose preamble is sent")
+    parser.add_argument("--carrier", type=int, choices=range(params.NUM_CARRIERS), metavar="CARRIER",
+                        help="send this carrier's preamble only (default: the carrier of each burst "
+                        "drawn over all carriers)")
     parser.add_argument("--halfway", action="store_true",
                         help="add candidates halfway between the two sample phases")
     args = parser.parse_args()
 
     eta = acquisition.eta_register(args.preamble // params.SEGMENT)
     print(f"L = {args.preamble}, Es/N0 {args.esn0} dB, roll-off {args.rolloff}, eta {eta:.5f}, "
-          f"{args.bursts} bursts per case, same bursts in every case, preamble of carrier {args.carrier}"
+          f"{args.bursts} bursts per case, same bursts in every case, {carrier_label(args.carrier)}"
           + (", halfway candidates" if args.halfway else ""))
     print(f"{'case':40s} {'found':>8s} {'95 % interval':>17s} {'step':>8s}")
     base = None

@@ -1,7 +1,7 @@
 import argparse
 import sys
 
-from common import demod, np, run_batches
+from common import carrier_label, demod, draw_carriers, np, run_batches
 
 from cnrmodel import acquisition, params
 from cnrmodel.generator import BurstSpec
@@ -21,6 +21,9 @@ def main():
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--margin", type=float, default=0.5, help="dB below Es/N0 for the SER rule")
     parser.add_argument("--seed", type=int, default=57)
+    parser.add_argument("--carrier", type=int, choices=range(params.NUM_CARRIERS), metavar="CARRIER",
+                        help="send this carrier's preamble only (default: the carrier of each burst "
+                        "drawn over all carriers)")
     parser.add_argument("--halfway", action="store_true",
                         help="also test the points halfway between the two sample phases")
     args = parser.parse_args()
@@ -32,8 +35,9 @@ def main():
                          esn0_db=args.esn0, rolloff=args.rolloff)
     rows = []
     settings = demod.Settings(alpha=args.rolloff, halfway_candidates=args.halfway)
+    carriers = draw_carriers(args.bursts, args.seed, args.carrier)
     for batch, result in run_batches(template, args.bursts, args.seed, settings=settings,
-                                     freq_range=0.02, ppm_range=100.0):
+                                     carriers=carriers, freq_range=0.02, ppm_range=100.0):
         search = result.search
         energy = search.threshold / (params.SEGMENT * eta)
         per_sample = energy / args.preamble
@@ -46,8 +50,8 @@ def main():
             rows.append((int(result.reason[row]), float(snr[row]), errors / args.payload))
 
     print(f"QPSK, L = {args.preamble}, Es/N0 {args.esn0} dB, {args.bursts} bursts, {args.payload} data "
-          f"symbols, frequency uniform over +-2 %, +-100 ppm, roll-off {args.rolloff}"
-          + (", halfway candidates" if args.halfway else ""))
+          f"symbols, frequency uniform over +-2 %, +-100 ppm, roll-off {args.rolloff}, "
+          f"{carrier_label(args.carrier)}" + (", halfway candidates" if args.halfway else ""))
     print(f"a burst decodes when its payload SER is at most {limit:.3f} (theory at Es/N0 "
           f"{args.esn0 - args.margin:.1f} dB). The payload runs through the same loops whatever "
           f"the handoff checks decide")
