@@ -16,12 +16,12 @@ Missed targets
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make targets-detect``)
      - The RTL finds 91.1 % of 1,000 bursts (Wilson interval 89.2 to 92.7 %) against 99 %, with the
-       end-of-preamble rule of doc/units.rst. The reference model finds 92.0 % of the same bursts and 89.3 % of
+       end-of-preamble rule of doc/units.rst. The reference model finds 92.0 % of the same bursts and 93.3 % of
        its own (``make test-model-detect-32``). 64- and 128-symbol preambles reach 99.7 % in the RTL. Before
        that rule the RTL found 72.2 % and 70.5 % in two runs. The misses are broken down below. The detector
        alone loses 4.7 % of the bursts. The bound below shows that the specified statistic with the reset
-       eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated conditions, and 99.03 % (interval
-       98.88 to 99.16 %) only with every candidate at the pulse peak, which leaves nothing for the checks
+       eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated conditions, and 99.19 % (interval
+       99.06 to 99.31 %) only with every candidate at the pulse peak, which leaves nothing for the checks
        after the detector. This target therefore stays missed with the false-alarm point unchanged.
    * - Capture limit at 3 dB (``make targets-capture``)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
@@ -81,7 +81,8 @@ Detection bound at L = 32
 -------------------------
 
 ``make model-detect-bound`` evaluates the specified test S >= eta_4 8 E with the reset eta_4 (0.53871) on
-20,000 QPSK bursts per case at Es/N0 3 dB and roll-off 0.25, with the same bursts and noise in every case. A
+20,000 QPSK bursts per case at Es/N0 3 dB and roll-off 0.25, with the same bursts and noise in every case.
+Each burst sends the preamble of its carrier, and the carriers share the bursts evenly. A
 burst counts as detected when a candidate within one sample of its true position passes, so the window search
 and the estimators play no part. The conditions are switched on separately: the sampling phase (arrival
 uniform over a sample, against the pulse peak on a sample), the frequency offset (uniform over +-2 % of the
@@ -96,36 +97,39 @@ Case                                    Sample candidates        With halfway ca
 ideal                                   100 % (99.98 to 100)     100 % (99.98 to 100)
 sampling phase                          100 % (99.98 to 100)     100 % (99.98 to 100)
 frequency                               100 % (99.98 to 100)     100 % (99.98 to 100)
-signal energy in E                      99.76 % (99.68 to 99.82) 99.77 % (99.69 to 99.83)
+signal energy in E                      99.76 % (99.68 to 99.82) 99.76 % (99.68 to 99.82)
 sampling phase and frequency            100 % (99.98 to 100)     100 % (99.98 to 100)
-energy in E and sampling phase          95.98 % (95.70 to 96.24) 99.30 % (99.17 to 99.40)
-energy in E and frequency               99.03 % (98.88 to 99.16) 99.03 % (98.89 to 99.16)
-all three, floating point               92.80 % (92.43 to 93.15) 98.01 % (97.81 to 98.19)
-all three, 6-bit history                93.27 % (92.92 to 93.61) 98.11 % (97.92 to 98.29)
+energy in E and sampling phase          97.44 % (97.21 to 97.65) 99.37 % (99.25 to 99.47)
+energy in E and frequency               99.19 % (99.06 to 99.31) 99.19 % (99.06 to 99.31)
+all three, floating point               94.83 % (94.51 to 95.12) 98.37 % (98.18 to 98.53)
+all three, 6-bit history                95.06 % (94.76 to 95.36) 98.43 % (98.25 to 98.60)
 ======================================= ======================== ========================
 
 No condition alone costs more than 0.24 %, and the sampling phase and the frequency offset cost nothing while
 E holds the noise only. The loss arises through E. At the peak S / (8 E) tends to (A^2 + N0 / 8) / (A^2 + N0),
 which is 0.71 at 3 dB against eta_4 = 0.539, and the part of the signal that S loses to an off-peak sample or
-to the phase turn inside a segment stays in E. With the signal in E, the sampling phase costs 3.8 points, the
-frequency offset 0.7 and the two together 7.0, so the sampling phase is the largest part. Sampled at the pulse
-peak, the statistic still reaches only 99.03 % (98.88 to 99.16 %) over +-2 %. No placement of the candidates
+to the phase turn inside a segment stays in E. With the signal in E, the sampling phase costs 2.6 points, the
+frequency offset 0.8 and the two together 5.2, so the sampling phase is the largest part. Sampled at the pulse
+peak, the statistic still reaches only 99.19 % (99.06 to 99.31 %) over +-2 %. No placement of the candidates
 can therefore take the detector alone above about 99 % at the reset eta_4, and the misses after the detector
-come on top. These bursts all use the preamble of carrier 5, which is the second lowest of the 32 carriers
-in the last two cases. With ``--carrier 0`` to ``31`` (2,000 bursts each) the specified statistic passes
-91.3 to 96.5 % per carrier, 94.6 % over all 64,000 bursts in floating point and 95.0 % with the 6-bit
-history. Off the pulse peak a symbol's neighbours leak into S with the sign of the preamble's lag-1
-autocorrelation, and the preambles are chosen for negative lag-1 autocorrelation (arrival gain), so the
-three preambles with the most negative sum within the segments (-14) pass 92.4 % on average and the two
-with the least negative (-4) pass 95.8 %. The RTL's detector passes 95.3 % of the 1,000 bursts of ``make
-targets-detect``, which use the preambles of all 32 carriers, and the model 95.0 % of the same bursts.
+come on top.
+
+The pass rate depends on the preamble. With ``detection_bound.py --bursts 2000 --carrier`` 0 to 31, which
+sends one carrier's preamble, the specified statistic passes 91.3 to 96.5 % per carrier, 94.6 % over all
+64,000 bursts in floating point and 95.0 % with the 6-bit history. Carrier 5, the second lowest, passes
+92.80 % and 93.28 % in the last two cases with ``--carrier 5`` at 20,000 bursts. Off the pulse peak a
+symbol's neighbours leak into S with the sign of the preamble's lag-1 autocorrelation, and the preambles are
+chosen for negative lag-1 autocorrelation (arrival gain), so the three preambles with the most negative sum
+within the segments (-14) pass 92.4 % on average and the two with the least negative (-4) pass 95.8 %. The
+RTL's detector passes 95.3 % of the 1,000 bursts of ``make targets-detect``, which use the preambles of all
+32 carriers, and the model 95.0 % of the same bursts.
 
 Misses after the detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make model-handoff-split`` runs 2,000 bursts of the detection figure (QPSK, L = 32, 3 dB, 16 data symbols)
-through the model and sorts the located bursts by outcome, by the Es/N0 that acquisition measures at the
-peak (A^2 against E / L - A^2) and by whether the payload decodes. A burst decodes when its payload SER is at
+``make model-handoff-split`` runs 2,000 bursts of the detection figure (QPSK, L = 32, 3 dB, 16 data symbols,
+preambles of all 32 carriers) through the model and sorts the located bursts by outcome, by the Es/N0 that
+acquisition measures at the peak (A^2 against E / L - A^2) and by whether the payload decodes. A burst decodes when its payload SER is at
 most 0.174, the QPSK SER of theory at 2.5 dB that the capture figure uses, which with 16 data symbols means at
 most 2 errors. The payload runs through the same loops whatever the handoff checks decide, so a missed burst
 has the SER it would have had if it had been let through. Each cell gives decoding bursts over bursts.
@@ -133,21 +137,21 @@ has the SER it would have had if it had been let through. Each cell gives decodi
 ========== ====== ====== ===== ======= ======= ======= ======= ======= =======
 Outcome    Bursts Decode SER   < 1 dB  1-2 dB  2-3 dB  3-4 dB  4-5 dB  >= 5 dB
 ========== ====== ====== ===== ======= ======= ======= ======= ======= =======
-found      1786   641    0.214 149/450 169/493 175/465 108/274 34/91   6/13
-training   34     4      0.421 3/17    1/7     0/6     0/3     0/1     0/0
-carrier    28     4      0.279 2/9     1/9     1/6     0/4     0/0     0/0
-frequency  6      0      0.438 0/3     0/2     0/1     0/0     0/0     0/0
-ambiguity  2      1      0.250 0/0     0/0     0/0     1/2     0/0     0/0
+found      1813   640    0.215 150/423 177/498 170/498 101/277 34/96   8/21
+training   33     3      0.498 0/10    2/11    0/6     1/4     0/2     0/0
+carrier    37     9      0.277 4/17    2/10    1/5     2/4     0/1     0/0
+frequency  5      2      0.275 1/3     0/0     0/1     1/1     0/0     0/0
+ambiguity  2      0      0.469 0/1     0/0     0/1     0/0     0/0     0/0
 ========== ====== ====== ===== ======= ======= ======= ======= ======= =======
 
-The bursts missed in training or carrier lock decode at SER 0.421 and 0.279, against 0.214 for the found
-bursts, and 8 of 62 meet the rule against 36 % of the found bursts. Their measured Es/N0 lies lower (26 of
-62 below 1 dB against 25 % of the found bursts), but the found bursts spread over the same range, from below
+The bursts missed in training or carrier lock decode at SER 0.498 and 0.277, against 0.215 for the found
+bursts, and 12 of 70 meet the rule against 35 % of the found bursts. Their measured Es/N0 lies lower (27 of
+70 below 1 dB against 23 % of the found bursts), but the found bursts spread over the same range, from below
 1 dB to above 5 dB, because at L = 32 the estimate has a spread of several dB. A lock criterion scaled by that
-estimate cannot tell the two groups apart, and it could recover at most the 8 decoding bursts (0.4 % of the
+estimate cannot tell the two groups apart, and it could recover at most the 12 decoding bursts (0.6 % of the
 bursts), so it was not pursued. The detection figure itself does not ask the payload to decode, so by that
-figure such a criterion could add at most the 62 bursts missed in training or carrier lock (3.1 %), which
-still leaves 32-symbol preambles below 93 % in the model.
+figure such a criterion could add at most the 70 bursts missed in training or carrier lock (3.5 %), which
+still leaves 32-symbol preambles at 94.2 % in the model (1,883 of these 2,000 bursts).
 
 Candidates halfway between the sample phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -161,12 +165,12 @@ the detection, false-alarm and handoff scripts.
 ========================================= ======================== ========================
 Model figure                              Sample candidates        With halfway candidates
 ========================================= ======================== ========================
-found at L = 32 / 64 / 128, 300 bursts    89.3 / 100 / 100 %       94.0 / 100 / 100 %
-passing at L = 32, 2,000 bursts           93.15 %                  98.00 %
-found at L = 32, 2,000 bursts             89.50 % (88.1 to 90.8)   93.75 % (92.6 to 94.7)
-no peak / training / carrier, L = 32      137 / 27 / 36            40 / 31 / 43
-frequency / ambiguity, L = 32             4 / 6                    5 / 6
-found bursts that decode, L = 32          641 of 1,786             669 of 1,873
+found at L = 32 / 64 / 128, 300 bursts    93.3 / 100 / 100 %       95.3 / 100 / 100 %
+passing at L = 32, 2,000 bursts           95.00 %                  98.30 %
+found at L = 32, 2,000 bursts             91.75 % (90.5 to 92.9)   94.85 % (93.8 to 95.7)
+no peak / training / carrier, L = 32      100 / 30 / 26            34 / 33 / 26
+timing / frequency / ambiguity, L = 32    1 / 5 / 3                1 / 6 / 3
+found bursts that decode, L = 32          640 of 1,813             660 of 1,873
 law's 1e-3 point, 10^6 positions          940 to 1,058 per 1,000   1,133 to 1,196 per 1,000
 1e-4 / 1e-5 / 1e-6 / eta_4, 10^7, L = 32  933 / 85 / 5 / 0         1,127 / 102 / 6 / 0
 1e-4 / 1e-5 / 1e-6 / eta_8, 10^7, L = 64  1,036 / 93 / 10 / 5      1,242 / 116 / 13 / 5
@@ -174,12 +178,13 @@ law's 1e-3 point, 10^6 positions          940 to 1,058 per 1,000   1,133 to 1,19
 
 The first row is ``make test-model-detect-32``, ``-64`` and ``-128`` and the next four are ``detection.py
 --bursts 2000 --preambles 32``, each with and without ``--halfway``. The decoding row is ``make
-model-handoff-split`` with the rule above. The false-alarm rows are ``make test-model-false-alarm`` (both
-noise levels, every length) and ``false_alarm.py --tail --positions 10000000 --preambles 32 64 --noise 64``,
+model-handoff-split`` with the rule above, and ``handoff_split.py --halfway``. These rows send the preambles
+of all 32 carriers. The false-alarm rows are ``make test-model-false-alarm`` (both noise levels, every
+length) and ``false_alarm.py --tail --positions 10000000 --preambles 32 64 --noise 64``,
 which gives the exceedances at the Beta law's 1e-4, 1e-5 and 1e-6 points and at the reset eta_K.
 
 The halfway points recover most of the sampling-phase loss, and the bursts they add decode nearly as often as
-the others (28 of 87 against 36 %), but 32-symbol preambles stay at 93.75 % in the model, well short of 99 %. They also make false alarms
+the others (20 of 60 against 35 %), but 32-symbol preambles stay at 94.85 % in the model, well short of 99 %. They also make false alarms
 more likely than the sample candidates alone, by 20 to 25 % at the Beta(K, 7K) law's 1e-4 and 1e-5 points
 (1,127 against 933 and 102 against 85 at L = 32, 1,242 against 1,036 and 116 against 93 at L = 64). Against
 the law itself, from which the ETA table is computed, the halfway form gave 1,133 to 1,196 exceedances per
@@ -332,15 +337,13 @@ Missing features and weaknesses
        from it. With 24 LSB of noise that holds up to about 17 dB. Three of four 32-symbol QPSK bursts at
        26 dB on 24 LSB of noise got a gain about twice too high, and the RTL missed them with the timing
        reason while the model found them.
-   * - Preamble of the model's detection figures
-     - ``detection.py``, ``handoff_split.py`` and ``detection_bound.py`` send the preamble of carrier 5,
-       which passes the specified statistic less often at L = 32 than 30 of the other 31 carriers' preambles.
-       Their 32-symbol figures therefore lie about 2 points below the average over the carriers (detection
-       bound above), and below the model on the bursts of ``make targets-detect``.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the
-       2,000 bursts of ``detection.py --bursts 2000 --preambles 32 --halfway`` against 93.75 % at the reset
-       eta_4 and 89.50 % on the sample grid, and the detection bound's last floating-point case passes
-       97.72 % against 98.01 % (20,000 bursts). Both runs replaced the model's ETA table in the script's
-       process. The false-alarm rate of halfway candidates at that table was not measured.
+       2,000 bursts of ``detection.py --bursts 2000 --preambles 32 --halfway --carrier 5`` against 93.75 % at
+       the reset eta_4 and 89.50 % on the sample grid, and the detection bound's last floating-point case
+       passes 97.72 % against 98.01 % (20,000 bursts, ``--carrier 5``). These runs sent the preamble of
+       carrier 5 only, the scripts' earlier default, and the two with the larger table replaced the model's
+       ETA table in the script's process. They were not repeated over all carriers. On the current model the
+       same 2,000 bursts at the reset eta_4 give 93.90 % with halfway candidates and 89.60 % on the sample
+       grid. The false-alarm rate of halfway candidates at that table was not measured.

@@ -465,8 +465,8 @@ of that target.
      - QPSK 10 dB, L = 64, 2,000 bursts, +-2 %, +-100 ppm, payload 32
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0002 to +0.0011
    * - found >= 99 %
-     - QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length
-     - L = 128: 100 %. L = 64: 100 %. L = 32: 89.3 % (missed)
+     - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
+     - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
    * - false detections <= 2 per 10^6 positions
      - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
@@ -600,9 +600,9 @@ rule.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 89.3 % of bursts at 3 dB with +-2 % of
-  frequency offset. Of the 32 misses in 300 bursts, 19 have no peak, 9 fail
-  the training, 3 the carrier lock and 1 the capture check.
+- A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
+  frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
+  bursts, 11 have no peak, 5 fail the training and 4 the carrier lock.
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.
