@@ -27,6 +27,7 @@ module cnr_derotator #(
   localparam integer SAMPLE_W = `CNR_SAMPLE_W;
   localparam integer CTX_W = 2 * PHASE_W + GAIN_W;
   localparam integer INDEX_W = 12;
+  localparam integer ROUND_BIT = PHASE_W - INDEX_W - 1;
   localparam integer TABLE_W = 15;
   localparam integer SCALED_W = GAIN_W + TABLE_W;
   localparam integer WEIGHT_W = 16;
@@ -66,6 +67,7 @@ module cnr_derotator #(
   wire       [  PHASE_W-1:0] freq_use;
   wire       [   GAIN_W-1:0] gain_use;
   wire       [  PHASE_W-1:0] phase_next;
+  wire       [  INDEX_W-1:0] index_next;
 
   // stages 2 to 5, scaled rotation
   reg        [  INDEX_W-1:0] e2_index_reg;
@@ -146,8 +148,11 @@ module cnr_derotator #(
   assign ctx_wr_en = e1_valid_reg && (e1_sample_valid_reg || e1_launch_reg);
   assign ctx_wr_data = {gain_use, freq_use, phase_next};
 
+  // the table holds the step edges, so the phase is rounded to the nearest step
+  assign index_next = phase_use[PHASE_W-1:PHASE_W-INDEX_W] + {{(INDEX_W - 1) {1'b0}}, phase_use[ROUND_BIT]};
+
   always @(posedge clk) begin
-    e2_index_reg <= phase_use[PHASE_W-1:PHASE_W-INDEX_W];
+    e2_index_reg <= index_next;
     e2_gain_reg  <= gain_use;
     e3_gain_reg  <= e2_gain_reg;
   end

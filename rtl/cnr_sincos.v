@@ -20,7 +20,7 @@ module cnr_sincos (
   assign quadrant = phase[11:10];
   assign index = phase[9:0];
   assign rising = cnr_sine_quarter(index);
-  assign falling = cnr_sine_quarter(~index);
+  assign falling = cnr_cosine_quarter(index);
 
   always @(posedge clk) begin
     sin_mag <= quadrant[0] ? falling : rising;
