@@ -28,19 +28,26 @@ module cnr_derotator #(
   localparam integer CTX_W = 2 * PHASE_W + GAIN_W;
   localparam integer INDEX_W = 12;
   localparam integer ROUND_BIT = PHASE_W - INDEX_W - 1;
+  localparam integer RESIDUAL_W = PHASE_W - INDEX_W;
   localparam integer TABLE_W = 15;
   localparam integer SCALED_W = GAIN_W + TABLE_W;
   localparam integer WEIGHT_W = 16;
   localparam integer WEIGHT_SHIFT = 16;
+  localparam integer TURN_W = 13;
+  localparam integer TURN_SHIFT = 22;
+  localparam integer TURN_PROD_W = WEIGHT_W + TURN_W;
+  localparam integer TURNED_W = WEIGHT_W + TURN_SHIFT;
   localparam integer PROD_W = MF_W + WEIGHT_W;
   localparam integer OUT_SHIFT = 11;
   localparam integer ROUND_W = PROD_W - OUT_SHIFT;
   localparam integer STAGES = 10;
-  localparam integer Y_DELAY = 5;
+  localparam integer Y_DELAY = 6;
   localparam integer CTX_READ_STAGE = 0;
   localparam integer CTX_WRITE_STAGE = 1;
   localparam [SCALED_W-1:0] WEIGHT_HALF = 1 << (WEIGHT_SHIFT - 1);
   localparam signed [PROD_W-1:0] OUT_HALF = 1 << (OUT_SHIFT - 1);
+  // one step of the residual phase, 2 pi / 2^16 rad, at 2^22 per rad
+  localparam signed [TURN_W-1:0] TURN = 13'sd402;
 
   generate
     if (LATENCY != STAGES) begin : g_bad_latency
@@ -51,64 +58,72 @@ module cnr_derotator #(
     end
   endgenerate
 
-  integer                    k;
+  integer                       k;
 
   // stage 1, burst context
-  reg                        e1_valid_reg;
-  reg        [CAR_IDX_W-1:0] e1_carrier_reg;
-  reg                        e1_sample_valid_reg;
-  reg                        e1_launch_reg;
-  reg        [  PHASE_W-1:0] e1_freq_reg;
-  reg        [   GAIN_W-1:0] e1_gain_reg;
-  wire       [    CTX_W-1:0] ctx_rd_data;
-  wire       [    CTX_W-1:0] ctx_wr_data;
-  wire                       ctx_wr_en;
-  wire       [  PHASE_W-1:0] phase_use;
-  wire       [  PHASE_W-1:0] freq_use;
-  wire       [   GAIN_W-1:0] gain_use;
-  wire       [  PHASE_W-1:0] phase_next;
-  wire       [  INDEX_W-1:0] index_next;
+  reg                           e1_valid_reg;
+  reg         [  CAR_IDX_W-1:0] e1_carrier_reg;
+  reg                           e1_sample_valid_reg;
+  reg                           e1_launch_reg;
+  reg         [    PHASE_W-1:0] e1_freq_reg;
+  reg         [     GAIN_W-1:0] e1_gain_reg;
+  wire        [      CTX_W-1:0] ctx_rd_data;
+  wire        [      CTX_W-1:0] ctx_wr_data;
+  wire                          ctx_wr_en;
+  wire        [    PHASE_W-1:0] phase_use;
+  wire        [    PHASE_W-1:0] freq_use;
+  wire        [     GAIN_W-1:0] gain_use;
+  wire        [    PHASE_W-1:0] phase_next;
+  wire        [    INDEX_W-1:0] index_next;
 
-  // stages 2 to 5, scaled rotation
-  reg        [  INDEX_W-1:0] e2_index_reg;
-  reg        [   GAIN_W-1:0] e2_gain_reg;
-  reg        [   GAIN_W-1:0] e3_gain_reg;
-  wire       [  TABLE_W-1:0] cos_mag;
-  wire       [  TABLE_W-1:0] sin_mag;
-  wire                       cos_neg;
-  wire                       sin_neg;
-  reg        [ SCALED_W-1:0] e4_cos_reg;
-  reg        [ SCALED_W-1:0] e4_sin_reg;
-  reg                        e4_cos_neg_reg;
-  reg                        e4_sin_neg_reg;
-  wire       [ SCALED_W-1:0] cos_rounded;
-  wire       [ SCALED_W-1:0] sin_rounded;
-  reg        [ WEIGHT_W-2:0] e5_cos_reg;
-  reg        [ WEIGHT_W-2:0] e5_sin_reg;
-  reg                        e5_cos_neg_reg;
-  reg                        e5_sin_neg_reg;
-  reg signed [ WEIGHT_W-1:0] e6_w_i_reg;
-  reg signed [ WEIGHT_W-1:0] e6_w_q_reg;
+  // stages 2 to 7, scaled rotation
+  reg         [    INDEX_W-1:0] e2_index_reg;
+  reg signed  [ RESIDUAL_W-1:0] e2_residual_reg;
+  reg         [     GAIN_W-1:0] e2_gain_reg;
+  reg         [     GAIN_W-1:0] e3_gain_reg;
+  reg signed  [ RESIDUAL_W-1:0] e3_residual_reg;
+  wire        [    TABLE_W-1:0] cos_mag;
+  wire        [    TABLE_W-1:0] sin_mag;
+  wire                          cos_neg;
+  wire                          sin_neg;
+  reg         [   SCALED_W-1:0] e4_cos_reg;
+  reg         [   SCALED_W-1:0] e4_sin_reg;
+  reg                           e4_cos_neg_reg;
+  reg                           e4_sin_neg_reg;
+  reg signed  [     TURN_W-1:0] e4_turn_reg;
+  wire        [   SCALED_W-1:0] cos_rounded;
+  wire        [   SCALED_W-1:0] sin_rounded;
+  wire signed [   WEIGHT_W-1:0] cos_weight;
+  wire signed [   WEIGHT_W-1:0] sin_weight;
+  reg signed  [   WEIGHT_W-1:0] e5_w_i_reg;
+  reg signed  [   WEIGHT_W-1:0] e5_w_q_reg;
+  reg signed  [     TURN_W-1:0] e5_turn_reg;
+  reg signed  [   WEIGHT_W-1:0] e6_w_i_reg;
+  reg signed  [   WEIGHT_W-1:0] e6_w_q_reg;
+  reg signed  [TURN_PROD_W-1:0] e6_turn_i_reg;
+  reg signed  [TURN_PROD_W-1:0] e6_turn_q_reg;
+  wire        [   TURNED_W-1:0] turned_i;
+  wire        [   TURNED_W-1:0] turned_q;
+  reg signed  [   WEIGHT_W-1:0] e7_w_i_reg;
+  reg signed  [   WEIGHT_W-1:0] e7_w_q_reg;
 
   // sample delay to the complex multiply
-  reg signed [     MF_W-1:0] y_i_reg                [0:Y_DELAY];
-  reg signed [     MF_W-1:0] y_q_reg                [0:Y_DELAY];
+  reg signed  [       MF_W-1:0] y_i_reg                [0:Y_DELAY];
+  reg signed  [       MF_W-1:0] y_q_reg                [0:Y_DELAY];
 
-  // stages 7 to 10, complex multiply, round and saturate
-  reg signed [   PROD_W-1:0] e7_ii_reg;
-  reg signed [   PROD_W-1:0] e7_qq_reg;
-  reg signed [   PROD_W-1:0] e7_iq_reg;
-  reg signed [   PROD_W-1:0] e7_qi_reg;
-  reg signed [   PROD_W-1:0] e8_x_i_reg;
-  reg signed [   PROD_W-1:0] e8_x_q_reg;
-  reg signed [   PROD_W-1:0] e9_x_i_reg;
-  reg signed [   PROD_W-1:0] e9_x_q_reg;
-  wire       [  ROUND_W-1:0] shifted_i;
-  wire       [  ROUND_W-1:0] shifted_q;
-  wire                       unused_fraction;
-  wire                       unused_weight_fraction;
-  reg        [ SAMPLE_W-1:0] out_i_reg;
-  reg        [ SAMPLE_W-1:0] out_q_reg;
+  // stages 8 to 10, complex multiply, round and saturate
+  reg signed  [     PROD_W-1:0] e8_ii_reg;
+  reg signed  [     PROD_W-1:0] e8_qq_reg;
+  reg signed  [     PROD_W-1:0] e8_iq_reg;
+  reg signed  [     PROD_W-1:0] e8_qi_reg;
+  reg signed  [     PROD_W-1:0] e9_x_i_reg;
+  reg signed  [     PROD_W-1:0] e9_x_q_reg;
+  wire        [    ROUND_W-1:0] shifted_i;
+  wire        [    ROUND_W-1:0] shifted_q;
+  wire                          unused_fraction;
+  wire                          unused_weight_fraction;
+  reg         [   SAMPLE_W-1:0] out_i_reg;
+  reg         [   SAMPLE_W-1:0] out_q_reg;
 
   cnr_context_ram #(
       .WIDTH       (CTX_W),
@@ -151,10 +166,13 @@ module cnr_derotator #(
   // the table holds the step edges, so the phase is rounded to the nearest step
   assign index_next = phase_use[PHASE_W-1:PHASE_W-INDEX_W] + {{(INDEX_W - 1) {1'b0}}, phase_use[ROUND_BIT]};
 
+  // the low phase bits, read as signed, are what remains after the rounding
   always @(posedge clk) begin
-    e2_index_reg <= index_next;
-    e2_gain_reg  <= gain_use;
-    e3_gain_reg  <= e2_gain_reg;
+    e2_index_reg    <= index_next;
+    e2_residual_reg <= phase_use[RESIDUAL_W-1:0];
+    e2_gain_reg     <= gain_use;
+    e3_gain_reg     <= e2_gain_reg;
+    e3_residual_reg <= e2_residual_reg;
   end
 
   cnr_sincos u_sincos (
@@ -169,23 +187,43 @@ module cnr_derotator #(
   // gain times table, rounded to q4.11
   assign cos_rounded = e4_cos_reg + WEIGHT_HALF;
   assign sin_rounded = e4_sin_reg + WEIGHT_HALF;
-  assign unused_weight_fraction = ^{cos_rounded[WEIGHT_SHIFT-1:0], sin_rounded[WEIGHT_SHIFT-1:0]};
+  assign cos_weight  = $signed({1'b0, cos_rounded[SCALED_W-1:WEIGHT_SHIFT]});
+  assign sin_weight  = $signed({1'b0, sin_rounded[SCALED_W-1:WEIGHT_SHIFT]});
 
   always @(posedge clk) begin
     e4_cos_reg     <= e3_gain_reg * cos_mag;
     e4_sin_reg     <= e3_gain_reg * sin_mag;
     e4_cos_neg_reg <= cos_neg;
     e4_sin_neg_reg <= sin_neg;
-    e5_cos_reg     <= cos_rounded[SCALED_W-1:WEIGHT_SHIFT];
-    e5_sin_reg     <= sin_rounded[SCALED_W-1:WEIGHT_SHIFT];
-    e5_cos_neg_reg <= e4_cos_neg_reg;
-    e5_sin_neg_reg <= e4_sin_neg_reg;
+    e4_turn_reg    <= e3_residual_reg * TURN;
   end
 
   // the weight is gain * exp(-j phase), so its imaginary part is -gain * sin
   always @(posedge clk) begin
-    e6_w_i_reg <= e5_cos_neg_reg ? -$signed({1'b0, e5_cos_reg}) : $signed({1'b0, e5_cos_reg});
-    e6_w_q_reg <= e5_sin_neg_reg ? $signed({1'b0, e5_sin_reg}) : -$signed({1'b0, e5_sin_reg});
+    e5_w_i_reg  <= e4_cos_neg_reg ? -cos_weight : cos_weight;
+    e5_w_q_reg  <= e4_sin_neg_reg ? sin_weight : -sin_weight;
+    e5_turn_reg <= e4_turn_reg;
+  end
+
+  // residual turn, w (1 - j delta) with delta under pi / 4096
+  assign turned_i = {e6_w_i_reg, 1'b1, {(TURN_SHIFT - 1) {1'b0}}} +
+      {{(TURNED_W - TURN_PROD_W) {e6_turn_i_reg[TURN_PROD_W-1]}}, e6_turn_i_reg};
+  assign turned_q = {e6_w_q_reg, 1'b1, {(TURN_SHIFT - 1) {1'b0}}} -
+      {{(TURNED_W - TURN_PROD_W) {e6_turn_q_reg[TURN_PROD_W-1]}}, e6_turn_q_reg};
+  assign unused_weight_fraction = ^{
+    cos_rounded[WEIGHT_SHIFT-1:0],
+    sin_rounded[WEIGHT_SHIFT-1:0],
+    turned_i[TURN_SHIFT-1:0],
+    turned_q[TURN_SHIFT-1:0]
+  };
+
+  always @(posedge clk) begin
+    e6_w_i_reg    <= e5_w_i_reg;
+    e6_w_q_reg    <= e5_w_q_reg;
+    e6_turn_i_reg <= e5_w_q_reg * e5_turn_reg;
+    e6_turn_q_reg <= e5_w_i_reg * e5_turn_reg;
+    e7_w_i_reg    <= turned_i[TURNED_W-1:TURN_SHIFT];
+    e7_w_q_reg    <= turned_q[TURNED_W-1:TURN_SHIFT];
   end
 
   always @(posedge clk) begin
@@ -198,14 +236,12 @@ module cnr_derotator #(
   end
 
   always @(posedge clk) begin
-    e7_ii_reg  <= y_i_reg[Y_DELAY] * e6_w_i_reg;
-    e7_qq_reg  <= y_q_reg[Y_DELAY] * e6_w_q_reg;
-    e7_iq_reg  <= y_i_reg[Y_DELAY] * e6_w_q_reg;
-    e7_qi_reg  <= y_q_reg[Y_DELAY] * e6_w_i_reg;
-    e8_x_i_reg <= e7_ii_reg - e7_qq_reg;
-    e8_x_q_reg <= e7_iq_reg + e7_qi_reg;
-    e9_x_i_reg <= e8_x_i_reg + OUT_HALF;
-    e9_x_q_reg <= e8_x_q_reg + OUT_HALF;
+    e8_ii_reg  <= y_i_reg[Y_DELAY] * e7_w_i_reg;
+    e8_qq_reg  <= y_q_reg[Y_DELAY] * e7_w_q_reg;
+    e8_iq_reg  <= y_i_reg[Y_DELAY] * e7_w_q_reg;
+    e8_qi_reg  <= y_q_reg[Y_DELAY] * e7_w_i_reg;
+    e9_x_i_reg <= e8_ii_reg - e8_qq_reg + OUT_HALF;
+    e9_x_q_reg <= e8_iq_reg + e8_qi_reg + OUT_HALF;
   end
 
   assign shifted_i = e9_x_i_reg[PROD_W-1:OUT_SHIFT];
