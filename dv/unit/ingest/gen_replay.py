@@ -84,9 +84,9 @@ def main():
             x = g * y * complex(math.cos(angle), -math.sin(angle))
             xi = min(32767.0, max(-32768.0, x.real))
             xq = min(32767.0, max(-32768.0, x.imag))
-            # a phase of zero is applied exactly, which leaves the table and weight roundings
-            turn = 8.0e-4 if phase else 1.0e-4
-            bound = abs(y) * (g * turn + 3.5e-4) + 1.0
+            # the table and weight roundings, and at a phase other than zero that of the residual turn
+            weight = 7.0e-4 if phase else 3.5e-4
+            bound = abs(y) * (g * 1.0e-4 + weight) + 1.0
             worst = max(worst, bound)
             out = (xi, xq, bound)
             state[c][0] = (phase + freq) & 0xFFFF
