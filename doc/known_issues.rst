@@ -198,14 +198,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-seed_edge_top``
-     - Six short QPSK bursts put their first preamble symbol close to the pi/8 edge of the seed sectors.
-       Four match the model. The bursts on carriers 3 and 8 lie 0.48 and 0.68 mrad above the edge in the
-       model, and the RTL seeds them in the lower sector, so their frequencies differ by 14 and 11 and their
-       soft values by up to 6 LSB. The RTL's first symbol of the six bursts lies between 1.05 mrad below and
-       0.33 mrad above the model's (0.67 mrad below on carrier 3), from the derotator's phase rounding (below)
-       and the sample word roundings. The bound counts such a seed as a differing decision.
-       ``test-top-seed_margin_top`` holds bursts further from the edge.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
        the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
@@ -318,15 +310,16 @@ Missing features and weaknesses
      - The top-level tests compare each burst's lock symbols, seed sector and slicer decisions with the
        model's and name a differing decision in every mismatch. The carrier lock of 3 of the 127 bursts of
        ``test-top-isolation_c64_top`` asserts one symbol apart in the RTL and the model, and those bursts still
-       meet the soft bound. The failing bursts of ``test-top-seed_edge_top`` are seeded in different sectors.
+       meet the soft bound.
    * - Rotation phase resolution
      - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
        doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead
-       of 0.002, and the budget's total 0.78 instead of 0.71, still within the 1 LSB bound. The derotator's
-       table holds the centres of 4,096 steps per cycle, so its phase is rounded to that grid and a phase
-       of exactly zero (every launch sample, and every sample at zero coarse frequency) is turned by half a
-       step, 0.77 mrad. The budget has no derotator phase term. Near a seed sector edge these roundings can
-       still seed the RTL and the model differently, which the bound counts as a differing decision.
+       of 0.002, and the budget's total 0.83 instead of 0.77, still within the 1 LSB bound. The derotator
+       follows the 16-bit phase to within 6e-7 rad. On the six bursts of ``test-top-seed_edge_top`` the
+       RTL's first preamble symbol lies between 0.48 mrad below and 0.33 mrad above the model's, from the
+       matched-filter and sample word roundings, and the burst closest to a seed sector edge lies 0.48 mrad
+       above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge than these
+       roundings can still be seeded in the other sector, which the bound counts as a differing decision.
    * - Bursts that fill the history
      - The preamble amplitude must stay below the 6-bit history's saturation, because the gain is taken
        from it. With 24 LSB of noise that holds up to about 17 dB. Three of four 32-symbol QPSK bursts at

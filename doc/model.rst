@@ -418,6 +418,12 @@ differing decision. The budget, with unit radius equal to 32 soft LSBs, is:
    * - derotator, interpolator and equalizer output rounding
      - 16 bits, UNIT = 4096
      - 3 x 0.5/4096 x 1.1 x 32 = 0.013
+   * - derotator phase
+     - 16 bits per cycle, 4,096 table steps and a first-order turn by the residual
+     - 6e-7 rad x 1.3 x 1.1 x 32 = 0.00003
+   * - derotator weight rounding
+     - Q4.11, rounded twice per component, gain at least 1/2 (radius at most 8,192 LSB)
+     - 1.41 x 2^-11 / 0.5 x 1.3 x 1.1 x 32 = 0.06
    * - carrier phase
      - 16 bits per cycle
      - pi/2^16 x 1.4 x 32 = 0.002
@@ -429,7 +435,7 @@ differing decision. The budget, with unit radius equal to 32 soft LSBs, is:
      - 0.1 (random walk held by the loops)
    * - total
      -
-     - 0.71, bounded by 1
+     - 0.77, bounded by 1
 
 The loop term is not a worst case but the spread measured by running the model
 with those roundings applied (``measure/soft_bound.py``), which covers the

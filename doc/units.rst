@@ -42,6 +42,13 @@ The derotator multiplies the replayed sample by gain / 4096 and by exp(-j 2 pi n
 burst's coarse frequency and n counts the carrier's replayed samples from the launch sample (n = 0). A unit
 symbol at matched-filter amplitude A comes out at 4096 when the gain is round(2^24 / A).
 
+The 16-bit phase is rounded to the nearest of 4,096 steps per cycle, whose sine and cosine come from quarter-wave
+tables on the step edges (``rtl/gen_sincos_table.py``). The Q4.11 weight w = gain exp(-j theta) of the rounded
+phase is then turned by the residual delta, the low 4 phase bits read as signed, to first order as w (1 - j delta).
+A phase of zero is applied exactly, and any other phase to within delta^2 / 2 plus the rounding of 2 pi / 2^16
+to 402 / 2^22, together under 6e-7 rad. Each weight component is rounded twice, once after the gain product and
+once after the turn.
+
 Acquisition
 -----------
 
