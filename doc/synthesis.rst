@@ -151,7 +151,7 @@ acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8
                                                         scale product)
 burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
                                                         ``u_search.p2_end_new_reg``
-replay           14,457   3,437      +13       +632     ``u_derotator.y_i_reg`` to ``e7_ii_reg``
+replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
 timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
