@@ -206,6 +206,13 @@ Failing tests
        0.33 mrad above the model's (0.67 mrad below on carrier 3), from the derotator's phase rounding (below)
        and the sample word roundings. The bound counts such a seed as a differing decision.
        ``test-top-seed_margin_top`` holds bursts further from the edge.
+   * - ``test-top-strong_top``
+     - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
+       finds the four bursts up to the first one at 26 dB and misses the other eight, seven with the timing
+       reason and one with the training reason, where the model finds them with the same gain words. The
+       found 26 dB burst (carrier 7) lies 5/256 symbol from the model's arrival (tolerance 4) and one of its
+       soft values 2 LSB outside the bound. The model itself puts the 32 dB burst with a 128-symbol preamble
+       (carrier 19) 3.8 symbols before its truth.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
        the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
@@ -330,10 +337,22 @@ Missing features and weaknesses
        step, 0.77 mrad. The budget has no derotator phase term. Near a seed sector edge these roundings can
        still seed the RTL and the model differently, which the bound counts as a differing decision.
    * - Bursts that fill the history
-     - The preamble amplitude must stay below the 6-bit history's saturation, because the gain is taken
-       from it. With 24 LSB of noise that holds up to about 17 dB. Three of four 32-symbol QPSK bursts at
-       26 dB on 24 LSB of noise got a gain about twice too high, and the RTL missed them with the timing
-       reason while the model found them.
+     - The gain is taken from the acquisition history, whose rails saturate at 31. At the reset shift of 5
+       that is a matched-filter amplitude of about 250 input LSB, 18 dB below the input's full scale. A stronger
+       preamble is clipped in the history, so its amplitude estimate stops growing. In
+       ``test-top-strong_top`` (24 LSB of noise) the gain words from 20 dB up lie between 11,992 and
+       16,648, where the bursts' own amplitudes call for 6,193 at 26 dB and 3,104 at 32 dB (the Q4.12 word
+       that brings the generator's constellation radius to the unit radius), so the gain is two to four
+       times too high. The RTL's gain words equal the model's, so the specification fails here rather than
+       the RTL. The shift is one setting for every carrier, chosen for weak bursts, and a shift of 8, which
+       would keep a 32 dB preamble below saturation, leaves 24 LSB of noise at 0.4 LSB of the history. A
+       gain that serves the whole input range needs an amplitude measure that does not saturate, which
+       changes the acquisition unit and the model. With the gain too high the samples reach the timing
+       unit at two to four times the unit radius. The RTL's timing lock test never passes a block whose
+       energy sum is beyond its 16-bit word (``cnr_timing_lock``), about twice the unit radius, a limit that
+       doc/units.rst does not state, so the RTL misses these bursts with the timing reason where the model
+       locks. A copy of the RTL whose lock test scales both sums down instead of refusing the block found
+       all twelve bursts of the test, ten of them within the model's bounds.
    * - Preamble of the model's detection figures
      - ``detection.py``, ``handoff_split.py`` and ``detection_bound.py`` send the preamble of carrier 5,
        which passes the specified statistic less often at L = 32 than 30 of the other 31 carriers' preambles.
