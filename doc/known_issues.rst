@@ -302,8 +302,11 @@ Missing features and weaknesses
        13.9 ps (doc/synthesis.rst), and the acquisition unit also misses setup at WC on the input
        ``cfg_hist_shift`` through the history shift, by 15.6 ps in its first layout and 26.9 ps in its
        second. The unit has since been changed to register that input and the matched-filter sample at its
-       boundary, and has not been laid out again. The latency range of the mf layout did not span its tree,
-       and that of the first eq layout
+       boundary. One layout of the changed unit on the RTL of commit ebc87ec (``make pnr-unit-cnr_acq
+       pnr-eq-cnr_acq PNR_CORES=2``) routes clean, is proved equivalent and meets setup at WC with +78.1 ps
+       (worst from ``pre_wr_data[31]`` into the preamble table), but misses hold at BC by 8.0 ps to
+       ``res_found``, and its tree reaches 93.8 ps at BC, below the early latency of 95 ps. The latency range
+       of the mf layout did not span its tree, and that of the first eq layout
        missed it by 5.2 ps at the early end while every slack was met. The replay unit was not laid out on
        this RTL, and the output unit only under the earlier port constraints (doc/synthesis.rst), so ``make
        pnr-check`` fails on both. The carrier unit's rotation table has changed since that commit, so its
