@@ -206,6 +206,12 @@ Failing tests
        0.33 mrad above the model's (0.67 mrad below on carrier 3), from the derotator's phase rounding (below)
        and the sample word roundings. The bound counts such a seed as a differing decision.
        ``test-top-seed_margin_top`` holds bursts further from the edge.
+   * - ``test-model-strong``
+     - QPSK bursts on 24 LSB of noise from 14 to 32 dB, 100 per point, checked against the generator's truth
+       with the detection and arrival targets, which a stronger burst must meet as well. The model finds
+       every burst up to 26 dB, but at 32 dB only 5 %, 71 % and 70 % at L = 32, 64 and 128, and the arrival
+       RMS of the bursts it finds there is 0.78 to 2.5 symbols. At 26 dB and L = 32 the arrival RMS is
+       0.021 symbol. See Bursts that fill the history, below.
    * - ``test-top-strong_top``
      - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
        finds the four bursts up to the first one at 26 dB and misses the other eight, seven with the timing
@@ -340,22 +346,26 @@ Missing features and weaknesses
        step, 0.77 mrad. The budget has no derotator phase term. Near a seed sector edge these roundings can
        still seed the RTL and the model differently, which the bound counts as a differing decision.
    * - Bursts that fill the history
-     - The gain is taken from the acquisition history, whose rails saturate at 31. At the reset shift of 5
-       that is a matched-filter amplitude of about 250 input LSB, 18 dB below the input's full scale. A stronger
-       preamble is clipped in the history, so its amplitude estimate stops growing. In
-       ``test-top-strong_top`` (24 LSB of noise) the gain words from 20 dB up lie between 11,992 and
-       16,648, where the bursts' own amplitudes call for 6,193 at 26 dB and 3,104 at 32 dB (the Q4.12 word
-       that brings the generator's constellation radius to the unit radius), so the gain is two to four
-       times too high. The RTL's gain words equal the model's, so the specification fails here rather than
-       the RTL. The shift is one setting for every carrier, chosen for weak bursts, and a shift of 8, which
-       would keep a 32 dB preamble below saturation, leaves 24 LSB of noise at 0.4 LSB of the history. A
-       gain that serves the whole input range needs an amplitude measure that does not saturate, which
-       changes the acquisition unit and the model. With the gain too high the samples reach the timing
-       unit at two to four times the unit radius. The RTL's timing lock test never passes a block whose
+     - The gain is taken from the acquisition history, whose rails saturate at 31. At the reset shift of 5 that
+       is a matched-filter amplitude of about 250 input LSB, 18 dB below the input's full scale. A stronger
+       preamble is clipped in the history, so its amplitude estimate stops growing. In ``test-top-strong_top``
+       (24 LSB of noise) the gain words from 20 dB up lie between 11,992 and 16,648, where the bursts' own
+       amplitudes call for 6,193 at 26 dB and 3,104 at 32 dB (the Q4.12 word that brings the generator's
+       constellation radius to the unit radius), so the gain is two to four times too high.
+       ``make test-model-strong`` gives the same ratios, 2.2 at 26 dB and 4.2 at 32 dB (median of 100 bursts),
+       against 1.05 to 1.09 at 14 dB, where the history holds the preamble. The RTL's gain words equal the
+       model's, so the specification fails here rather than the RTL. The shift is one setting for every
+       carrier, chosen for weak bursts, and a shift of 8, which would keep a 32 dB preamble below saturation,
+       leaves 24 LSB of noise at 0.4 LSB of the history. A gain that serves the whole input range needs an
+       amplitude measure that does not saturate, which changes the acquisition unit and the model. Wider
+       history rails at the same shift are one such measure: with the model's rails set to 9 bits in the
+       process, ``strong.py`` passed at every point with median gain ratios of at most 1.09, and with 8 bits it
+       passed at 26, 32 and 33 dB with ratios of at most 1.37. With the gain too high the samples reach the
+       timing unit at two to four times the unit radius. The RTL's timing lock test never passes a block whose
        energy sum is beyond its 16-bit word (``cnr_timing_lock``), about twice the unit radius, a limit that
        doc/units.rst does not state, so the RTL misses these bursts with the timing reason where the model
-       locks. A copy of the RTL whose lock test scales both sums down instead of refusing the block found
-       all twelve bursts of the test, ten of them within the model's bounds.
+       locks. A copy of the RTL whose lock test scales both sums down instead of refusing the block found all
+       twelve bursts of the test, ten of them within the model's bounds.
    * - Preamble of the model's detection figures
      - ``detection.py``, ``handoff_split.py`` and ``detection_bound.py`` send the preamble of carrier 5,
        which passes the specified statistic less often at L = 32 than 30 of the other 31 carriers' preambles.

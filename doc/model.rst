@@ -488,6 +488,9 @@ of that target.
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
      - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
+   * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
+     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
+     - every burst found up to 26 dB, with arrival RMS 0.0045 to 0.0143 symbol but 0.0212 at 26 dB and L = 32 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.78 to 2.5 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
    * - soft-symbol bound
      - ``make test-model-bound``, rounded datapath against float
      - largest difference 0.57 soft LSB on bursts with equal decisions

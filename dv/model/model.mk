@@ -2,7 +2,7 @@ MODEL_MEASURE := dv/model/measure
 
 .PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
-  test-model-slips test-model-bias test-model-bound model-full model-fine-freq model-handoff \
+  test-model-slips test-model-bias test-model-bound test-model-strong model-full model-fine-freq model-handoff \
   model-loss-budget model-detect-bound model-handoff-split
 
 test-model-arrival:
@@ -27,6 +27,8 @@ test-model-bias:
 	$(PYTHON) $(MODEL_MEASURE)/derivative_bias.py
 test-model-bound:
 	$(PYTHON) $(MODEL_MEASURE)/soft_bound.py
+test-model-strong:
+	$(PYTHON) $(MODEL_MEASURE)/strong.py
 
 # complete figures, outside CI
 model-full:
