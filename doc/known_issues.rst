@@ -203,6 +203,19 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``test-model-strong``
+     - QPSK bursts on 24 LSB of noise from 14 to 32 dB, 100 per point, checked against the generator's truth
+       with the detection and arrival targets, which a stronger burst must meet as well. The model finds
+       every burst up to 26 dB, but at 32 dB only 5 %, 71 % and 70 % at L = 32, 64 and 128, and the arrival
+       RMS of the bursts it finds there is 0.78 to 2.5 symbols. At 26 dB and L = 32 the arrival RMS is
+       0.021 symbol. See Bursts that fill the history, below.
+   * - ``test-top-strong_top``
+     - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
+       finds the four bursts up to the first one at 26 dB and misses the other eight, seven with the timing
+       reason and one with the training reason, where the model finds them with the same gain words. The
+       found 26 dB burst (carrier 7) lies 5/256 symbol from the model's arrival (tolerance 4) and one of its
+       soft values 2 LSB outside the bound. The model itself puts the 32 dB burst with a 128-symbol preamble
+       (carrier 19) 3.8 symbols before its truth.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
        the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
@@ -292,8 +305,11 @@ Missing features and weaknesses
        13.9 ps (doc/synthesis.rst), and the acquisition unit also misses setup at WC on the input
        ``cfg_hist_shift`` through the history shift, by 15.6 ps in its first layout and 26.9 ps in its
        second. The unit has since been changed to register that input and the matched-filter sample at its
-       boundary, and has not been laid out again. The latency range of the mf layout did not span its tree,
-       and that of the first eq layout
+       boundary. One layout of the changed unit on the RTL of commit ebc87ec (``make pnr-unit-cnr_acq
+       pnr-eq-cnr_acq PNR_CORES=2``) routes clean, is proved equivalent and meets setup at WC with +78.1 ps
+       (worst from ``pre_wr_data[31]`` into the preamble table), but misses hold at BC by 8.0 ps to
+       ``res_found``, and its tree reaches 93.8 ps at BC, below the early latency of 95 ps. The latency range
+       of the mf layout did not span its tree, and that of the first eq layout
        missed it by 5.2 ps at the early end while every slack was met. The replay unit was not laid out on
        this RTL, and the output unit only under the earlier port constraints (doc/synthesis.rst), so ``make
        pnr-check`` fails on both. The carrier unit's rotation table has changed since that commit, so its
@@ -328,10 +344,26 @@ Missing features and weaknesses
        above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge than these
        roundings can still be seeded in the other sector, which the bound counts as a differing decision.
    * - Bursts that fill the history
-     - The preamble amplitude must stay below the 6-bit history's saturation, because the gain is taken
-       from it. With 24 LSB of noise that holds up to about 17 dB. Three of four 32-symbol QPSK bursts at
-       26 dB on 24 LSB of noise got a gain about twice too high, and the RTL missed them with the timing
-       reason while the model found them.
+     - The gain is taken from the acquisition history, whose rails saturate at 31. At the reset shift of 5 that
+       is a matched-filter amplitude of about 250 input LSB, 18 dB below the input's full scale. A stronger
+       preamble is clipped in the history, so its amplitude estimate stops growing. In ``test-top-strong_top``
+       (24 LSB of noise) the gain words from 20 dB up lie between 11,992 and 16,648, where the bursts' own
+       amplitudes call for 6,193 at 26 dB and 3,104 at 32 dB (the Q4.12 word that brings the generator's
+       constellation radius to the unit radius), so the gain is two to four times too high.
+       ``make test-model-strong`` gives the same ratios, 2.2 at 26 dB and 4.2 at 32 dB (median of 100 bursts),
+       against 1.05 to 1.09 at 14 dB, where the history holds the preamble. The RTL's gain words equal the
+       model's, so the specification fails here rather than the RTL. The shift is one setting for every
+       carrier, chosen for weak bursts, and a shift of 8, which would keep a 32 dB preamble below saturation,
+       leaves 24 LSB of noise at 0.4 LSB of the history. A gain that serves the whole input range needs an
+       amplitude measure that does not saturate, which changes the acquisition unit and the model. Wider
+       history rails at the same shift are one such measure: with the model's rails set to 9 bits in the
+       process, ``strong.py`` passed at every point with median gain ratios of at most 1.09, and with 8 bits it
+       passed at 26, 32 and 33 dB with ratios of at most 1.37. With the gain too high the samples reach the
+       timing unit at two to four times the unit radius. The RTL's timing lock test never passes a block whose
+       energy sum is beyond its 16-bit word (``cnr_timing_lock``), about twice the unit radius, a limit that
+       doc/units.rst does not state, so the RTL misses these bursts with the timing reason where the model
+       locks. A copy of the RTL whose lock test scales both sums down instead of refusing the block found all
+       twelve bursts of the test, ten of them within the model's bounds.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the
