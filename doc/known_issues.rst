@@ -247,15 +247,15 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 23 ps to spare by the layout estimate of
-       synthesis, on a feed-forward tap product of the equalizer (``u_eq/state_pipe[2][153]`` to
-       ``u_eq/u_ffsum.ff_rr_reg[3][30]``). In the last ``make synth-units`` run, made on earlier RTL, nine
+     - The whole block meets 600 MHz at the slow corner with 32 ps to spare by the layout estimate of
+       synthesis, on a rotation word of the carrier unit into a feed-forward tap product of the equalizer
+       (``u_carrier/rot_cos[3]`` to ``u_eq/u_ffsum.centre_rc_reg[30]``). In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
-       layout can therefore take those paths past the clock. The unit layouts are listed under the layout
-       entries below.
+       layout can therefore take those paths past the clock, but every unit layout meets setup at WC, by
+       +58.0 ps at least (eq).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -280,40 +280,14 @@ Missing features and weaknesses
        every third cycle. With the invariants it was stopped undecided after 38 minutes at PDR frame 34, with 9
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
-   * - Layout of the burst control unit (``make pnr``)
-     - The input-port hold miss of the earlier layouts is gone. With the port clock of doc/synthesis.rst the
-       worst input hold path has +48.4 ps at WC (``s_axis_cmd_tdata[91]`` to ``u_intake.i1_cmd_reg[91]``).
-       The unit routes with no violation, is proved equivalent and meets setup at both corners (+2.0 ps at
-       WC), but misses hold by 5.3 ps at BC from ``s_axis_cmd_tdata[4]`` to ``s_axis_cmd_tready``. The ready
-       is a combinational function of the command's carrier field (``cnr_bc_intake``), so the path starts and
-       ends on the port clock and must carry the whole width of its latency range (265 ps) as delay at the
-       fast corner. Its clock tree also reached 414.8 ps at WC against the 330 ps late latency of that layout,
-       so the range did not span it. The latencies of the unit are now set from that tree (85 to 420 ps),
-       which widens what the path must carry to 335 ps, and the unit has not been laid out with them. Two
-       layouts were made. The first was stopped at about 3,000 router violations, before the M3 pin rule.
-   * - Port clock latency across corners (``make pnr``)
-     - One set of constraints serves both corners, so the latency of the port clock is a range from the fast
-       corner's earliest clock arrival to the slow corner's latest, and every check takes the worse end. An
-       output port must then hold its data at the fast corner until the slow corner's latest arrival, and a
-       path from an input port to an output port must carry the whole range as delay. This cost 10,978 hold
-       buffers in burst control at clock tree synthesis and is behind every hold miss of the unit layouts.
-       Constraints per corner would remove it, which one constraint file for both corners does not allow.
-       The range of a unit that has not been laid out since its latencies were set is an estimate.
-   * - Unit layouts on the RTL of commit 71e20bf (``make pnr``)
-     - The ingest, carrier and timing units pass every check of ``pnr/check_layout.py``. Regs, mf, eq and
-       acquisition route clean and are proved equivalent but miss hold at BC on an output port by 4.4 to
-       13.9 ps (doc/synthesis.rst), and the acquisition unit also misses setup at WC on the input
-       ``cfg_hist_shift`` through the history shift, by 15.6 ps in its first layout and 26.9 ps in its
-       second. The unit has since been changed to register that input and the matched-filter sample at its
-       boundary. One layout of the changed unit on the RTL of commit ebc87ec (``make pnr-unit-cnr_acq
-       pnr-eq-cnr_acq PNR_CORES=2``) routes clean, is proved equivalent and meets setup at WC with +78.1 ps
-       (worst from ``pre_wr_data[31]`` into the preamble table), but misses hold at BC by 8.0 ps to
-       ``res_found``, and its tree reaches 93.8 ps at BC, below the early latency of 95 ps. The latency range
-       of the mf layout did not span its tree, and that of the first eq layout
-       missed it by 5.2 ps at the early end while every slack was met. The replay unit was not laid out on
-       this RTL, and the output unit only under the earlier port constraints (doc/synthesis.rst), so ``make
-       pnr-check`` fails on both. The carrier unit's rotation table has changed since that commit, so its
-       layout is not of the current RTL. Units were given at most two layouts each.
+   * - Unit layouts (``make pnr``)
+     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit 2f57317, with the soft
+       buffer of that commit in the output unit (doc/synthesis.rst).
+   * - Port budgets at a register of the unit
+     - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
+       which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
+       between the trees of two units, is not laid out, so a port path between units is timed on the
+       assumption that the far register sees the clock as the reference register does.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.

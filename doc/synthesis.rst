@@ -39,36 +39,32 @@ compiled with ``CNR_RAM_MACROS``.
 Constraints
 -----------
 
-``syn/cnr_rx.sdc`` holds the constraints for the block and for each unit laid out alone.
+``syn/cnr_rx.sdc`` holds the clock and the port budgets for the block and for each unit laid out alone.
 
 ================================ ====================================================================
 item                             value
 ================================ ====================================================================
 clock ``clk``                    1666.6 ps (600 MHz), times in ps
-port clock ``clk_port``          virtual, 1666.6 ps, with an early and a late source latency per unit
-input delay, every data port     333.3 ps maximum, 0 minimum, against ``clk_port``
-output delay, every port         333.3 ps maximum, 0 minimum, against ``clk_port``
+input delay, every data port     333.3 ps maximum, 0 minimum, against ``clk``
+output delay, every port         333.3 ps maximum, 0 minimum, against ``clk``
+reference pin (layout only)      clock pin of the unit's first flip-flop in sorted name order
 ================================ ====================================================================
 
 Every port of a unit faces a register of a neighbouring unit on the same clock tree, which leaves the port a
-fifth of the period. That register is clocked by the tree, so the port budgets are taken against a virtual
-clock whose source latency is the insertion delay of the tree at the unit's registers. One set of constraints
-serves both corners, so the latency is given as a range: early at the fast corner's earliest arrival and late
-at the slow corner's latest. Launch and capture then take whichever end is worse for the check, and neither
-corner is timed optimistically. The cost is hold margin that the ports must carry at the corner the other end
-belongs to (input ports at the slow corner, output ports at the fast corner). Until the clock tree is built,
-``clk`` carries the late latency as an ideal latency, so that port paths keep the budgets that they have after
-it. A source latency is used on ``clk_port`` because an ideal latency of a virtual clock is dropped when the
-clocks are propagated. The whole block (``cnr_rx``) is synthesized with no latency on either clock, because
-its far side is outside the design.
-
-The latencies per unit are set from the clock latency report of the routed layout (see Layout). The layout
-check fails a unit whose range does not span the insertion delay measured on its own routed tree, and one
-whose routed port paths do not carry the latency of the constraints.
+fifth of the period. In layout that far register is represented by a register of the unit itself:
+``pnr/cnr_rx_layout.sdc`` takes the clock pin of the first flip-flop by name (macros left out, and it stops
+with an error if there is none) and reads ``syn/cnr_rx.sdc`` with every port delay given ``-reference_pin``
+at that pin. At each corner the timer then launches and captures the port's far end with the propagated clock
+at that pin, which is the insertion delay of that corner's own tree. One constraint file serves both corners,
+so a virtual clock could carry only one latency, and a range across the corners made output ports hold their
+data at the fast corner until the slow corner's latest arrival. Before clock tree synthesis, and in synthesis,
+the clock is ideal and reaches every register at zero latency, so the plain form is the same constraint and no
+ideal latency is set on ``clk``. Synthesis reads the plain form, because it does not apply a reference pin.
+The whole block (``cnr_rx``) has no reference pin in either case, because its far side is outside the design.
 
 Before placement ``syn/cnr_rx_preplace.sdc`` is read instead. It adds a false path from ``rst_n``, because
 the reset reaches every register without buffers until placement and would otherwise set the worst path.
-``rst_n`` is timed after placement under ``syn/cnr_rx.sdc``. This is the only timing exception. Synthesis
+``rst_n`` is timed after placement under the full constraints. This is the only timing exception. Synthesis
 fails on a constraint line that it cannot apply.
 
 Runs
@@ -115,6 +111,12 @@ in all, arriving at 1,617 ps against 1,640 ps. The RTL before the launch state, 
 changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/u_farrow.s1_sixth_reg`` to
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
+
+A third run, on the RTL of commit 2f57317 with the constraints of this page (``make synth SYNTH_THREADS=2``),
+gave 457,389 cells, 109,382 registers, 149,874 um2 and +32 ps (met). Its worst path crosses from the carrier
+unit into the equalizer: from ``u_carrier/rot_cos[3]``, which drives 44 pins, through a tap operand select
+(``AO32``) and the carry-save tree and final add of a feed-forward product to
+``u_eq/u_ffsum.centre_rc_reg[30]``, 36 cells in all, arriving at 1,608 ps against 1,640 ps.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -230,9 +232,10 @@ Layout
 The whole block is over 400,000 cells, so it is laid out unit by unit. ``make pnr`` takes each unit of the
 ``make synth-units`` list at the parameters that the 32-carrier top gives it, synthesizes it alone, and runs
 the stock OpenROAD flow on the netlist from floorplan to GDS. ``pnr/config.mk`` is the one configuration of
-every unit (the unit is named by ``PNR_TOP``), and ``syn/cnr_rx.sdc`` is the one set of constraints. Outputs
-go to ``build/pnr/``. ``make pnr PNR_UNITS="cnr_regs cnr_mf"`` lays out a subset, and each unit can be run
-alone with ``make pnr-unit-<module> pnr-eq-<module>``. ``make pnr`` runs outside CI.
+every unit (the unit is named by ``PNR_TOP``), and ``pnr/cnr_rx_layout.sdc`` reads the constraints of
+``syn/cnr_rx.sdc`` with the reference pin of each unit (see Constraints). Outputs go to ``build/pnr/``.
+``make pnr PNR_UNITS="cnr_regs cnr_mf"`` lays out a subset, and each unit can be run alone with ``make
+pnr-unit-<module> pnr-eq-<module>``. ``make pnr`` runs outside CI.
 
 ================================ ==========================================================================
 item                             setting
@@ -243,7 +246,9 @@ floorplan                        50 % core utilization, aspect ratio 1, placemen
 macros                           the ``fakeram7`` and ``fakeregfile`` macros of the RAM wrapper, as in
                                  synthesis, placed by the flow with a 2 um halo
 clock                            1666.6 ps, propagated after clock tree synthesis
-ports                            minimum and maximum input and output delays on every port but ``clk``
+ports                            minimum and maximum input and output delays on every port but ``clk``,
+                                 at the clock pin of the unit's reference register
+hold repair                      20 ps above zero
 ================================ ==========================================================================
 
 After macro placement each macro is moved in x by the smallest step that puts its first signal pin midway
@@ -262,120 +267,62 @@ The reset is untimed until placement and timed from clock tree synthesis on. ``p
 the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
 ``syn/cnr_rx_preplace.sdc``. The resizer buffers the reset net after global placement, and
 ``pnr/reset_timed.tcl`` removes the exception before clock tree synthesis, so repair, routing and the final
-report time ``rst_n`` under ``syn/cnr_rx.sdc`` alone.
+report time ``rst_n`` under the full constraints.
+
+Hold repair aims 20 ps above zero, because the routed parasitics took 5 to 7 ps from the hold slack that
+repair had left on output ports at the fast corner in earlier layouts.
 
 After the final report, ``pnr/signoff_report.tcl`` writes the worst setup and hold paths of each corner, the
 worst paths from ``rst_n``, the worst paths from the data inputs and to the outputs, the clock latency at the
-registers and macros of each corner, and a count of the signal nets with two or more pins and no wire. The routed
-netlist is then proved equal to the unit's RTL with the macros compared at their pins.
-``pnr/check_layout.py`` reads these reports, the router's violation report, the port delays and clock
-latencies of the final constraints and the equivalence result. It fails a unit on a missing report or section,
-a line that it cannot parse, a negative slack at either corner, an unrouted net, a router violation, a port
-without both a minimum and a maximum delay, a port path whose port end does not carry the port clock with the
-latency of the constraints, a port clock latency range that does not span the measured clock latency at both
-corners, or an equivalence that was not proved. ``make pnr`` checks every unit of the block whatever
+registers and macros of each corner, the reference pin of the port delays with whether it is a flip-flop clock
+pin and its clock arrival at each corner, and a count of the signal nets with two or more pins and no wire. The
+routed netlist is then proved equal to the unit's RTL with the macros compared at their pins.
+``pnr/check_layout.py`` reads these reports, the router's violation report, the port delays of the final
+constraints and the equivalence result. It fails a unit on a missing report or section, a line that it cannot
+parse, a negative slack at either corner, an unrouted net, a router violation, a port without both a minimum
+and a maximum delay, a port delay on another clock than ``clk``, without the reference pin or off its budget,
+a reference pin that differs from the reported one or is not a flip-flop clock pin, a reference arrival
+outside the clock latency of the tree at that corner, a port path whose port end does not carry that
+arrival, or an equivalence that was not proved. ``make pnr`` checks every unit of the block whatever
 ``PNR_UNITS`` holds, so a unit that was left out or whose layout failed fails on its missing reports
 (``make pnr-check`` runs the check alone). It prints one line per unit.
 
 Layout results
 --------------
 
-unit         cells    area um2  setup WC hold WC setup BC hold BC DRC   nets     equivalence  time s
-============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
-regs         23,555   3,257     +101.7   +75.3   +674.2   +28.8   0     23,717   equivalent   196+26
-ingest       12,687   1,852     +119.9   +54.1   +926.7   +21.7   0     12,879   equivalent   234+15
-mf           14,507   3,316     +131.2   +50.3   +786.2   +20.9   0     17,360   equivalent   194+80
-acq          124,737  25,668    +13.6    +40.0   +733.3   +8.9    0     139,188  equivalent   511+95
-replay       21,149   56,946    +95.2    +52.6   +767.1   +24.9   0     22,371   equivalent   404+67
-timing       113,576  18,512    +102.7   +41.1   +779.8   +12.9   0     122,477  equivalent   498+253
-eq           96,546   15,187    +27.4    +17.1   +729.1   +12.2   0     108,628  equivalent   915+287
-carrier      29,450   4,830     +78.7    +44.4   +767.9   +12.2   0     31,309   equivalent   332+209
-burst_ctrl   81,538   22,919    +2.1     -134.7  +589.5   -109.4  0     84,455   equivalent   1342+46
-output       28,876   7,283     +301.3   +58.6   +703.4   +19.2   0     30,005   equivalent   963+35
-============ ======== ========= ======== ======= ======== ======= ===== ======== ============ =======
+Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
+the shared machine, and the reports were checked with ``make pnr-check``. Every unit was laid out on the RTL
+of commit 2f57317. Regs, mf, eq, burst control, timing, ingest and carrier were laid out on earlier commits
+(from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
+cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
+parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
+parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
+wall clock, layout plus equivalence check, in s.
 
-The time is that of the flow plus that of the equivalence check. The first eight units were laid out before
-``pnr/macro_offset.tcl`` was added, and have not been laid out again since. Burst control was laid out with
-it. It routes clean but misses hold at both corners, on paths from its input ports (worst from
-``counter_offset[23]`` to ``u_intake.i2_start_low_reg[24]``), where hold repair stopped at its buffer and
-setup limits in rows that were already full. The miss is listed in doc/known_issues.rst. The output unit was
-laid out on the current RTL with ``make pnr PNR_UNITS=cnr_output PNR_CORES=4``. The same layout made on 2 cores
-gave the same figures in 1,765 s.
-=======
-``make pnr`` on the RTL of commit 71e20bf, at 32 carriers, one unit at a time with 4 cores on the shared
-machine. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs.
-Slacks are the worst after routing, with extracted parasitics, in ps. Every signal net with two or more pins
-carries a wire in every layout below. Times are wall clock, layout plus equivalence check. The hold margin of
-``pnr/config.mk`` was added after the regs, ingest, mf, carrier and burst control layouts, which were made
-without it.
+========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
+unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
+                   um2    WC     WC    BC     BC        nets
+========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
+regs       22,654  3,184  +339.7 +36.0 +761.9 +17.9 0   0        equivalent  134+28  147.4 (125.5-150.3) 91.2 (74.3-93.8)    PASS
+ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
+mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
+acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
+burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
+replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
+timing     109,422 18,339 +102.1 +34.0 +841.2 +15.4 0   0        equivalent  210+111 247.4 (213.2-252.2) 146.0 (123.7-154.7) PASS
+eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
+carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
+output     25,955  7,000  +365.4 +41.7 +855.7 +17.1 0   0        equivalent  136+11  191.2 (164.6-199.9) 113.4 (94.4-123.5)  PASS
+========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-========== ======= ======== ======== ======= ======== ======= === =========== ========
-unit       cells   area um2 setup WC hold WC setup BC hold BC DRC equivalence time s
-========== ======= ======== ======== ======= ======== ======= === =========== ========
-regs       30,195  3,876    +172.6   +49.9   +494.6   -7.4    0   equivalent  346+84
-ingest     13,964  1,983    +126.2   +44.6   +885.8   +5.6    0   equivalent  215+19
-mf         14,823  3,337    +132.1   +43.2   +636.8   -6.1    0   equivalent  185+192
-acq        129,883 26,964   -15.6    +39.5   +475.7   -13.9   0   equivalent  335+139
-burst_ctrl 86,934  23,534   +2.0     +45.6   +376.0   -5.3    0   equivalent  1017+242
-timing     116,716 18,997   +115.9   +42.2   +548.0   +7.8    0   equivalent  724+378
-eq         94,821  15,072   +32.7    +42.0   +548.3   -4.4    0   equivalent  406+348
-carrier    29,871  4,841    +55.1    +45.6   +614.9   +4.6    0   equivalent  280+422
-========== ======= ======== ======== ======= ======== ======= === =========== ========
+The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +19.9 ps of
+hold at BC in timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
+to ``u_derotator.e1_gain_reg[14]``) and +17.9 to +22.1 ps in the other units, and the worst hold path to an
+output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
+control, where it had inserted 10,978 under the port clock's latency range.
 
-The clock latency at the registers and macros of each routed layout (the fast corner's earliest to the slow
-corner's latest), the port clock latency that the layout was made with, whether that range spans the
-measured one, the worst paths from ``rst_n`` and the verdict of ``pnr/check_layout.py``, in ps:
-
-========== ============== ============= ===== ======== ======= ======== ======= =====
-unit       clock latency  port latency  spans reset    reset   reset    reset   check
-                                              setup WC hold WC setup BC hold BC
-========== ============== ============= ===== ======== ======= ======== ======= =====
-regs       91.5 to 183.8  40.0 to 260.0 yes   +172.6   +100.7  +494.6   +9.1    FAIL
-ingest     70.0 to 145.0  40.0 to 240.0 yes   +657.4   +62.6   +885.8   +44.6   PASS
-mf         61.1 to 250.7  60.0 to 230.0 no    +448.4   +132.5  +824.4   +76.8   FAIL
-acq        101.2 to 416.0 70.0 to 480.0 yes   +155.2   +165.2  +556.8   +93.5   FAIL
-burst_ctrl 89.3 to 414.8  65.0 to 330.0 no    +78.2    +142.8  +416.9   +34.0   FAIL
-timing     131.4 to 257.7 70.0 to 450.0 yes   +263.9   +157.0  +608.4   +80.6   PASS
-eq         66.7 to 325.2  60.0 to 345.0 yes   +428.0   +97.5   +747.3   +53.2   FAIL
-carrier    83.5 to 167.7  60.0 to 230.0 yes   +609.0   +124.4  +878.6   +64.7   PASS
-========== ============== ============= ===== ======== ======= ======== ======= =====
-
-unit         setup WC hold WC setup BC hold BC
-============ ======== ======= ======== =======
-regs         +316.2   +129.7  +674.2   +44.4
-ingest       +648.7   +98.4   +1027.0  +37.8
-mf           +397.6   +175.3  +935.8   +67.7
-acq          +257.5   +96.0   +859.1   +19.4
-replay       +176.5   +423.2  +830.6   +186.7
-timing       +320.0   +159.5  +893.8   +53.9
-eq           +699.9   +252.7  +1066.0  +99.0
-carrier      +766.0   +155.8  +1083.0  +56.9
-burst_ctrl   +272.0   +173.8  +651.6   +56.0
-output       +385.7   +138.8  +703.4   +51.1
-============ ======== ======= ======== =======
-=======
-Every hold miss above is on an output port at the fast corner, where the port clock's late latency, the slow
-corner's latest arrival, stands for the far register (doc/known_issues.rst). It runs in regs from
-``bvalid_reg`` to ``s_axil_wready``, in mf from ``out_frame_reg[32]`` to ``mf_frame[32]``, in eq to
-``eqo_decision[1]``, in acquisition from ``u_est.u_side.stage_reg[1792]`` to ``res_freq[15]``, and in burst
-control from ``s_axis_cmd_tdata[4]`` to ``s_axis_cmd_tready``, which is combinational from the command. The
-acquisition setup miss runs from ``cfg_hist_shift[3]`` through the history shift to ``u_hist.sample_reg[9]``.
-The clock latency reached beyond the port latency of the layout in mf and burst control, so those ranges were
-too narrow.
-
-Two units were laid out twice. The eq row is the second layout, with the hold margin. The first, without it
-and with a port latency of 70 to 450 ps, met every slack (setup WC +14.8, hold BC +1.7) but its tree reached
-64.8 ps at BC, below the early latency. The acquisition row is the first layout. The second, with 95 to 425
-ps, did worse: setup WC -26.9 ps on the same input, hold BC -15.8 ps to ``res_gain[4]``, and a tree that
-reached 436.8 ps. The latencies in ``syn/cnr_rx.sdc`` for regs, mf, acquisition and burst control have since
-been set from their routed trees, rounded outward, and those units have not been laid out with them. The
-replay unit was not laid out on this RTL.
-
-The output unit, with the soft buffer in 12 macros, was laid out with ``make pnr PNR_UNITS=cnr_output
-PNR_CORES=4`` under the earlier port constraints, whose port delays were taken against an ideal clock, and
-not with the port clock above. It had 28,876 cells and 7,283 um2, no router violation, setup and hold of
-+301.3 and +58.6 ps at WC and +703.4 and +19.2 ps at BC, and its routed netlist was proved equivalent to its
-RTL (963 s of layout, 35 s of equivalence). The same layout on 2 cores gave the same figures in 1,765 s.
+The output unit was laid out with its soft ring and end records in 12 macros, as the RTL of commit 2f57317
+builds it.
 
 Netlist simulation
 ------------------
