@@ -1,7 +1,8 @@
 `include "cnr_defs.vh"
 
 module cnr_output #(
-    parameter integer NUM_CARRIERS = 32
+    parameter integer NUM_CARRIERS = 32,
+    parameter integer QUEUE_DEPTH  = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -102,7 +103,9 @@ module cnr_output #(
 
   localparam integer CIDX_W = $clog2(NUM_CARRIERS);
   localparam integer RING_W = 6;
-  localparam integer END_W = `CNR_QIDX_W;
+  // Burst control keeps the queue entry of a burst that sent beats until its tlast report, so at most
+  // QUEUE_DEPTH bursts of a carrier have an end record here.
+  localparam integer END_W = $clog2(QUEUE_DEPTH);
   localparam integer POS_W = `CNR_QIDX_W + `CNR_PAY_W + 1;
   localparam integer ADV_W = `CNR_PAY_W + 1;
   localparam integer SOFT_SHIFT = $clog2(`CNR_UNIT / `CNR_SOFT_SCALE);
@@ -123,7 +126,8 @@ module cnr_output #(
 
   generate
     if (CTX_SPAN > `CNR_LOOP_SPAN || NUM_CARRIERS < 4 || NUM_CARRIERS > `CNR_MAX_CARRIERS ||
-        (1 << `CNR_PAY_W) < `CNR_PAY_MAX + 1) begin : g_bad_params
+        (1 << `CNR_PAY_W) < `CNR_PAY_MAX + 1 || QUEUE_DEPTH < 2 || (1 << END_W) != QUEUE_DEPTH ||
+        QUEUE_DEPTH > (1 << `CNR_QIDX_W)) begin : g_bad_params
       cnr_elab_error_output_params u_error ();
     end
   endgenerate

@@ -854,7 +854,8 @@ module cnr_rx #(
   );
 
   cnr_output #(
-      .NUM_CARRIERS(NUM_CARRIERS)
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
   ) u_output (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -51,6 +51,8 @@ module cnr_output_sva #(
     input wire                               take_data,
     input wire [                  PAY_W-1:0] delivered,
     input wire [                  PAY_W-1:0] ctx_payload,
+    input wire                               end_push,
+    input wire [             `CNR_CAR_W-1:0] end_carrier,
     input wire [NUM_CARRIERS*(RING_W+1)-1:0] wr_ptr,
     input wire [NUM_CARRIERS*(RING_W+1)-1:0] rd_ptr,
     input wire [ NUM_CARRIERS*(END_W+1)-1:0] end_wr_ptr,
@@ -111,6 +113,11 @@ module cnr_output_sva #(
 
       assert property (@(posedge clk) disable iff (!rst_n) ends_used <= (1 << END_W))
       else $error("end list of carrier %0d overfilled", c);
+
+      // the end list is as deep as the queue, which holds the entry of every burst with a record here
+      assert property (@(posedge clk) disable iff (!rst_n)
+          end_push && end_carrier == c |-> ends_used < (1 << END_W))
+      else $error("end record of carrier %0d written into a full end list", c);
     end
   endgenerate
 
@@ -165,6 +172,8 @@ bind cnr_output cnr_output_sva #(
     .take_data         (take_data),
     .delivered         (delivered),
     .ctx_payload       (ctx_payload),
+    .end_push          (s2_valid_reg && s2_end_push_reg),
+    .end_carrier       (s2_carrier_reg),
     .wr_ptr            (wr_ptr_reg),
     .rd_ptr            (rd_ptr),
     .end_wr_ptr        (end_wr_reg),

@@ -353,7 +353,8 @@ module bc_out_formal (
   );
 
   cnr_output #(
-      .NUM_CARRIERS(N)
+      .NUM_CARRIERS(N),
+      .QUEUE_DEPTH (QD)
   ) u_output (
       .clk(clk),
       .rst_n(rst_n),
