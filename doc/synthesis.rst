@@ -129,9 +129,9 @@ arrays were packed two words to a line, so the output unit's counts are those of
 macro                count   arrays
 ==================== ======= ========================================================================
 fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
-fakeregfile_128x64   60      burst control window lists (9 arrays of 512 words, 48 macros), output ring
-                             (2048 x 28, two words a line, 8 macros) and end records (1024 x 25, two words
-                             a line, 4 macros)
+fakeregfile_128x64   58      burst control window lists (9 arrays of 512 words, 48 macros), output ring
+                             (2048 x 28, two words a line, 8 macros) and end records (512 x 25, two words
+                             a line, 2 macros)
 fakeregfile_32x46    127     matched-filter delay lines (12), acquisition history (67) and statistics
                              (5), timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
@@ -155,7 +155,8 @@ replay           14,457   3,437      +13       +632     ``u_derotator.y_i_reg`` 
 timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
-output           23,207   5,856      +5        +863     ``s1_carrier_reg`` to ``s2_ctx_reg`` (next burst context)
+output           22,805   5,793      +9        +777     ``u_arb.has_beat_reg[1]`` to ``u_arb.beat_ring_ne_reg``
+                                                        (round-robin pick to the ring pointer compare)
 ================ ======== ========== ========= ======== ==========================================================
 
 Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
@@ -256,7 +257,9 @@ violations each and the 9 whose pins lay between two M3 tracks kept 0 to 8, and 
 The output unit now holds its soft ring and end records in 12 macros instead of 24. At 50 % core utilization
 its layout kept six violations, on M4 at two pins of one ring macro, and extraction refused it. At 40 %,
 which ``pnr/config.mk`` sets for this unit alone, it routes clean, and so did a layout at 50 % with a
-placement density of 0.50. The macro offset step is kept, because the burst control layout needed it.
+placement density of 0.50. The macro offset step is kept, because the burst control layout needed it. The
+end list has since been cut to QUEUE_DEPTH records per carrier, which leaves the unit 10 macros in its own
+synthesis run, and the unit has not been laid out with them.
 
 The reset is untimed until placement and timed from clock tree synthesis on. ``pnr/reset_untimed.tcl`` adds
 the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
