@@ -325,8 +325,16 @@ Output
 Soft values are floor(32 z / 4096 + 1/2), saturated to -128..127. Each carrier has a 64-entry ring of real
 symbols, each stored with its position in the carrier's beat stream. A data symbol that arrives while the ring
 holds 64 symbols becomes an erasure, which takes no space, and any position without a stored symbol leaves as
-an erasure. A per-carrier list of 32 burst ends holds each end position, so ``tlast`` and the retire report
-are exact however long the sink stalls.
+an erasure. A per-carrier list of burst ends, QUEUE_DEPTH records deep (16 at 32 carriers), holds each end
+position, so ``tlast`` and the retire report are exact however long the sink stalls.
+
+The end list needs no more records than the carrier has queue entries in burst control. A burst gets an end
+record only if it has a data symbol, or if it is found, and such a burst's status report keeps its queue entry
+until the ``tlast`` report, which the output unit sends after the ``tlast`` beat has left the list and the
+port. A flush or realignment does not release the entry earlier. A window that never launched, and a burst
+flushed or missed before its first data symbol, has no end record, and a descriptor that waits for the sink
+has left its entry only after its own ``tlast`` report. The bound checker of the output unit asserts that no
+end record is written into a full end list.
 
 The full positions are counted in flops per carrier, and the RAMs keep only their low 12 bits. An end record
 also keeps the carrier's ring write pointer after the last stored symbol of its burst. The arbiter compares
@@ -340,12 +348,14 @@ every beat against them.
 array        words        word                                                       bits
 ============ ============ ========================================================== ===========
 ring         32 x 64      soft Q and I (16), position (12)                           57,344
-end records  32 x 32      position (12), ring write pointer (7), abort (1), queue     25,600
+end records  32 x 16      position (12), ring write pointer (7), abort (1), queue     12,800
                           index (5)
 ============ ============ ========================================================== ===========
 
-The 82,944 bits are twice the architecture's estimate of 40 kbit, which counts soft values and flags only.
-The positions cannot be left out without changing what the port sends. A sink that takes one beat each time
-a carrier's ring has filled again leaves a run of erasures before each of the 64 stored symbols. The sink's
-timing sets the run lengths, up to 4,032 in all within one burst, and telling apart the sets of 64 lengths
-with that sum takes 471 bits per carrier (15 kbit at 32 carriers) on top of the 32,768 bits of soft values.
+The 70,144 bits are 1.7 times the architecture's estimate of 40 kbit, which counts soft values and flags only.
+The estimate can be met only if erasures take buffer space, so that every beat has its own slot and no
+position is stored, and the interface's rule that erasures take no buffer space excludes this. The positions
+cannot be left out without changing what the port sends. A sink that takes one beat each time a carrier's ring
+has filled again leaves a run of erasures before each of the 64 stored symbols. The sink's timing sets the run
+lengths, up to 4,032 in all within one burst, and telling apart the sets of 64 lengths with that sum takes 471
+bits per carrier (15 kbit at 32 carriers) on top of the 32,768 bits of soft values.
