@@ -91,7 +91,10 @@ acquisition gains and takes its first update at preamble symbol 1, so the error 
 applied. The lock
 test runs at preamble symbols 15, 31 and so on: it asserts when abs(sum a y)^2 >= TM_LOCK x 16 x sum abs(y)^2 over
 the last 16 symbols, latches, and switches to the tracking gains at the next visit. If it has not asserted
-within TM_TIMEOUT symbols, the burst ends missed (TIMING).
+within TM_TIMEOUT symbols, the burst ends missed (TIMING). With y in sample LSB, C = sum a y, E the sum of
+floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the threshold x 2^16), the test is
+evaluated as floor(Re(C) / 32)^2 + floor(Im(C) / 32)^2 >= floor(W floor(E / 16) / 256) for every value that the
+sample words allow.
 
 An interpolant at t samples after the launch sample is formed in the visit of sample floor(t) + 2, the newest of
 its four Farrow points. A launch on a carrier ends the burst that is still running there. The ending burst keeps

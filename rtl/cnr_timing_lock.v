@@ -24,6 +24,9 @@ module cnr_timing_lock #(
 );
 
   localparam integer SW = `CNR_SAMPLE_W;
+  localparam integer EB_HIGH_W = EB_W - SW - 4;
+  localparam integer THR_HIGH_W = EB_HIGH_W + 16;
+  localparam integer THR_W = EB_W + 4;
 
   reg signed [CB_W-1:0] s1_cb_i_reg;
   reg signed [CB_W-1:0] s1_cb_q_reg;
@@ -33,27 +36,26 @@ module cnr_timing_lock #(
   reg signed [2*SW-1:0] s2_cc_q_reg;
   // the threshold product drops its low byte, the energy sum its bits below 2^-14 of the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*SW-1:0] s2_thr_reg;
+  reg [2*SW-1:0] s2_thr_low_reg;
   wire [2*SW:0] energy_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg s2_energy_high_reg;
+  reg [THR_HIGH_W-1:0] s2_thr_high_reg;
   reg [2*SW:0] s3_corr_reg;
-  reg [2*SW-9:0] s3_thr_reg;
-  reg s3_energy_high_reg;
+  reg [THR_W-1:0] s3_thr_reg;
   reg signed [CB_W-1:0] cb_pipe[2:3][0:1];
   reg [EB_W-1:0] eb_pipe[2:3];
   wire signed [SW-1:0] cbs_i;
   wire signed [SW-1:0] cbs_q;
-  wire [SW-1:0] ebs;
-  wire energy_high;
+  wire [SW-1:0] ebs_low;
+  wire [EB_HIGH_W-1:0] ebs_high;
 
   assign energy_sum = in_sq_i[2*SW-1:0] + in_sq_q[2*SW-1:0];
   assign cbs_i = s1_cb_i_reg[CB_W-1:5];
   assign cbs_q = s1_cb_q_reg[CB_W-1:5];
-  assign energy_high = s1_eb_reg[EB_W-1:SW+4] != {(EB_W - SW - 4) {1'b0}};
-  assign ebs = energy_high ? {SW{1'b1}} : s1_eb_reg[SW+3:4];
+  assign ebs_low = s1_eb_reg[SW+3:4];
+  assign ebs_high = s1_eb_reg[EB_W-1:SW+4];
 
-  // |sum a y|^2 >= thr * 16 * sum |y|^2, with both sides scaled to 16-bit words
+  // |sum a y|^2 >= thr * 16 * sum |y|^2 over the full range of both sums
   always @(posedge clk) begin
     s1_cb_i_reg <= in_cb_i;
     s1_cb_q_reg <= in_cb_q;
@@ -62,15 +64,14 @@ module cnr_timing_lock #(
 
     s2_cc_i_reg <= cbs_i * cbs_i;
     s2_cc_q_reg <= cbs_q * cbs_q;
-    s2_thr_reg <= in_thr * ebs;
-    s2_energy_high_reg <= energy_high;
+    // the energy word is wider than a multiplier input, so its product is split at bit 16
+    s2_thr_low_reg <= in_thr * ebs_low;
+    s2_thr_high_reg <= in_thr * ebs_high;
 
     s3_corr_reg <= s2_cc_i_reg[2*SW-1:0] + s2_cc_q_reg[2*SW-1:0];
-    s3_thr_reg <= s2_thr_reg[2*SW-1:8];
-    s3_energy_high_reg <= s2_energy_high_reg;
+    s3_thr_reg <= {s2_thr_high_reg, 8'd0} + {{(THR_W - 2 * SW + 8) {1'b0}}, s2_thr_low_reg[2*SW-1:8]};
 
-    // an energy sum beyond the 16-bit word never passes, to avoid a false lock
-    out_pass <= block_end_pipe[3] && !s3_energy_high_reg && (s3_corr_reg >= {9'd0, s3_thr_reg});
+    out_pass <= block_end_pipe[3] && (s3_corr_reg >= {{(2 * SW - THR_W + 1) {1'b0}}, s3_thr_reg});
 
     cb_pipe[2][0] <= s1_cb_i_reg;
     cb_pipe[2][1] <= s1_cb_q_reg;
