@@ -211,11 +211,17 @@ Failing tests
        0.021 symbol. See Bursts that fill the history, below.
    * - ``test-top-strong_top``
      - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
-       finds the four bursts up to the first one at 26 dB and misses the other eight, seven with the timing
-       reason and one with the training reason, where the model finds them with the same gain words. The
-       found 26 dB burst (carrier 7) lies 5/256 symbol from the model's arrival (tolerance 4) and one of its
-       soft values 2 LSB outside the bound. The model itself puts the 32 dB burst with a 128-symbol preamble
-       (carrier 19) 3.8 symbols before its truth.
+       finds all twelve with the model's timing lock symbols, and ten of them lie within the model's bounds.
+       The 26 dB burst on carrier 7 lies 5/256 symbol from the model's arrival (tolerance 4), and one of its
+       soft values lies 2 LSB outside the bound. On the 32 dB burst with a 128-symbol preamble (carrier 19)
+       the RTL ends training at symbol 35 and the model at symbol 49. The RTL's arrival lies 3/256 symbol
+       from the truth, where the model's lies 3.8 symbols before it, and 72 decisions of the burst differ.
+   * - ``test-timing-strong``
+     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Bursts that
+       fill the history, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
+       symbol error power of 0.0122 against the bench's 0.01, and the 128-symbol burst at 2.53 times
+       (carrier 5) an arrival error of 0.0302 symbol against its bound of 0.0283. Both bounds hold at the
+       unit radius.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
        the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
@@ -359,11 +365,12 @@ Missing features and weaknesses
        history rails at the same shift are one such measure: with the model's rails set to 9 bits in the
        process, ``strong.py`` passed at every point with median gain ratios of at most 1.09, and with 8 bits it
        passed at 26, 32 and 33 dB with ratios of at most 1.37. With the gain too high the samples reach the
-       timing unit at two to four times the unit radius. The RTL's timing lock test never passes a block whose
-       energy sum is beyond its 16-bit word (``cnr_timing_lock``), about twice the unit radius, a limit that
-       doc/units.rst does not state, so the RTL misses these bursts with the timing reason where the model
-       locks. A copy of the RTL whose lock test scales both sums down instead of refusing the block found all
-       twelve bursts of the test, ten of them within the model's bounds.
+       timing unit at two to four times the unit radius. The timing lock test is evaluated over the full range
+       of its sums, with the roundings that doc/units.rst gives, and the RTL locks on these bursts where the
+       model does. At such amplitudes the Gardner error, and with it the gain of the timing loop, grows with
+       the square of the amplitude. The RTL saturates the error at 8 (its 16-bit word at 2^-12 of the unit),
+       which neither the model nor doc/units.rst does. A copy of the RTL that counted these saturations found
+       1,954 in ``test-timing-strong`` and none in the bench's arrival case at the unit radius.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the

@@ -6,6 +6,7 @@ Writes into the output folder:
   diff.hex      random differentiator cases with expected outputs
   <case>.stream replay records, one line per clock
   <case>.bursts one line per burst with its parameters and true arrival
+  lock.hex      random timing lock blocks with the expected decision
   preamble.hex  per-carrier preamble table words
 The interpolator models below repeat the documented integer arithmetic and take
 the differentiator coefficients from rtl/gen_farrow_tables.py.
@@ -100,6 +101,35 @@ def write_unit_cases(out, rng, count=4000):
         words += [int(out_i) & 0x1FFFFF, int(out_q) & 0x1FFFFF]
         lines.append(" ".join(f"{w:x}" for w in words))
     (out / "diff.hex").write_text("\n".join(lines) + "\n")
+
+
+def lock_model(cb_i, cb_q, y_i, y_q, eb, pre, thr):
+    """Timing lock decision of a block from its sums, with the documented word roundings."""
+    energy = eb + ((y_i * y_i + y_q * y_q) >> 10 if pre else 0)
+    return ((cb_i >> 5) ** 2 + (cb_q >> 5) ** 2) >= (thr * (energy >> 4)) >> 8
+
+
+def write_lock_cases(out, rng, count=20000):
+    lines = []
+    for case in range(count):
+        y_i, y_q = (int(v) for v in rng.integers(-32768, 32768, 2) >> int(rng.integers(0, 8)))
+        pre = int(rng.integers(0, 2))
+        # sums of up to 16 symbols, from weak blocks to full-scale ones
+        eb = int(rng.integers(0, 15 << 21)) >> int(rng.integers(0, 12))
+        thr = int(rng.integers(0, 1 << 16)) if case % 4 else 32768
+        if case % 2:
+            cb_i, cb_q = (int(v) for v in rng.integers(-(1 << 19), 1 << 19, 2) >> int(rng.integers(0, 10)))
+        else:
+            # near the threshold, where the roundings decide
+            energy = eb + ((y_i * y_i + y_q * y_q) >> 10 if pre else 0)
+            radius = np.sqrt(thr * 16.0 * energy * 1024.0 / 65536.0) * (1.0 + rng.uniform(-2e-3, 2e-3))
+            angle = rng.uniform(0, 2 * np.pi)
+            cb_i = int(np.clip(np.round(radius * np.cos(angle)), -(1 << 19), (1 << 19) - 1))
+            cb_q = int(np.clip(np.round(radius * np.sin(angle)), -(1 << 19), (1 << 19) - 1))
+        words = [cb_i & 0x1FFFFF, cb_q & 0x1FFFFF, (y_i * y_i) & 0xFFFFFFFF, (y_q * y_q) & 0xFFFFFFFF, eb, pre, thr,
+                 int(lock_model(cb_i, cb_q, y_i, y_q, eb, pre, thr))]
+        lines.append(" ".join(f"{w:x}" for w in words))
+    (out / "lock.hex").write_text("\n".join(lines) + "\n")
 
 
 class PulseTable:
@@ -381,6 +411,18 @@ def scenario_control(out, rng, preambles):
     sc.write(out)
 
 
+def scenario_strong(out, rng, preambles):
+    """Bursts at 2.2 to 3.2 times the unit radius, whose 16-symbol energy sums exceed 2^20 LSB^2 / 2^10."""
+    sc = Scenario("strong", 1300, rng)
+    for carrier in range(NUM_CARRIERS):
+        sc.add_noise(carrier, 35.0)
+        length = [32, 64, 128][carrier % 3]
+        sc.add_burst(carrier, 40.0 + rng.uniform(0, 2), preambles[carrier][:length], 12, modulation=carrier % 3,
+                     payload=int(rng.integers(16, 200)), ppm=rng.uniform(-100, 100),
+                     gain=2.2 + carrier / (NUM_CARRIERS - 1), kind="clean")
+    sc.write(out)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -398,6 +440,8 @@ def main():
     scenario_drift(out, rng, preambles)
     scenario_arrival(out, rng, preambles, args.arrival_bursts)
     scenario_control(out, rng, preambles)
+    scenario_strong(out, rng, preambles)
+    write_lock_cases(out, np.random.default_rng(args.seed + 1))
 
 
 if __name__ == "__main__":

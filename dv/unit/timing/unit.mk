@@ -7,7 +7,7 @@ TIMING_CASES := clean pilots drift control arrival
 FORMAL_NCO_OUT := $(abspath $(BUILD))/formal/nco
 SBY ?= sby
 
-.PHONY: test-timing formal-nco
+.PHONY: test-timing test-timing-strong formal-nco
 
 $(TIMING_OUT)/vectors/preamble.hex: $(TIMING_DIR)/gen_timing_vectors.py $(RTL_DIR)/gen_farrow_tables.py
 	$(PYTHON) $(TIMING_DIR)/gen_timing_vectors.py --out $(TIMING_OUT)/vectors
@@ -18,14 +18,25 @@ $(TIMING_OUT)/obj/Vtb_timing: $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL) $(RTL_DIR
 	$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -Mdir $(TIMING_OUT)/obj --top-module tb_timing -j 2 \
 	  $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL)
 
+$(TIMING_OUT)/lock_obj/Vtb_timing_lock: $(TIMING_DIR)/tb_timing_lock.sv $(RTL_DIR)/cnr_timing_lock.v $(RTL_DIR)/cnr_defs.vh \
+  $(TIMING_OUT)/verilator.cmd
+	@mkdir -p $(TIMING_OUT)/lock_obj
+	$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -Mdir $(TIMING_OUT)/lock_obj --top-module tb_timing_lock -j 2 \
+	  $(TIMING_DIR)/tb_timing_lock.sv $(RTL_DIR)/cnr_timing_lock.v
+
 # the committed table must match its generator
-test-timing: $(TIMING_OUT)/obj/Vtb_timing $(TIMING_OUT)/vectors/preamble.hex
+test-timing: $(TIMING_OUT)/obj/Vtb_timing $(TIMING_OUT)/lock_obj/Vtb_timing_lock $(TIMING_OUT)/vectors/preamble.hex
 	$(PYTHON) $(RTL_DIR)/gen_farrow_tables.py --out $(TIMING_OUT)/cnr_farrow_tables.vh
 	@cmp $(TIMING_OUT)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_farrow_tables.vh \
 	  && echo "PASS timing_tables" || { echo "FAIL timing_tables: rtl/cnr_farrow_tables.vh differs from its generator"; exit 1; }
+	$(TIMING_OUT)/lock_obj/Vtb_timing_lock +vectors=$(TIMING_OUT)/vectors
 	@status=0; for c in $(TIMING_CASES); do \
 	  $(TIMING_OUT)/obj/Vtb_timing +case=$$c +vectors=$(TIMING_OUT)/vectors || status=1; \
 	done; exit $$status
+
+# bursts above twice the unit radius, which the timing unit gets when the burst's gain is too high
+test-timing-strong: $(TIMING_OUT)/obj/Vtb_timing $(TIMING_OUT)/vectors/preamble.hex
+	$(TIMING_OUT)/obj/Vtb_timing +case=strong +vectors=$(TIMING_OUT)/vectors
 
 formal-nco:
 	@mkdir -p $(FORMAL_NCO_OUT)
