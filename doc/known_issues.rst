@@ -14,22 +14,24 @@ Missed targets
 
    * - Target
      - Status
-   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect``)
-     - The RTL finds 91.1 % of 1,000 bursts (Wilson interval 89.2 to 92.7 %) against 99 %, with the
-       end-of-preamble rule of doc/units.rst. The reference model finds 92.0 % of the same bursts and 93.3 % of
-       its own (``make test-model-detect-32``). 64- and 128-symbol preambles reach 99.7 % in the RTL. Before
-       that rule the RTL found 72.2 % and 70.5 % in two runs. The misses are broken down below. The detector
-       alone loses 4.7 % of the bursts. The bound below shows that the specified statistic with the reset
+   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit eddac5e)
+     - The RTL finds 91.2 % of 1,000 bursts (Wilson interval 89.3 to 92.8 %) against 99 %, with the
+       end-of-preamble rule of doc/units.rst. The reference model finds 92.3 % of the same bursts, 93.3 % of
+       300 of its own (``make test-model-detect-32``) and 91.8 % of 2,000 of its own (``make model-full``).
+       64- and 128-symbol preambles reach 99.7 % in the RTL. Before that rule the RTL found 72.2 % and 70.5 %
+       in two runs. The misses are broken down below. The detector alone loses 4.7 % of the bursts. The bound below shows that the specified statistic with the reset
        eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated conditions, and 99.19 % (interval
        99.06 to 99.31 %) only with every candidate at the pulse peak, which leaves nothing for the checks
        after the detector. This target therefore stays missed with the false-alarm point unchanged.
-   * - Capture limit at 3 dB (``make targets-capture``)
+   * - Capture limit at 3 dB (``make targets-capture`` on commit eddac5e)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
        with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
-       error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.253
-       and 0.239, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
-       check. At 10 dB every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
-       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 78.0 % and 75.5 % are found at +-2.0 % and
+       error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.252
+       and 0.237, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
+       check. The model misses the same rule on 1,000 bursts a point of its own (``make model-full``), where
+       it finds 99.3 and 99.4 % at +-2.0 % with SER 0.242 and 0.246, and 0.2 and 0.5 % at +-2.5 %. At 10 dB
+       every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
+       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 77.5 % and 75.5 % are found at +-2.0 % and
        5.5 % and 6.0 % at +-2.5 % (fine frequency 0.16 to 0.18 % RMS). Before the whole-preamble fit the RTL
        found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB. The decoding loss does not come from the offset.
        In the model on the same 400 bursts at 3 dB the SER is 0.247 at 0 % and 0.245 to 0.259 at +-1 and
@@ -39,13 +41,15 @@ Missed targets
        the tracking gains reached the rule (best 0.220). The decoding rule is therefore out of reach of the
        decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the
        table and the script.
-   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk``)
-     - The RTL reaches SER 1.042e-2 (Wilson interval 1.031e-2 to 1.054e-2, 2,949,120 symbols, 1,440 bursts) at
-       theory + 0.5 dB against 1e-2. With 1-symbol pilots every 16 symbols it reaches 1.016e-2 (interval
-       0.997e-2 to 1.036e-2, 983,040 symbols), which the interval does not decide. On its own bursts the model
-       reaches 1.01e-2 without pilots and 9.97e-3 with them (``make test-model-loss-8psk``). Before the
-       end-of-preamble rule now in force the RTL reached 1.114e-2, with one burst of 1,440 that slipped by
-       pi/4 early in its payload and kept the offset. QPSK meets the target in the RTL (SER 9.21e-4) and the
+   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit eddac5e)
+     - The RTL reaches SER 1.043e-2 (Wilson interval 1.032e-2 to 1.055e-2, 2,949,120 symbols, 1,440 bursts) at
+       theory + 0.5 dB against 1e-2. With 1-symbol pilots every 16 symbols it reaches 1.017e-2 (interval
+       0.997e-2 to 1.037e-2, 983,040 symbols), which the interval does not decide. On its own bursts the model
+       reaches 1.01e-2 without pilots and 9.97e-3 with them (``make test-model-loss-8psk``, 40 bursts), and
+       1.0004e-2 (interval 0.979e-2 to 1.022e-2) and 1.0042e-2 with 400 bursts at each point (``make
+       model-full``), a loss of 0.50 dB with and without pilots. Before the end-of-preamble rule now in force
+       the RTL reached 1.114e-2, with one burst of 1,440 that slipped by pi/4 early in its payload and kept
+       the offset. QPSK meets the target in the RTL (SER 9.23e-4) and the
        model. The model's loss budget (``make model-loss-budget``, doc/model.rst) puts 0.20 dB of the 8PSK
        loss in the equalizer and 0.09 dB in the carrier loop, and the model with the RTL's roundings differs from
        it by at most 0.2 % in SER on sets of 400 bursts. A decision-directed step of 2^-9 with a feedback step
@@ -56,15 +60,15 @@ Missed targets
 Detection misses by cause
 -------------------------
 
-Misses of ``make targets-detect`` at Es/N0 3 dB, 1,000 bursts per preamble length, in the RTL (from the
-descriptor's reason) and in the reference model on the same bursts. A detector miss is a window without a
-passing candidate (NO_PEAK).
+Misses of ``make targets-detect`` on commit eddac5e at Es/N0 3 dB, 1,000 bursts per preamble length, in the
+RTL (from the descriptor's reason) and in the reference model on the same bursts. A detector miss is a window
+without a passing candidate (NO_PEAK).
 
 ====== ============= ======== ======== ======== ======== ======== ========= =====
 L      Found         Detector Timing   Training Carrier  Capture  Ambiguity Total
 ====== ============= ======== ======== ======== ======== ======== ========= =====
-32     RTL 91.1 %    47       0        24       15       2        1         89
-32     model 92.0 %  50       0        10       18       2        0         80
+32     RTL 91.2 %    47       0        23       15       2        1         88
+32     model 92.3 %  47       0        10       18       2        0         77
 64     RTL 99.7 %    0        0        0        0        0        3         3
 64     model 99.8 %  0        0        0        0        0        2         2
 128    RTL 99.7 %    0        0        0        0        0        3         3
@@ -72,7 +76,7 @@ L      Found         Detector Timing   Training Carrier  Capture  Ambiguity Tota
 ====== ============= ======== ======== ======== ======== ======== ========= =====
 
 At L = 32 the detector is now the largest cause, followed by the equalizer's training test, where the RTL
-misses 14 more bursts than the model. The earlier rules (the lock at the last preamble symbol, the fit from
+misses 13 more bursts than the model. The earlier rules (the lock at the last preamble symbol, the fit from
 the first lock and 1/8-cycle ambiguity sectors) lost 152 bursts in the carrier lock, 35 in the capture check
 and 19 in the ambiguity check on the same bursts. doc/units.rst gives the rule now in force and its measured
 trade.
@@ -122,7 +126,7 @@ symbol's neighbours leak into S with the sign of the preamble's lag-1 autocorrel
 chosen for negative lag-1 autocorrelation (arrival gain), so the three preambles with the most negative sum
 within the segments (-14) pass 92.4 % on average and the two with the least negative (-4) pass 95.8 %. The
 RTL's detector passes 95.3 % of the 1,000 bursts of ``make targets-detect``, which use the preambles of all
-32 carriers, and the model 95.0 % of the same bursts.
+32 carriers, and the model 95.3 % of the same bursts.
 
 Misses after the detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~
