@@ -220,6 +220,15 @@ Failing tests
        soft values lies 2 LSB outside the bound. On the 32 dB burst with a 128-symbol preamble (carrier 19)
        the RTL ends training at symbol 35 and the model at symbol 49. The RTL's arrival lies 3/256 symbol
        from the truth, where the model's lies 3.8 symbols before it, and 72 decisions of the burst differ.
+   * - ``test-top-double_strobe_top``
+     - The bursts of stimulus commands 1127 (carrier 20) and 1513 (carrier 15) of the full arrival run, with
+       that run's seed and frame count so that the stream of both carriers is the same. Symbol 2 of carrier 20
+       and symbol 13 of carrier 15 lie 2 LSB from the model's soft values, with no differing decision. See
+       Loop update after two strobes in one sample, below.
+   * - ``test-top-arrival_clock_term_top``
+     - The first burst of carrier 28 of the full arrival run, with that run's seed and frame count. Its
+       arrival lies 5/256 symbol from the model's (tolerance 4), with no differing decision. See Clock-offset
+       term of the arrival, below.
    * - ``test-timing-strong``
      - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Bursts that
        fill the history, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
@@ -321,6 +330,48 @@ Missing features and weaknesses
        model's and name a differing decision in every mismatch. The carrier lock of 3 of the 127 bursts of
        ``test-top-isolation_c64_top`` asserts one symbol apart in the RTL and the model, and those bursts still
        meet the soft bound.
+       The bench does not compare the acquisition words. In ``make targets-arrival`` on commit eddac5e the
+       RTL's fraction for stimulus command 1513 (carrier 15) is 4/128 and the model's 5/128, with the same
+       peak sum of 305,247, so that burst's strobes start 0.0078 sample before the model's.
+   * - Loop update after two strobes in one sample
+     - The timing NCO places two interpolants in one visit when the step is shorter than one sample and a
+       strobe lies closer to the start of its input sample than the step falls short. When the first of the two
+       is a symbol strobe, the position of the interpolant after them is formed in that visit with the step of
+       the previous visit (``cnr_timing_nco``, ``phase_next = pos2 - 1``). The symbol's loop update then takes
+       effect two interpolants after its strobe, where doc/units.rst and doc/model.rst specify one, and the
+       strobes stay offset by the change of step until the loop pulls them back at its tracking gains. In
+       ``make targets-arrival`` on commit eddac5e this explains the soft values of stimulus commands 1127
+       (carrier 20) and 1513 (carrier 15), which lie 1.58 and 1.68 LSB from the model's with no differing
+       decision. The RTL's strobes follow the model's to 1e-5 sample (command 1513 from its fraction, 0.0078
+       sample earlier) until such a visit, at preamble symbols 2 and 14 of command 1127 (0.001 and -0.044
+       sample) and 2 and 10 of command 1513 (-0.039 and -0.050 sample), and then lie 0.043 to 0.058 and 0.09 to
+       0.11 sample before the model's to the end of the burst. ``test-top-double_strobe_top`` replays both
+       bursts with the stimulus of that run and fails on the same two soft values. Every symbol is still
+       formed, counted and sent in its place, and both bursts keep the model's decisions, so the strobes of
+       such bursts are off but no data is corrupted. A fix must give the interpolant after the midpoint the new
+       step at the carrier's next visit, which changes the NCO's context and its position sums, and it has not
+       been made.
+   * - Clock-offset term of the arrival
+     - The architecture forms the arrival from the strobe positions, the data-aided correction and the loop's
+       clock-offset estimate. The RTL refers the mean preamble strobe position back to symbol 0 by subtracting
+       (L - 1) times the loop integrator (samples per interpolant at the end of the preamble), and
+       doc/units.rst, doc/model.rst and the model leave that term out, so the bench's arrival tolerance of
+       4/256 symbol against the model does not cover it. In ``make targets-arrival`` on commit eddac5e the RTL
+       lies -0.06/256 symbol from the model on average, with a standard deviation of 0.98/256, and stimulus
+       commands 28 and 1877 (carrier 28) lie 5/256 from it. ``test-top-arrival_clock_term_top`` replays command
+       28 alone and fails on the same arrival. On command 28, traced in the run's own stimulus, the RTL's
+       preamble sums, kappa and mean strobe position equal the model's (correction -0.0873 sample against
+       -0.0874, mean 0.25309 against 0.25319 sample after symbol 0's strobe), and the whole difference of
+       -0.0394 sample is the clock-offset term, with the integrator at 6.3e-4 per interpolant on a burst with a
+       clock offset of 22 ppm. On command 1877, traced in a replay of its carrier, the term is -0.0326 sample
+       (-4.2/256 symbol) on a burst with a clock offset of -66 ppm, where the exact term is +0.0041 sample, and
+       the sums, kappa and mean strobe position account for less than 0.0003 sample of the difference. Over the
+       2,000 bursts the RTL's difference from the model changes by only -0.06/256 symbol per 100 ppm, where the
+       exact term gives -0.81, so at the end of a 64-symbol preamble the integrator does not yet follow the
+       clock offset and the term adds its noise. The RMS error against the truth is 3.64/256 symbol in the RTL
+       and 3.62/256 in the model, and 3.57/256 in the model with the generator's clock offset applied. The
+       arrival target is met and no data is corrupted. Whether the model takes the term or the RTL drops it is
+       a change of the specification and is open.
    * - Rotation phase resolution
      - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
        doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead
