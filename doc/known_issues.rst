@@ -247,9 +247,10 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 32 ps to spare by the layout estimate of
-       synthesis, on a rotation word of the carrier unit into a feed-forward tap product of the equalizer
-       (``u_carrier/rot_cos[3]`` to ``u_eq/u_ffsum.centre_rc_reg[30]``). In the last ``make synth-units`` run, made on earlier RTL, nine
+     - The whole block meets 600 MHz at the slow corner with 4 ps to spare by the layout estimate of
+       synthesis, on the LMS gradient product of the equalizer (``u_eq/u_lms.eb_re_reg[1]`` to
+       ``u_eq/u_lms.gf_rr_reg[0][31]``), and with 32 ps on the RTL before the output unit's end list change.
+       In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
@@ -281,8 +282,8 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit 2f57317, with the soft
-       buffer of that commit in the output unit (doc/synthesis.rst).
+     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit bf74dbc, with the
+       output unit's end list cut to the queue depth (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew

@@ -112,20 +112,22 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-A third run, on the RTL of commit 2f57317 with the constraints of this page (``make synth SYNTH_THREADS=2``),
-gave 457,389 cells, 109,382 registers, 149,874 um2 and +32 ps (met). Its worst path crosses from the carrier
-unit into the equalizer: from ``u_carrier/rot_cos[3]``, which drives 44 pins, through a tap operand select
-(``AO32``) and the carry-save tree and final add of a feed-forward product to
-``u_eq/u_ffsum.centre_rc_reg[30]``, 36 cells in all, arriving at 1,608 ps against 1,640 ps.
+Two later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``). On the RTL of
+commit 2f57317 the block gave 457,389 cells, 109,382 registers, 149,874 um2 and +32 ps (met), from
+``u_carrier/rot_cos[3]``, which drives 44 pins, through a tap operand select (``AO32``) and the carry-save
+tree and final add of a feed-forward product to ``u_eq/u_ffsum.centre_rc_reg[30]``. On the RTL of commit
+bf74dbc, with the output unit's end list cut to the queue depth, it gave 455,026 cells, 109,320 registers,
+148,999.6 um2 and +4 ps (met). That worst path runs from ``u_eq/u_lms.eb_re_reg[1]`` to
+``u_eq/u_lms.gf_rr_reg[0][31]``, the product of the LMS error with a sample and its sum, 36 cells arriving at
+1,630 ps against 1,635 ps. The only RTL change between the two runs is in the output unit, so the lower slack
+in the equalizer comes from the trade of slack for area described below.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the current RTL.
 
-Macros of the 32-carrier build. The whole block has not been synthesized again since the output unit's
-arrays were packed two words to a line, so the output unit's counts are those of its own run
-(``make synth-units``):
+Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit bf74dbc:
 
 ==================== ======= ========================================================================
 macro                count   arrays
@@ -134,8 +136,8 @@ fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows
 fakeregfile_128x64   58      burst control window lists (9 arrays of 512 words, 48 macros), output ring
                              (2048 x 28, two words a line, 8 macros) and end records (512 x 25, two words
                              a line, 2 macros)
-fakeregfile_32x46    127     matched-filter delay lines (12), acquisition history (67) and statistics
-                             (5), timing contexts (18), equalizer contexts (19), carrier loop context (6)
+fakeregfile_32x46    133     matched-filter delay lines (12), acquisition history and statistics (78),
+                             timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
 ==================== ======= ========================================================================
 
@@ -263,8 +265,8 @@ The output unit now holds its soft ring and end records in 12 macros instead of 
 its layout kept six violations, on M4 at two pins of one ring macro, and extraction refused it. At 40 %,
 which ``pnr/config.mk`` sets for this unit alone, it routes clean, and so did a layout at 50 % with a
 placement density of 0.50. The macro offset step is kept, because the burst control layout needed it. The
-end list has since been cut to QUEUE_DEPTH records per carrier, which leaves the unit 10 macros in its own
-synthesis run, and the unit has not been laid out with them.
+end list has since been cut to QUEUE_DEPTH records per carrier, which leaves the unit 10 macros, and it
+routes clean with them at 40 %.
 
 The reset is untimed until placement and timed from clock tree synthesis on. ``pnr/reset_untimed.tcl`` adds
 the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
@@ -295,10 +297,10 @@ Layout results
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
 the shared machine, and the reports were checked with ``make pnr-check``. Every unit was laid out on the RTL
-of commit 2f57317. Regs, mf, eq, burst control, timing, ingest and carrier were laid out on earlier commits
-(from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
-cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
-parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
+of commit bf74dbc. Acquisition and replay were laid out on commit 2f57317, and regs, mf, eq, burst control,
+timing, ingest and carrier on earlier commits (from 095143f on), whose RTL of those units is the same.
+Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
+are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
 parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
 wall clock, layout plus equivalence check, in s.
 
@@ -315,7 +317,7 @@ replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147
 timing     109,422 18,339 +102.1 +34.0 +841.2 +15.4 0   0        equivalent  210+111 247.4 (213.2-252.2) 146.0 (123.7-154.7) PASS
 eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
 carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
-output     25,955  7,000  +365.4 +41.7 +855.7 +17.1 0   0        equivalent  136+11  191.2 (164.6-199.9) 113.4 (94.4-123.5)  PASS
+output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
 The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +19.9 ps of
@@ -324,8 +326,9 @@ to ``u_derotator.e1_gain_reg[14]``) and +17.9 to +22.1 ps in the other units, an
 output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
 control, where it had inserted 10,978 under the port clock's latency range.
 
-The output unit was laid out with its soft ring and end records in 12 macros, as the RTL of commit 2f57317
-builds it.
+The output unit was laid out with its soft ring and end list in 10 macros, as the RTL of commit bf74dbc
+builds it. Its layout on the RTL of commit 2f57317, with 12 macros, also passed every check (25,955 cells,
+7,000 um2, setup and hold +365.4 and +41.7 ps at WC and +855.7 and +17.1 ps at BC).
 
 Netlist simulation
 ------------------
@@ -346,7 +349,7 @@ run                           start                     result
 ============================= ========================= ==================================================
 ``make sim-gate``             unknown values, four      PASS: 1 descriptor and 256 soft beats against the
 (``one_qpsk_burst``)          states                    model, worst soft error 1 LSB, 0 failures
-                                                        (14.4 minutes on the shared machine)
+                                                        (2.6 minutes on the shared machine)
 ``make sim-gate-reset-x``     unknown values, four      PASS: every control output known from the last
                               states                    reset cycle to 64 cycles after
 ``cnr_reset_x_tb`` on the RTL unknown values, four      PASS
@@ -356,5 +359,5 @@ run                           start                     result
 With ``rst_n`` left unknown, the same bench reports 195 unknown control samples on the netlist, so the check
 can fail.
 
-The netlist of these runs came from ``make synth`` on the RTL of commit 71e20bf (453,905 cells, +23 ps by the
-layout estimate, see Results).
+The netlist of these runs came from ``make synth`` on the RTL of commit bf74dbc (455,026 cells, +4 ps by the
+layout estimate, see Results), and the RTL run was made on the same commit.
