@@ -7,7 +7,7 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 if {[dict size $reference_pins] == 0} {
-  error "port constraints: no flip-flop clock pin in [get_name [current_design]]"
+  error "port constraints: no flip-flop clock pin in [current_design]"
 }
 set port_reference [list -reference_pin [dict get $reference_pins [lindex [lsort [dict keys $reference_pins]] 0]]]
 
