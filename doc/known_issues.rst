@@ -292,8 +292,8 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit bf74dbc, with the
-       output unit's end list cut to the queue depth (doc/synthesis.rst).
+     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e
+       (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
