@@ -257,10 +257,10 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 4 ps to spare by the layout estimate of
-       synthesis, on the LMS gradient product of the equalizer (``u_eq/u_lms.eb_re_reg[1]`` to
-       ``u_eq/u_lms.gf_rr_reg[0][31]``), and with 32 ps on the RTL before the output unit's end list change.
-       In the last ``make synth-units`` run, made on earlier RTL, nine
+     - The whole block meets 600 MHz at the slow corner with 48 ps to spare by the layout estimate of
+       synthesis, on a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_rr_reg[5][1]`` to
+       ``u_eq/u_ffsum.tail_re_reg[33]``). The two runs before it, on RTL that differs only outside the
+       equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets

@@ -112,22 +112,29 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Two later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``). On the RTL of
-commit 2f57317 the block gave 457,389 cells, 109,382 registers, 149,874 um2 and +32 ps (met), from
-``u_carrier/rot_cos[3]``, which drives 44 pins, through a tap operand select (``AO32``) and the carry-save
-tree and final add of a feed-forward product to ``u_eq/u_ffsum.centre_rc_reg[30]``. On the RTL of commit
-bf74dbc, with the output unit's end list cut to the queue depth, it gave 455,026 cells, 109,320 registers,
-148,999.6 um2 and +4 ps (met). That worst path runs from ``u_eq/u_lms.eb_re_reg[1]`` to
-``u_eq/u_lms.gf_rr_reg[0][31]``, the product of the LMS error with a sample and its sum, 36 cells arriving at
-1,630 ps against 1,635 ps. The only RTL change between the two runs is in the output unit, so the lower slack
-in the equalizer comes from the trade of slack for area described below.
+Three later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+
+======= ======= ========= ========== ======= ===================================================================
+RTL     cells   registers area um2   slack   worst path
+======= ======= ========= ========== ======= ===================================================================
+2f57317 457,389 109,382   149,874    +32 ps  ``u_carrier/rot_cos[3]`` (44 pins) through a tap operand select and a
+                                             feed-forward product to ``u_eq/u_ffsum.centre_rc_reg[30]``
+bf74dbc 455,026 109,320   148,999.6  +4 ps   ``u_eq/u_lms.eb_re_reg[1]`` to ``u_eq/u_lms.gf_rr_reg[0][31]`` (the
+                                             LMS error times a sample and its sum), 1,630 ps against 1,635 ps
+eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to ``u_eq/u_ffsum.tail_re_reg[33]``
+                                             (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
+======= ======= ========= ========== ======= ===================================================================
+
+The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
+unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area described
+below.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the current RTL.
 
-Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit bf74dbc:
+Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
 
 ==================== ======= ========================================================================
 macro                count   arrays
@@ -355,7 +362,7 @@ run                           start                     result
 ============================= ========================= ==================================================
 ``make sim-gate``             unknown values, four      PASS: 1 descriptor and 256 soft beats against the
 (``one_qpsk_burst``)          states                    model, worst soft error 1 LSB, 0 failures
-                                                        (2.6 minutes on the shared machine)
+                                                        (3.3 minutes on the shared machine)
 ``make sim-gate-reset-x``     unknown values, four      PASS: every control output known from the last
                               states                    reset cycle to 64 cycles after
 ``cnr_reset_x_tb`` on the RTL unknown values, four      PASS
@@ -365,5 +372,6 @@ run                           start                     result
 With ``rst_n`` left unknown, the same bench reports 195 unknown control samples on the netlist, so the check
 can fail.
 
-The netlist of these runs came from ``make synth`` on the RTL of commit bf74dbc (455,026 cells, +4 ps by the
-layout estimate, see Results), and the RTL run was made on the same commit.
+The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
+layout estimate, see Results), and both netlist runs also passed on the netlist of commit bf74dbc. The RTL run
+was made on commit bf74dbc.
