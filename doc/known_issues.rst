@@ -266,9 +266,10 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 32 ps to spare by the layout estimate of
-       synthesis, on a rotation word of the carrier unit into a feed-forward tap product of the equalizer
-       (``u_carrier/rot_cos[3]`` to ``u_eq/u_ffsum.centre_rc_reg[30]``). In the last ``make synth-units`` run, made on earlier RTL, nine
+     - The whole block meets 600 MHz at the slow corner with 48 ps to spare by the layout estimate of
+       synthesis, on a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_rr_reg[5][1]`` to
+       ``u_eq/u_ffsum.tail_re_reg[33]``). The two runs before it, on RTL that differs only outside the
+       equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
@@ -300,8 +301,8 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit 2f57317, with the soft
-       buffer of that commit in the output unit (doc/synthesis.rst).
+     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e
+       (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
