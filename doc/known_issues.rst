@@ -211,24 +211,21 @@ Failing tests
      - QPSK bursts on 24 LSB of noise from 14 to 32 dB, 100 per point, checked against the generator's truth
        with the detection and arrival targets, which a stronger burst must meet as well. The model finds
        every burst up to 26 dB, but at 32 dB only 5 %, 71 % and 70 % at L = 32, 64 and 128, and the arrival
-       RMS of the bursts it finds there is 0.78 to 2.5 symbols. At 26 dB and L = 32 the arrival RMS is
-       0.021 symbol. See Bursts that fill the history, below.
+       RMS of the bursts it finds there is 0.68 to 2.4 symbols. At 26 dB the arrival RMS is 0.031, 0.032 and
+       0.028 symbol at L = 32, 64 and 128. See Bursts that fill the history and Clock-offset term of the
+       arrival, below.
    * - ``test-top-strong_top``
      - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
        finds all twelve with the model's timing lock symbols, and ten of them lie within the model's bounds.
-       The 26 dB burst on carrier 7 lies 5/256 symbol from the model's arrival (tolerance 4), and one of its
-       soft values lies 2 LSB outside the bound. On the 32 dB burst with a 128-symbol preamble (carrier 19)
-       the RTL ends training at symbol 35 and the model at symbol 49. The RTL's arrival lies 3/256 symbol
-       from the truth, where the model's lies 3.8 symbols before it, and 72 decisions of the burst differ.
+       One soft value of the 26 dB burst on carrier 7 lies 2 LSB outside the bound, and its arrival equals
+       the model's. On the 32 dB burst with a 128-symbol preamble (carrier 19) the RTL ends training at
+       symbol 35 and the model at symbol 49. The RTL's arrival lies 3/256 symbol from the truth, where the
+       model's lies 3.5 symbols before it, and 72 decisions of the burst differ.
    * - ``test-top-double_strobe_top``
      - The bursts of stimulus commands 1127 (carrier 20) and 1513 (carrier 15) of the full arrival run, with
        that run's seed and frame count so that the stream of both carriers is the same. Symbol 2 of carrier 20
        and symbol 13 of carrier 15 lie 2 LSB from the model's soft values, with no differing decision. See
        Loop update after two strobes in one sample, below.
-   * - ``test-top-arrival_clock_term_top``
-     - The first burst of carrier 28 of the full arrival run, with that run's seed and frame count. Its
-       arrival lies 5/256 symbol from the model's (tolerance 4), with no differing decision. See Clock-offset
-       term of the arrival, below.
    * - ``test-timing-strong``
      - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Bursts that
        fill the history, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
@@ -352,26 +349,25 @@ Missing features and weaknesses
        step at the carrier's next visit, which changes the NCO's context and its position sums, and it has not
        been made.
    * - Clock-offset term of the arrival
-     - The architecture forms the arrival from the strobe positions, the data-aided correction and the loop's
-       clock-offset estimate. The RTL refers the mean preamble strobe position back to symbol 0 by subtracting
-       (L - 1) times the loop integrator (samples per interpolant at the end of the preamble), and
-       doc/units.rst, doc/model.rst and the model leave that term out, so the bench's arrival tolerance of
-       4/256 symbol against the model does not cover it. In ``make targets-arrival`` on commit eddac5e the RTL
-       lies -0.06/256 symbol from the model on average, with a standard deviation of 0.98/256, and stimulus
-       commands 28 and 1877 (carrier 28) lie 5/256 from it. ``test-top-arrival_clock_term_top`` replays command
-       28 alone and fails on the same arrival. On command 28, traced in the run's own stimulus, the RTL's
-       preamble sums, kappa and mean strobe position equal the model's (correction -0.0873 sample against
-       -0.0874, mean 0.25309 against 0.25319 sample after symbol 0's strobe), and the whole difference of
-       -0.0394 sample is the clock-offset term, with the integrator at 6.3e-4 per interpolant on a burst with a
-       clock offset of 22 ppm. On command 1877, traced in a replay of its carrier, the term is -0.0326 sample
-       (-4.2/256 symbol) on a burst with a clock offset of -66 ppm, where the exact term is +0.0041 sample, and
-       the sums, kappa and mean strobe position account for less than 0.0003 sample of the difference. Over the
-       2,000 bursts the RTL's difference from the model changes by only -0.06/256 symbol per 100 ppm, where the
-       exact term gives -0.81, so at the end of a 64-symbol preamble the integrator does not yet follow the
-       clock offset and the term adds its noise. The RMS error against the truth is 3.64/256 symbol in the RTL
-       and 3.62/256 in the model, and 3.57/256 in the model with the generator's clock offset applied. The
-       arrival target is met and no data is corrupted. Whether the model takes the term or the RTL drops it is
-       a change of the specification and is open.
+     - The arrival refers the mean preamble strobe position back to symbol 0 at the loop's strobe spacing, so
+       it subtracts (L - 1) times the timing loop's integrator after its update at the last preamble symbol
+       (doc/units.rst), which is the architecture's clock-offset term. RTL and model both form it. At the end
+       of a 64-symbol preamble the integrator does not yet follow the clock offset, so the term adds noise and
+       a bias rather than removing the offset's drift. On the stimulus of ``make test-model-strong`` at
+       L = 64 and 14 dB (100 bursts, +-100 ppm) the model's integrator has a correlation of 0.08 with the
+       generator's clock offset and a mean of -5.3e-5 per interpolant, which moves the arrival by +0.0017
+       symbol on average. At 26 dB, where the gain is 2.2 times too high (see Bursts that fill the history,
+       below), its mean is -5.4e-4 and the term moves the arrival by +0.017 symbol, so the arrival RMS there
+       is 0.028 to 0.032 symbol at L = 32, 64 and 128, where it was 0.0212 at L = 32 and at most 0.0143 at
+       L = 64 and 128 without the term. At
+       10 dB the model's arrival RMS is 0.0147, 0.0146 and 0.0143 symbol at the three roll-offs with a mean of
+       +0.0022 to +0.0029 (``make model-full``), against 0.0144, 0.0142 and 0.0138 with a mean of +0.0002 to
+       +0.0011 without the term, so the target is met. In ``make targets-arrival`` on commit eddac5e, whose
+       model left the term out, the RTL's difference from the model changed by only -0.06/256 symbol per
+       100 ppm where the exact term gives -0.81, and on stimulus command 1877 (carrier 28, -66 ppm) the RTL's
+       term was -0.0326 sample where the exact term is +0.0041. No data is corrupted, since the arrival is
+       a descriptor field only. Leaving the term out, or taking it from a settled clock estimate, would be a
+       change of the specification.
    * - Rotation phase resolution
      - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
        doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead

@@ -183,12 +183,19 @@ the differentiator's output against strobe offset for a pulse n symbols away,
 averaged over mu and over the three roll-offs (the table of
 ``rtl/gen_farrow_tables.py``). The neighbour terms matter: with the lone-pulse
 gain g(0), a preamble with R(1) = 13 of 64 leaves a 34 % gain error. The
-estimate refers to the strobes as a whole, so the reported arrival is::
+estimate refers to the strobes as a whole. Each strobe is referred back to
+symbol 0 at the loop's strobe spacing of 2 (1 + omega_L) samples per symbol,
+where omega_L is the loop integrator (the clock-offset estimate, in samples per
+interpolant) after its update at preamble symbol L - 1. Averaged over the
+preamble, that spacing gives the term (L - 1) omega_L, and the reported arrival
+is::
 
-   arrival = mean_k (t_k - 2 k) + eps - 8
+   arrival = mean_k (t_k - 2 k) - (L - 1) omega_L + eps - 8
 
 in carrier samples at the matched-filter input, with the mean over the
-preamble symbols and t_k measured from the launch sample.
+preamble symbols k = 0 to L - 1 and t_k measured from the launch sample. The
+model forms it in floating point, and the descriptor's value is rounded to the
+nearest 1/128 sample (1/256 symbol), halves upwards.
 
 Equalizer and carrier
 ~~~~~~~~~~~~~~~~~~~~~
@@ -469,7 +476,7 @@ of that target.
      - result
    * - arrival RMS <= 0.02 symbol
      - QPSK 10 dB, L = 64, 2,000 bursts, +-2 %, +-100 ppm, payload 32
-     - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0002 to +0.0011
+     - 0.0147, 0.0146 and 0.0143 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0022 to +0.0029
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
      - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
@@ -496,7 +503,7 @@ of that target.
      - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
    * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
      - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
-     - every burst found up to 26 dB, with arrival RMS 0.0045 to 0.0143 symbol but 0.0212 at 26 dB and L = 32 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.78 to 2.5 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
+     - every burst found up to 26 dB, with arrival RMS 0.0068 to 0.0116 symbol up to 20 dB but 0.031, 0.032 and 0.028 at 26 dB and L = 32, 64 and 128 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.68 to 2.4 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
    * - soft-symbol bound
      - ``make test-model-bound``, rounded datapath against float
      - largest difference 0.57 soft LSB on bursts with equal decisions

@@ -107,8 +107,11 @@ The arrival estimator accumulates the coherent correlation C = sum a_k y(t_k) an
 D = sum a_k y'(t_k) over the preamble, and the curvature term kappa = g(0) + (2 / L) sum_{n=1..8} g(n) R(n),
 where R(n) is the preamble's autocorrelation at lag n and g(n) the sampled second derivative of the raised-cosine
 pulse (mean over the three roll-offs). The timing error is Re(C^* D) / (abs(C)^2 abs(kappa)), computed by a
-non-restoring divider. The arrival is the mean of the preamble strobe positions, each referred back to
-symbol 0 at 2 samples per symbol, corrected by that error.
+non-restoring divider. The arrival is the mean of the preamble strobe positions t_k, each referred back to
+symbol 0 at the loop's strobe spacing of 2 (1 + omega_L) samples per symbol, corrected by that error. Here
+omega_L is the loop integrator (the clock-offset estimate, in samples per interpolant) after its update at
+preamble symbol L - 1, so the arrival is mean_k (t_k - 2 k) - (L - 1) omega_L plus the error, in samples. It is
+reported rounded to the nearest 1/128 sample (1/256 symbol).
 
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
