@@ -132,7 +132,10 @@ below.
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
-``u_burst_ctrl.u_intake.i2_lead_low_reg``. The unit table below is from the current RTL.
+``u_burst_ctrl.u_intake.i2_lead_low_reg``. Each row of the unit table below is the last run of that unit. The
+acquisition and timing rows predate the registers at the acquisition unit's inputs and the full-range
+timing lock test. On the current RTL those two unit runs met the clock with +4 ps (acquisition, from
+``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``).
 
 Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
 
