@@ -29,7 +29,9 @@ Missed targets
        error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.252
        and 0.237, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
        check. The model misses the same rule on 1,000 bursts a point of its own (``make model-full``), where
-       it finds 99.3 and 99.4 % at +-2.0 % with SER 0.242 and 0.246, and 0.2 and 0.5 % at +-2.5 %. At 10 dB
+       it finds 99.3 and 99.4 % at +-2.0 % with SER 0.242 and 0.246, and 0.2 and 0.5 % at +-2.5 %, and its
+       reduced run (``make test-model-capture``) finds 1 burst at -2.5 %, misses 3 at +2.5 % for another reason
+       than frequency and misses 1 at each sign of 2.0 %. At 10 dB
        every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
        found and every burst at 2.5 % missed at 10 dB, and at 3 dB 77.5 % and 75.5 % are found at +-2.0 % and
        5.5 % and 6.0 % at +-2.5 % (fine frequency 0.16 to 0.18 % RMS). Before the whole-preamble fit the RTL
