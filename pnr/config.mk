@@ -11,6 +11,7 @@ export SDC_FILE = $(abspath $(PNR_DIR)/cnr_rx_layout.sdc)
 # The flow reads a copy of SDC_FILE from its results folder, so the layout constraints find the shared
 # port budgets by this absolute path.
 export PNR_PORT_CONSTRAINTS = $(abspath $(PNR_DIR)/../syn/cnr_rx.sdc)
+export PNR_FLIP_FLOPS = $(abspath $(PNR_DIR)/flip_flops.tcl)
 
 # macros of the RAM wrapper, one Liberty view for both corners
 PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 \

@@ -29,12 +29,10 @@ foreach {match name} [regexp -all -inline -- {-reference_pin \[get_pins \{([^\}]
 }
 close $constraints
 
+source $::env(PNR_FLIP_FLOPS)
 set flip_flop_pins {}
-foreach pin [all_registers -edge_triggered -clock_pins] {
-  set cell [get_lib_cells -of_objects [get_cells -of_objects $pin]]
-  if {[get_property $cell is_sequential] && ![get_property $cell is_memory]} {
-    lappend flip_flop_pins [get_full_name $pin]
-  }
+foreach pin [flip_flop_clock_pins] {
+  lappend flip_flop_pins [get_full_name $pin]
 }
 
 set report [open $reports/6_reference_pin.rpt w]
