@@ -217,3 +217,87 @@ A row whose severity is "none" records a claim that held under the checks it nam
      - None. The claim held for the loop in force and the gains scanned.
      - ``loss_budget.py --modulation qpsk --esn0 3 --freq 0.02 0 --echo 0 --payload 256 --bursts 400 --seed
        52 --cases model frequency --frequency-error 0.054``, outside CI.
+
+LDPC decoder bank
+-----------------
+
+The decoder bank's plan was checked in the same way before its design work, against the requirements, the
+plan and the demodulator's soft-symbol interface, with cases in ordinary operation, at limits and errors,
+and against the budgets. Every row was fixed in the plan, and doc/ldpc_interface.rst and
+doc/ldpc_decoder.rst carry the fixes. The last column names the test or run that must cover the row. Until
+that test exists, doc/known_issues.rst lists it as not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - L1
+     - A burst whose tag differs from the head command closed queued commands one by one. After a reset of
+       the decoder alone in mid-burst, with commands 21 to 23 issued again, the rest of burst 20 closed all
+       three as not received and bursts 21 to 23 became orphans.
+     - serious
+     - A beat whose tag differs from the head, or that finds the queue empty, belongs to an orphan burst,
+       which leaves the queue untouched. Commands close only on their own burst's tlast or no-data marker.
+     - Top-level decoder test with an orphan burst between queued commands, and a reset of the decoder
+       alone in mid-burst with the commands issued again. Every later burst decodes with its own command.
+   * - L2
+     - The demodulator sent nothing for a missed window, so its decode command stayed queued. Sixteen empty
+       windows on one carrier filled its queue, ``s_axis_cmd`` stalled for every carrier, and a last missed
+       window never got its status.
+     - serious
+     - Every window of the demodulator ends in exactly one tlast on the soft stream. A window without data
+       symbols sends one no-data marker beat with its tag, and the intake closes the head command on it.
+     - Demodulator top-level tests: every window yields one tlast in command order (found, missed, late,
+       rejected, flushed). Decoder test: long runs of no-data markers on one carrier while other carriers
+       decode. Proof that every command yields its status beats once its tlast has arrived.
+   * - L3
+     - Status made at the intake broke per-carrier order. A QPSK burst of 3 codewords flushed at symbol
+       1,500 closed codewords 1 and 2 while codeword 0 still waited up to 49,152 cycles for an engine, so
+       their status overtook it, or the intake would have held the stream for about 27,000 cycles against
+       the 4,096 that the demodulator's buffers absorb.
+     - serious
+     - Closures (not received, aborted, orphan, rejected) enter the ready queue as zero-work entries, are
+       dispatched in their carrier's order without an engine, and are expanded by the output.
+     - Decoder test with an abort and a truncation while earlier codewords of the burst wait in a full
+       ready queue. Proof of per-carrier status order.
+   * - L4
+     - Runs of lifting size 24 and 48 are not full when carriers in step use different rates. At Z = 24,
+       8PSK, with rates split 9, 9, 7 and 7 over 32 carriers, 10 runs are needed in a 12,288-cycle fill,
+       15,360 cycles per engine at 3,072 a run, and the stream is held past the 64-symbol buffers from the
+       third fill on.
+     - serious
+     - Budget counted in runs, at most 32 / G + 3 per fill. With two engines a run takes at most 2,234
+       cycles, 186 an iteration at 12 iterations. If the engine cannot reach it for every code, the default
+       becomes three engines.
+     - Throughput test with four rates mixed across the carriers in step at Z = 24, 48 and 96. The engine
+       bench's table of cycles per iteration per code against 186.
+   * - L5
+     - Waiting only for the previous layer's writes loses updates. With a 6-cycle pipeline and row weight 7,
+       layer l + 2 starts reading while layer l still writes, reads a column that l writes 2 cycles later,
+       and writes the stale value back.
+     - serious
+     - A scoreboard of pending writes per block column, checked on every read, covers every layer in
+       flight. The layer FIFO holds two layers plus the pipeline.
+     - Engine bench on every code against the bit-exact model, including a code table ordered to provoke
+       hazards two layers apart. Checker assertion that no column is read with a write pending.
+   * - L6
+     - The tag was checked only at a burst's first beat. A reset of the demodulator alone in mid-burst,
+       without a tlast, let the next burst, of another modulation, be demapped and packed into the open
+       codewords.
+     - moderate
+     - Every beat's tag is compared. A tag change without a tlast closes the open burst as truncated before
+       the new beat is taken.
+     - Decoder test with a burst cut without a tlast, followed by a burst of another modulation and tag on
+       the same carrier.
+   * - L7
+     - Data before status on two streams can deadlock a sink that waits for the status before it takes the
+       data.
+     - minor
+     - Status first, then the data packet. A codeword's status beat never waits on the data sink, and the
+       interface states that a data sink may wait on status but not the reverse.
+     - Decoder test with a sink that takes data only after the codeword's status.
