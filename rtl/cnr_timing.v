@@ -207,6 +207,7 @@ module cnr_timing #(
   wire [PHASE_F+1:0] nco_pos0;
   wire [PHASE_F+1:0] nco_pos1;
   wire [PHASE_F+1:0] nco_phase;
+  wire nco_pending;
   wire nco_running;
   wire nco_sample_valid;
   wire nco_launch;
@@ -236,6 +237,7 @@ module cnr_timing #(
       .out_pos0        (nco_pos0),
       .out_pos1        (nco_pos1),
       .out_phase       (nco_phase),
+      .out_pending     (nco_pending),
       .out_running     (nco_running),
       .out_sample_valid(nco_sample_valid),
       .out_launch      (nco_launch)

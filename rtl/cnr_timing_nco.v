@@ -30,6 +30,7 @@ module cnr_timing_nco #(
     output reg  [PHASE_F+2-1:0] out_pos0,
     output reg  [PHASE_F+2-1:0] out_pos1,
     output reg  [PHASE_F+2-1:0] out_phase,
+    output reg                  out_pending,
     output reg                  out_running,
     output reg                  out_sample_valid,
     output reg                  out_launch
@@ -37,7 +38,7 @@ module cnr_timing_nco #(
 
   localparam integer PHASE_W = PHASE_F + 2;
   localparam integer SUM_W = PHASE_F + 4;
-  localparam integer STATE_W = PHASE_W + 3;
+  localparam integer STATE_W = PHASE_W + 4;
   localparam integer SPAN = 2;
   localparam integer CTX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
 
@@ -62,13 +63,11 @@ module cnr_timing_nco #(
   wire                          s1_next_sym;
   wire                          s1_started;
   wire                          s1_running;
+  wire                          s1_pending;
   wire signed [      SUM_W-1:0] s1_step;
-  wire signed [      SUM_W-1:0] s1_one;
-  wire signed [      SUM_W-1:0] s1_pos1;
-  // the integer bits above the phase range are zero whenever two strobes fall in one sample
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [      SUM_W-1:0] s1_pos2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [      SUM_W-1:0] s1_base;
+  wire signed [      SUM_W-1:0] s1_plus_one;
+  wire signed [      SUM_W-1:0] s1_plus_two;
 
   // stage 2
   reg                           s2_valid_reg;
@@ -80,8 +79,14 @@ module cnr_timing_nco #(
   reg                           s2_next_sym_reg;
   reg                           s2_started_reg;
   reg                           s2_running_reg;
-  reg         [      SUM_W-1:0] s2_pos1_reg;
-  reg         [    PHASE_W-1:0] s2_pos2_reg;
+  reg                           s2_pending_reg;
+  reg         [      SUM_W-1:0] s2_pos0_reg;
+  // the bits above the phase range carry only the sign of a position before the next base
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [      SUM_W-1:0] s2_after_one_reg;
+  reg         [      SUM_W-1:0] s2_after_two_reg;
+  wire        [      SUM_W-1:0] s2_pos1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg                           strobe0;
   reg                           strobe1;
@@ -89,6 +94,7 @@ module cnr_timing_nco #(
   reg                           next_sym_next;
   reg                           running_next;
   reg                           started_next;
+  reg                           pending_next;
   wire        [    PHASE_W-1:0] launch_phase;
 
   cnr_context_ram #(
@@ -111,12 +117,13 @@ module cnr_timing_nco #(
   assign s1_next_sym = ctx_rd_data[PHASE_W];
   assign s1_started  = ctx_rd_data[PHASE_W+1];
   assign s1_running  = ctx_rd_data[PHASE_W+2];
+  assign s1_pending  = ctx_rd_data[PHASE_W+3];
 
-  // next two strobe positions with the step of the previous visit
+  // the phase plus one and two steps of this visit, relative to the next base
   assign s1_step = {{(SUM_W - STEP_W) {in_step[STEP_W-1]}}, in_step};
-  assign s1_one  = {{(SUM_W - PHASE_F - 1) {1'b0}}, 1'b1, {PHASE_F{1'b0}}};
-  assign s1_pos1 = $signed({2'b00, s1_phase}) + s1_one + s1_step;
-  assign s1_pos2 = $signed({2'b00, s1_phase}) + (s1_one <<< 1) + (s1_step <<< 1);
+  assign s1_base = $signed({2'b00, s1_phase});
+  assign s1_plus_one = s1_base + s1_step;
+  assign s1_plus_two = s1_base + (s1_step <<< 1);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -144,14 +151,22 @@ module cnr_timing_nco #(
     s2_next_sym_reg     <= s1_next_sym;
     s2_started_reg      <= s1_started;
     s2_running_reg      <= s1_running;
-    s2_pos1_reg         <= s1_pos1;
-    s2_pos2_reg         <= s1_pos2[PHASE_W-1:0];
+    s2_pending_reg      <= s1_pending;
+
+    // A pending phase is the interpolant after a symbol strobe, placed in the previous visit.
+    // The interpolant after it is one step of this visit further on, so that it takes the
+    // symbol's loop update.
+    s2_pos0_reg         <= s1_pending ? s1_plus_one : s1_base;
+    s2_after_one_reg    <= s1_pending ? s1_plus_two : s1_plus_one;
+    s2_after_two_reg    <= s1_plus_two;
   end
 
   // the first interpolant of a burst lies 1 + frac samples after the launch sample,
   // which is 2 + frac after the base of the visit that follows the launch
   assign launch_phase = {2'b10, {PHASE_F{1'b0}}} +
       {{(PHASE_W - PHASE_F + 7 - `CNR_FRAC_W) {s2_frac_reg[`CNR_FRAC_W-1]}}, s2_frac_reg, {(PHASE_F - 7) {1'b0}}};
+
+  assign s2_pos1 = s2_after_one_reg + {{(SUM_W - PHASE_F - 1) {1'b0}}, 1'b1, {PHASE_F{1'b0}}};
 
   // strobe selection and next phase
   always @(*) begin
@@ -161,20 +176,29 @@ module cnr_timing_nco #(
     next_sym_next = s2_next_sym_reg;
     running_next  = s2_running_reg;
     started_next  = s2_started_reg;
+    pending_next  = s2_pending_reg;
 
     if (s2_sample_valid_reg && s2_running_reg) begin
-      if (s2_phase_reg[PHASE_W-1:PHASE_F] == 2'd0) begin
+      pending_next = 1'b0;
+      if (s2_pos0_reg[SUM_W-1:PHASE_F] == {(SUM_W - PHASE_F) {1'b0}}) begin
         strobe0 = 1'b1;
         started_next = 1'b1;
-        if (s2_pos1_reg[SUM_W-1:PHASE_F] == {(SUM_W - PHASE_F) {1'b0}}) begin
+        // a pending visit never reaches its second strobe, and the gate keeps every context word
+        // on the single strobe path, so that the induction proof needs no range invariant
+        if (s2_after_one_reg[SUM_W-1] && !s2_pending_reg) begin
           strobe1 = 1'b1;
-          phase_next = s2_pos2_reg - {2'b01, {PHASE_F{1'b0}}};
+          if (s2_next_sym_reg) begin
+            phase_next   = s2_pos1[PHASE_W-1:0];
+            pending_next = 1'b1;
+          end else begin
+            phase_next = s2_after_two_reg[PHASE_W-1:0] + {2'b01, {PHASE_F{1'b0}}};
+          end
         end else begin
-          phase_next = s2_pos1_reg[PHASE_W-1:0] - {2'b01, {PHASE_F{1'b0}}};
+          phase_next = s2_after_one_reg[PHASE_W-1:0];
           next_sym_next = !s2_next_sym_reg;
         end
       end else begin
-        phase_next = s2_phase_reg - {2'b01, {PHASE_F{1'b0}}};
+        phase_next = s2_pos0_reg[PHASE_W-1:0] - {2'b01, {PHASE_F{1'b0}}};
       end
     end
 
@@ -183,21 +207,23 @@ module cnr_timing_nco #(
       next_sym_next = 1'b0;
       running_next  = 1'b1;
       started_next  = 1'b0;
+      pending_next  = 1'b0;
     end
   end
 
   always @(*) begin
     ctx_wr_en   = s2_valid_reg;
-    ctx_wr_data = {running_next, started_next, next_sym_next, phase_next};
+    ctx_wr_data = {pending_next, running_next, started_next, next_sym_next, phase_next};
   end
 
   always @(posedge clk) begin
     out_carrier      <= s2_carrier_reg;
     out_count        <= {strobe1, strobe0 && !strobe1};
     out_first_sym    <= s2_next_sym_reg;
-    out_pos0         <= s2_phase_reg;
-    out_pos1         <= s2_pos1_reg[PHASE_W-1:0];
+    out_pos0         <= s2_pos0_reg[PHASE_W-1:0];
+    out_pos1         <= s2_pos1[PHASE_W-1:0];
     out_phase        <= phase_next;
+    out_pending      <= pending_next;
     out_running      <= s2_running_reg && s2_started_reg;
     out_sample_valid <= s2_sample_valid_reg;
     out_launch       <= s2_launch_reg;

@@ -13,9 +13,11 @@ module cnr_timing_nco_sva #(
     input wire        [  CAR_W-1:0] out_carrier,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        [        1:0] out_count,
+    input wire                      out_first_sym,
     input wire        [PHASE_F+1:0] out_pos0,
     input wire        [PHASE_F+1:0] out_pos1,
     input wire        [PHASE_F+1:0] out_phase,
+    input wire                      out_pending,
     input wire                      out_running,
     input wire                      out_sample_valid,
     input wire                      out_launch
@@ -30,16 +32,22 @@ module cnr_timing_nco_sva #(
   logic signed [STEP_W-1:0] step_d2;
   logic [NUM_CARRIERS-1:0] skipped;
   logic [NUM_CARRIERS-1:0] have_phase;
+  logic [NUM_CARRIERS-1:0] last_pending;
   logic [PHASE_F+1:0] last_phase[NUM_CARRIERS];
   logic [WIDE-1:0] advanced;
+  logic [WIDE-1:0] resumed;
   wire [WIDE-1:0] one = {{3{1'b0}}, 1'b1, {PHASE_F{1'b0}}};
   wire steady = out_valid && out_sample_valid && out_running && !out_launch;
+  wire after_symbol = out_count == 2'd2 && out_first_sym;
+  wire [WIDE-1:0] step_wide = {{(WIDE - STEP_W) {step_d2[STEP_W-1]}}, step_d2};
 
+  // after a symbol strobe and the midpoint in one sample, the next visit adds its own step
   always_comb begin
     if (out_count == 2'd0) advanced = {2'b00, out_pos0} - one;
-    else if (out_count == 2'd1)
-      advanced = {2'b00, out_pos0} + {{(WIDE - STEP_W) {step_d2[STEP_W-1]}}, step_d2};
-    else advanced = {2'b00, out_pos1} + {{(WIDE - STEP_W) {step_d2[STEP_W-1]}}, step_d2};
+    else if (out_count == 2'd1) advanced = {2'b00, out_pos0} + step_wide;
+    else if (after_symbol) advanced = {2'b00, out_pos1};
+    else advanced = {2'b00, out_pos1} + step_wide;
+    resumed = {2'b00, last_phase[out_index]} + (last_pending[out_index] ? step_wide : {WIDE{1'b0}});
   end
 
   always_ff @(posedge clk) begin
@@ -50,8 +58,9 @@ module cnr_timing_nco_sva #(
       have_phase <= '0;
     end else if (out_valid) begin
       if (out_sample_valid || out_launch) skipped[out_index] <= steady && out_count == 2'd0;
-      last_phase[out_index] <= out_phase;
-      have_phase[out_index] <= 1'b1;
+      last_phase[out_index]   <= out_phase;
+      last_pending[out_index] <= out_pending;
+      have_phase[out_index]   <= 1'b1;
     end
   end
 
@@ -83,9 +92,13 @@ module cnr_timing_nco_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) steady |-> {2'b00, out_phase} == advanced)
   else $error("nco phase did not advance by the step");
 
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) steady |-> out_pending == after_symbol)
+  else $error("nco pending flag not set by a symbol strobe and its midpoint alone");
+
   a_continuity :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && have_phase[out_index] |-> out_pos0 == last_phase[out_index])
+      out_valid && have_phase[out_index] |-> {2'b00, out_pos0} == resumed)
   else $error("nco visit does not start from the phase the last visit left");
 
 endmodule
@@ -102,9 +115,11 @@ bind cnr_timing_nco cnr_timing_nco_sva #(
     .out_valid       (out_valid),
     .out_carrier     (out_carrier),
     .out_count       (out_count),
+    .out_first_sym   (out_first_sym),
     .out_pos0        (out_pos0),
     .out_pos1        (out_pos1),
     .out_phase       (out_phase),
+    .out_pending     (out_pending),
     .out_running     (out_running),
     .out_sample_valid(out_sample_valid),
     .out_launch      (out_launch)

@@ -25,6 +25,7 @@ module nco_formal (
   logic [PHASE_F+1:0] out_pos0;
   logic [PHASE_F+1:0] out_pos1;
   logic [PHASE_F+1:0] out_phase;
+  logic out_pending;
   logic out_running;
   logic out_sample_valid;
   logic out_launch;
@@ -59,6 +60,7 @@ module nco_formal (
       .out_pos0        (out_pos0),
       .out_pos1        (out_pos1),
       .out_phase       (out_phase),
+      .out_pending     (out_pending),
       .out_running     (out_running),
       .out_sample_valid(out_sample_valid),
       .out_launch      (out_launch)
@@ -100,20 +102,31 @@ module nco_formal (
   end
 `endif
 
-  // the strobes advance by the loop step, and the next phase is what the next visit starts from
+  // The strobes advance by the loop step, and the next phase is what the next visit starts from.
+  // After a symbol strobe and the midpoint in one sample, the next visit adds its own step.
   logic signed [26:0] step_d1;
   logic signed [26:0] step_d2;
   logic [PHASE_F+1:0] last_phase[NC];
+  logic [NC-1:0] last_pending;
   logic [NC-1:0] have_phase;
-  logic [PHASE_F+3:0] one;
-  logic [PHASE_F+3:0] advanced;
+  logic [PHASE_F+1:0] one;
+  logic [PHASE_F+1:0] step_wide;
+  logic [PHASE_F+1:0] advanced;
+  logic [PHASE_F+1:0] resumed;
+  logic after_symbol;
 
-  assign one = {{3{1'b0}}, 1'b1, {PHASE_F{1'b0}}};
+  // Positions are compared modulo four samples. Reachable phases stay below two samples, which the
+  // prove task shows, and the induction then also holds from contexts that reset cannot reach.
+  assign one = {2'b01, {PHASE_F{1'b0}}};
+  assign step_wide = {{3{step_d2[26]}}, step_d2};
+  assign after_symbol = out_count == 2'd2 && out_first_sym;
 
   always_comb begin
-    if (out_count == 2'd0) advanced = {2'b00, out_pos0} - one;
-    else if (out_count == 2'd1) advanced = {2'b00, out_pos0} + {{5{step_d2[26]}}, step_d2};
-    else advanced = {2'b00, out_pos1} + {{5{step_d2[26]}}, step_d2};
+    if (out_count == 2'd0) advanced = out_pos0 - one;
+    else if (out_count == 2'd1) advanced = out_pos0 + step_wide;
+    else if (after_symbol) advanced = out_pos1;
+    else advanced = out_pos1 + step_wide;
+    resumed = last_phase[out_carrier] + (last_pending[out_carrier] ? step_wide : '0);
   end
 
   always_ff @(posedge clk) begin
@@ -122,19 +135,44 @@ module nco_formal (
     if (!rst_n) begin
       have_phase <= '0;
     end else if (out_valid) begin
-      last_phase[out_carrier] <= out_phase;
-      have_phase[out_carrier] <= 1'b1;
+      last_phase[out_carrier]   <= out_phase;
+      last_pending[out_carrier] <= out_pending;
+      have_phase[out_carrier]   <= 1'b1;
     end
   end
 
 `ifdef NCO_ADVANCE
+  // Cycles since each carrier's last visit. The induction compares a visit with the one before it
+  // only when that one lies inside its window, because the shadow is arbitrary until a visit writes it.
+  logic [4:0] age[NC];
+  logic recent;
+
+  assign recent = have_phase[out_carrier] && age[out_carrier] < 5'd16;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      if (out_valid && out_carrier == c[1:0]) age[c] <= 5'd0;
+      else if (age[c] != 5'd31) age[c] <= age[c] + 5'd1;
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst_n && out_valid && out_sample_valid && out_running && !out_launch)
-      assert ({2'b00, out_phase} == advanced);
+    if (rst_n && out_valid && out_sample_valid && out_running && !out_launch) begin
+      assert (out_phase == advanced);
+      assert (out_pending == after_symbol);
+    end
+    if (rst_n && out_valid && recent) assert (out_pos0 == resumed);
   end
 `else
   always @(posedge clk) begin
-    if (rst_n && out_valid && have_phase[out_carrier]) assert (out_pos0 == last_phase[out_carrier]);
+    if (rst_n && out_valid && have_phase[out_carrier] && !last_pending[out_carrier])
+      assert (out_pos0 == last_phase[out_carrier]);
+  end
+
+  // a pending interpolant lies in the last quarter of its sample, so one step of at most a quarter
+  // sample never takes the interpolant after it below the next base
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_pending) assert (out_phase[PHASE_F+1:PHASE_F-2] == 4'b0011);
   end
 `endif
 
@@ -142,6 +180,7 @@ module nco_formal (
   always @(posedge clk) begin
     if (rst_n && out_valid) cover (out_running && out_count == 2'd2);
     if (rst_n && out_valid) cover (out_running && out_count == 2'd0 && out_sample_valid);
+    if (rst_n && out_valid) cover (out_running && out_sample_valid && last_pending[out_carrier]);
   end
 
 endmodule

@@ -665,6 +665,90 @@ module tb_timing;
     end
   end
 
+  // interpolant spacing: interpolant j lies 1 + v samples after interpolant j - 1, where v is the loop
+  // step after the update of the last symbol strobe at or before interpolant j - 2 (0 after a launch)
+  localparam int NCO_F = 28;
+  longint nco_base[NC];
+  longint nco_last_pos[NC];
+  int nco_count[NC];
+  int nco_symbol[NC];
+  int update_at[NC];
+  longint update_step[NC];
+  longint prior_step[NC];
+  int spacing_checked;
+  int symbol_then_mid;
+
+  task automatic check_spacing(int c, longint position, bit is_symbol);
+    longint want;
+    int j;
+    j = nco_count[c];
+    if (j >= 1) begin
+      want = (update_at[c] >= 0 && update_at[c] <= j - 2) ? update_step[c] : prior_step[c];
+      spacing_checked++;
+      if (position - nco_last_pos[c] != (longint'(1) << NCO_F) + want)
+        fail($sformatf(
+             "carrier %0d interpolant %0d: spacing %0d, want %0d (step of the symbol at interpolant %0d)",
+             c,
+             j,
+             position - nco_last_pos[c],
+             (longint'(1) << NCO_F) + want,
+             update_at[c]
+             ));
+    end
+    // an update two or more interpolants back is in force for every later interpolant
+    if (update_at[c] >= 0 && update_at[c] <= j - 1) begin
+      prior_step[c] = update_step[c];
+      update_at[c]  = -1;
+    end
+    if (is_symbol) nco_symbol[c] = j;
+    nco_last_pos[c] = position;
+    nco_count[c]++;
+  endtask
+
+  task automatic note_update(logic [$clog2(NC)-1:0] c, bit launch, bit update, longint step);
+    if (launch) begin
+      nco_count[c]  = 0;
+      nco_symbol[c] = -1;
+      update_at[c]  = -1;
+      prior_step[c] = 0;
+    end else if (update && nco_symbol[c] >= 0) begin
+      if (update_at[c] >= 0) prior_step[c] = update_step[c];
+      update_at[c]   = nco_symbol[c];
+      update_step[c] = step;
+    end
+    nco_symbol[c] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spacing_checked = 0;
+      symbol_then_mid = 0;
+      for (int c = 0; c < NC; c++) begin
+        nco_base[c]   = 0;
+        nco_count[c]  = 0;
+        nco_symbol[c] = -1;
+        update_at[c]  = -1;
+        prior_step[c] = 0;
+      end
+    end else begin
+      if (dut.u_loop.wr_en)
+        note_update(dut.u_loop.wr_carrier, dut.u_loop.launch13, dut.u_loop.gardner13,
+                    longint'(dut.u_loop.step_next));
+      if (dut.u_nco.out_valid) begin
+        int c;
+        c = int'(dut.u_nco.out_carrier);
+        if (dut.u_nco.out_count != 2'd0) begin
+          check_spacing(c, nco_base[c] + longint'(dut.u_nco.out_pos0), dut.u_nco.out_first_sym);
+          if (dut.u_nco.out_count == 2'd2) begin
+            check_spacing(c, nco_base[c] + longint'(dut.u_nco.out_pos1), !dut.u_nco.out_first_sym);
+            if (dut.u_nco.out_first_sym) symbol_then_mid++;
+          end
+        end
+        if (dut.u_nco.out_sample_valid) nco_base[c] += longint'(1) << NCO_F;
+      end
+    end
+  end
+
   // control fields of the cycles between records
   int idle_checked;
 
@@ -812,6 +896,9 @@ module tb_timing;
         fail($sformatf("carrier %0d qidx %0d never launched", bursts[k].carrier, bursts[k].qidx));
     end
     if (idle_checked == 0) fail("no cycle between records checked");
+    if (spacing_checked == 0) fail("no interpolant spacing checked");
+    if (case_name == "drift" && symbol_then_mid == 0)
+      fail("no symbol strobe with its midpoint in one sample");
     if (case_name == "drift" && (span1 == 0 || span3 == 0))
       fail($sformatf("no symbol spanning 1 and 3 samples (%0d, %0d)", span1, span3));
     if (checked_arrival > 0) begin
@@ -827,6 +914,9 @@ module tb_timing;
     $display(
         "%s: worst symbol error power %.5f, spans of 1 and 3 samples %0d and %0d, visits with 0 or 2 interpolants %0d",
         case_name, evm_worst, span1, span3, irregular);
+    $display(
+        "%s: %0d interpolant spacings checked, %0d symbol strobes with their midpoint in one sample",
+        case_name, spacing_checked, symbol_then_mid);
     if (errors == 0) begin
       $display("PASS timing_%s", case_name);
       $finish;
