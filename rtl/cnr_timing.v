@@ -79,7 +79,6 @@ module cnr_timing #(
   localparam integer PHASE_F = 28;
   localparam integer STEP_W = 27;
   localparam integer OMEGA_W = 24;
-  localparam integer OFFSET_W = 16;
   localparam integer KPRE_W = 9;
   localparam integer SYMS_W = `CNR_TIMEOUT_W;
 
@@ -268,7 +267,6 @@ module cnr_timing #(
   );
 
   // stage 3: sequencer
-  wire [`CNR_SEG_W-1:0] s1_segments;
   wire s3_lock;
   wire has_strobe;
   wire sym_here;
@@ -314,7 +312,6 @@ module cnr_timing #(
       .wr_en(valid_pipe[SEQ_WRITE_STAGE]),
       .wr_carrier(carrier_pipe[SEQ_WRITE_STAGE][CTX_W-1:0]),
       .s1_word_index(s1_pre_word_index),
-      .s1_segments(s1_segments),
       .in_lock(s3_lock),
       .nco_count(nco_count),
       .nco_first_sym(nco_first_sym),
@@ -368,8 +365,7 @@ module cnr_timing #(
   localparam integer F_HAS0 = F_HAS1 + 1;
   localparam integer F_GARDNER = F_HAS0 + 1;
   localparam integer F_LAUNCH = F_GARDNER + 1;
-  localparam integer F_PRE_END = F_LAUNCH + 1;
-  localparam integer FLAG_W = F_PRE_END + 1;
+  localparam integer FLAG_W = F_LAUNCH + 1;
 
   localparam integer L_CARRIER = 0;
   localparam integer L_TLOCK = L_CARRIER + `CNR_CAR_W;
@@ -424,7 +420,6 @@ module cnr_timing #(
     label3[L_CARRIER+:`CNR_CAR_W] = carrier_pipe[3];
 
     flags3 = {FLAG_W{1'b0}};
-    flags3[F_PRE_END] = pre_end;
     flags3[F_LAUNCH] = launch3;
     flags3[F_GARDNER] = gardner_en;
     flags3[F_HAS0] = has_strobe;
@@ -450,7 +445,6 @@ module cnr_timing #(
   end
 
   // stage 8 to 13: Gardner detector, loop filter and lock detector
-  wire signed [OFFSET_W-1:0] s1_offset;
   wire signed [SW-1:0] ysym_i;
   wire signed [SW-1:0] ysym_q;
 
@@ -458,8 +452,7 @@ module cnr_timing #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .CAR_W       (CTX_W),
       .STEP_W      (STEP_W),
-      .OMEGA_W     (OMEGA_W),
-      .OFFSET_W    (OFFSET_W)
+      .OMEGA_W     (OMEGA_W)
   ) u_loop (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -473,7 +466,6 @@ module cnr_timing #(
       .wr_en       (valid_pipe[LOOP_WRITE_STAGE]),
       .wr_carrier  (carrier_pipe[LOOP_WRITE_STAGE][CTX_W-1:0]),
       .out_step    (s1_step),
-      .out_offset  (s1_offset),
       .out_lock    (s3_lock),
       .in_y0_i     (y0_i),
       .in_y0_q     (y0_q),
@@ -499,8 +491,7 @@ module cnr_timing #(
   cnr_timing_estimator #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .CAR_W       (CTX_W),
-      .MU_W        (MU_W),
-      .OFFSET_W    (OFFSET_W)
+      .MU_W        (MU_W)
   ) u_estimator (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -508,8 +499,6 @@ module cnr_timing #(
       .in_carrier      (rp_carrier[CTX_W-1:0]),
       .wr_en           (valid_pipe[LOOP_WRITE_STAGE]),
       .wr_carrier      (carrier_pipe[LOOP_WRITE_STAGE][CTX_W-1:0]),
-      .in_segments     (s1_segments),
-      .in_offset       (s1_offset),
       .in_window       (s2_samples),
       .in_frames       (s2_frames),
       .sample3         (sample_valid_pipe[3]),
@@ -525,7 +514,6 @@ module cnr_timing #(
       .sample13        (flag_pipe[13][F_SAMPLE]),
       .pre_sym13       (flag_pipe[13][F_PRE_SYM]),
       .pre_bit13       (flag_pipe[13][F_PRE_BIT]),
-      .pre_end13       (flag_pipe[13][F_PRE_END]),
       .launch13        (flag_pipe[13][F_LAUNCH]),
       .out_arrival_lo  (tm_arrival_lo),
       .out_arrival_frac(tm_arrival_frac)

@@ -3,8 +3,7 @@
 module cnr_timing_estimator #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer CAR_W = 5,
-    parameter integer MU_W = 15,
-    parameter integer OFFSET_W = 16
+    parameter integer MU_W = 15
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,10 +15,6 @@ module cnr_timing_estimator #(
     // context write, stage 13
     input wire             wr_en,
     input wire [CAR_W-1:0] wr_carrier,
-
-    // preamble length and clock offset of the visit, stage 1
-    input wire        [`CNR_SEG_W-1:0] in_segments,
-    input wire signed [  OFFSET_W-1:0] in_offset,
 
     // sample line, stage 2
     input wire [8*2*`CNR_SAMPLE_W-1:0] in_window,
@@ -43,7 +38,6 @@ module cnr_timing_estimator #(
     input wire sample13,
     input wire pre_sym13,
     input wire pre_bit13,
-    input wire pre_end13,
     input wire launch13,
 
     // arrival of the burst that ends at this visit, stage 36
@@ -64,12 +58,10 @@ module cnr_timing_estimator #(
   localparam integer DEV_W = 16;
   localparam integer KACC_W = 26;
   localparam integer KSUM_W = 13;
-  localparam integer LENGTH_OFFSET_W = `CNR_SEG_W + 1 + OFFSET_W;
 
   // context fields, with the preamble strobe whose derivative the next sample completes
   localparam integer ARR_EV_MU = 0;
-  localparam integer ARR_EV_LAST = ARR_EV_MU + MU_W;
-  localparam integer ARR_EV_BIT = ARR_EV_LAST + 1;
+  localparam integer ARR_EV_BIT = ARR_EV_MU + MU_W;
   localparam integer ARR_EV_VALID = ARR_EV_BIT + 1;
   localparam integer ARR_ANCHOR = ARR_EV_VALID + 1;
   localparam integer ARR_MU0 = ARR_ANCHOR + FRAMES_W;
@@ -114,30 +106,10 @@ module cnr_timing_estimator #(
     end
   end
 
-  // stage 1 to 4: base of the arrival, extrapolated from the first strobe to symbol 0
-  reg signed [ACC_W-1:0] s2_acc_reg;
-  reg [`CNR_SEG_W-1:0] s2_segments_reg;
-  reg signed [OFFSET_W-1:0] s2_offset_reg;
-  reg signed [LENGTH_OFFSET_W-1:0] s3_length_offset_reg;
-  reg signed [ACC_W-1:0] s3_acc_offset_reg;
-  reg signed [ACC_W-1:0] s4_final_acc_reg;
+  // fraction of the stored strobe, stage 2
   reg [MU_W-1:0] s2_ev_mu_reg;
-  wire signed [ACC_W-1:0] length_offset_term;
-  wire signed [ACC_W-1:0] offset_term;
 
-  assign length_offset_term = {
-    {(ACC_W - LENGTH_OFFSET_W) {s3_length_offset_reg[LENGTH_OFFSET_W-1]}}, s3_length_offset_reg
-  } <<< 3;
-  assign offset_term = {{(ACC_W - OFFSET_W) {s2_offset_reg[OFFSET_W-1]}}, s2_offset_reg};
-
-  // the length and offset come through context read bypasses, so they are registered before the product
   always @(posedge clk) begin
-    s2_acc_reg <= arr_rd[ARR_ACC+:ACC_W];
-    s2_segments_reg <= in_segments;
-    s2_offset_reg <= in_offset;
-    s3_length_offset_reg <= $signed({1'b0, s2_segments_reg}) * s2_offset_reg;
-    s3_acc_offset_reg <= s2_acc_reg + offset_term;
-    s4_final_acc_reg <= s3_acc_offset_reg - length_offset_term;
     s2_ev_mu_reg <= arr_rd[ARR_EV_MU+:MU_W];
   end
 
@@ -189,7 +161,6 @@ module cnr_timing_estimator #(
   // stage 4: the sample that completes a stored strobe's derivative, and the anchor of symbol 0
   reg [12:4] ev_consume_pipe;
   reg [12:4] ev_bit_pipe;
-  reg [13:4] finish_pipe;
   reg [MU_W-1:0] s4_mu_sym_reg;
   reg [MU_W-1:0] mu_sym_pipe[5:13];
   reg [MU_W-1:0] mu0_pipe[4:13];
@@ -201,7 +172,6 @@ module cnr_timing_estimator #(
   always @(posedge clk) begin
     ev_consume_pipe <= {ev_consume_pipe[11:4], ev_consume3};
     ev_bit_pipe <= {ev_bit_pipe[11:4], arr_pipe[3][ARR_EV_BIT]};
-    finish_pipe <= {finish_pipe[12:4], ev_consume3 && arr_pipe[3][ARR_EV_LAST]};
 
     s4_mu_sym_reg <= mu_sym3;
     mu_sym_pipe[5] <= s4_mu_sym_reg;
@@ -223,7 +193,6 @@ module cnr_timing_estimator #(
   reg signed [DEV_W+16:0] s5_dev_prod_reg;
   reg signed [ACC_W-1:0] s6_acc_reg;
   reg [15:0] s4_recip_reg;
-  reg signed [ACC_W-1:0] acc_pipe[5:13];
   reg signed [RPOS_W-1:0] rpos_pipe[5:13];
   wire signed [ACC_W-1:0] c5_acc;
   // the product is scaled to Q.20 and the accumulator width bounds it
@@ -249,10 +218,6 @@ module cnr_timing_estimator #(
     s5_dev_prod_reg <= dev_short * $signed({1'b0, s4_recip_reg});
     s6_acc_reg <= c5_acc + dev_term[ACC_W-1:0];
 
-    acc_pipe[5] <= s4_final_acc_reg;
-    for (k = 6; k <= 13; k = k + 1) begin
-      acc_pipe[k] <= acc_pipe[k-1];
-    end
     rpos_pipe[5] <= s4_rpos_reg;
     for (k = 6; k <= 13; k = k + 1) begin
       rpos_pipe[k] <= rpos_pipe[k-1];
@@ -378,7 +343,6 @@ module cnr_timing_estimator #(
   reg signed [ACC_W-1:0] acc_next;
   reg ev_valid_next;
   reg ev_bit_next;
-  reg ev_last_next;
   reg [MU_W-1:0] ev_mu_next;
   reg signed [C_W-1:0] ended_c_i;
   reg signed [C_W-1:0] ended_c_q;
@@ -404,9 +368,7 @@ module cnr_timing_estimator #(
     c_q_next = c_new_pipe[13][1];
     d_i_next = s13_d_i_reg;
     d_q_next = s13_d_q_reg;
-    if (finish_pipe[13]) begin
-      acc_next = acc_pipe[13];
-    end else if (pre_sym13) begin
+    if (pre_sym13) begin
       acc_next = acc_new_pipe[13];
     end else begin
       acc_next = acc13;
@@ -415,12 +377,10 @@ module cnr_timing_estimator #(
     if (sample13) begin
       ev_valid_next = pre_sym13;
       ev_bit_next = pre_bit13;
-      ev_last_next = pre_end13;
       ev_mu_next = mu_sym_pipe[13];
     end else begin
       ev_valid_next = arr_pipe[13][ARR_EV_VALID];
       ev_bit_next = arr_pipe[13][ARR_EV_BIT];
-      ev_last_next = arr_pipe[13][ARR_EV_LAST];
       ev_mu_next = arr_pipe[13][ARR_EV_MU+:MU_W];
     end
 
@@ -450,7 +410,6 @@ module cnr_timing_estimator #(
       acc_next = {ACC_W{1'b0}};
       ev_valid_next = 1'b0;
       ev_bit_next = 1'b0;
-      ev_last_next = 1'b0;
       ev_mu_next = {MU_W{1'b0}};
       khist_next = {KAPPA_LAGS{1'b0}};
       kvalid_next = {KAPPA_LAGS{1'b0}};
@@ -471,7 +430,6 @@ module cnr_timing_estimator #(
     arr_wr[ARR_ANCHOR+:FRAMES_W] = anchor_pipe[13];
     arr_wr[ARR_EV_VALID] = ev_valid_next;
     arr_wr[ARR_EV_BIT] = ev_bit_next;
-    arr_wr[ARR_EV_LAST] = ev_last_next;
     arr_wr[ARR_EV_MU+:MU_W] = ev_mu_next;
   end
 

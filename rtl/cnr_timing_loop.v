@@ -4,8 +4,7 @@ module cnr_timing_loop #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer CAR_W = 5,
     parameter integer STEP_W = 27,
-    parameter integer OMEGA_W = 24,
-    parameter integer OFFSET_W = 16
+    parameter integer OMEGA_W = 24
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,9 +25,8 @@ module cnr_timing_loop #(
     input wire [CAR_W-1:0] wr_carrier,
 
     // loop state read at stage 1, lock carried to stage 3
-    output wire signed [  STEP_W-1:0] out_step,
-    output wire signed [OFFSET_W-1:0] out_offset,
-    output reg                        out_lock,
+    output wire signed [STEP_W-1:0] out_step,
+    output reg                      out_lock,
 
     // interpolants and flags of the visit, stage 8
     input wire signed [`CNR_SAMPLE_W-1:0] in_y0_i,
@@ -103,10 +101,7 @@ module cnr_timing_loop #(
       .wr_data   (loop_wr)
   );
 
-  assign out_step   = loop_rd[LOOP_STEP+:STEP_W];
-
-  // clock offset per interpolant in Q.20 for the extrapolation to symbol 0
-  assign out_offset = loop_rd[LOOP_OMEGA+OMEGA_W-OFFSET_W+:OFFSET_W];
+  assign out_step = loop_rd[LOOP_STEP+:STEP_W];
 
   reg s2_lock_reg;
 

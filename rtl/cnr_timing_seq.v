@@ -20,8 +20,7 @@ module cnr_timing_seq #(
     input wire [CAR_W-1:0] wr_carrier,
 
     // burst fields of the visit, stage 1
-    output wire [ WORD_BITS-1:0] s1_word_index,
-    output wire [`CNR_SEG_W-1:0] s1_segments,
+    output wire [WORD_BITS-1:0] s1_word_index,
 
     // carrier state and strobes of the visit, stage 3
     input wire                        in_lock,
@@ -109,7 +108,6 @@ module cnr_timing_seq #(
 
   // the preamble word of the next symbol is read at stage 1
   assign s1_word_index = seq_rd[SEQ_KPRE+5+:WORD_BITS];
-  assign s1_segments   = seq_rd[SEQ_SEGMENTS+:`CNR_SEG_W];
 
   reg [SEQ_W-1:0] s2_seq_reg;
   reg [SEQ_W-1:0] s3_seq_reg;

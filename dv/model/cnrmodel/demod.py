@@ -242,7 +242,6 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     next_step = np.ones(batch)
     switch = -1
     omega = np.zeros(batch)
-    clock_estimate = np.zeros(batch)
     lock_at = np.full(batch, -1)
     span = settings.timing_lock_span
     for i in range(count):
@@ -283,8 +282,6 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             omega = omega + ki * error
             next_step = 1.0 + omega + kp * error
             switch = i + 2
-        if k == preamble - 1:
-            clock_estimate = omega.copy()
         if k < preamble and k % span == span - 1:
             index = pre + 2 * np.arange(k - span + 1, k + 1)
             block = known[:, k - span + 1:k + 1]
@@ -306,13 +303,13 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     on_time = values[:, pre:pre + 2 * nsym:2]
     strobe = position[:, pre:pre + 2 * nsym:2]
 
-    # arrival: the preamble strobes referred back to symbol 0 at the loop's
-    # spacing of 2 (1 + omega) samples, corrected by the data-aided estimate
+    # arrival: the preamble strobes referred back to symbol 0 at the nominal
+    # spacing of 2 samples, corrected by the data-aided estimate
     with np.errstate(divide="ignore", invalid="ignore"):
         offset = (np.real(np.conj(coherent) * slope_sum)
                   / np.maximum(np.abs(coherent) ** 2, 1e-30) / np.abs(kappa))
     mean_strobe = np.mean(strobe[:, :preamble] - params.SPS * np.arange(preamble), axis=-1)
-    arrival = mean_strobe - (preamble - 1) * clock_estimate + offset
+    arrival = mean_strobe + offset
     tracked = nsym - 1 - preamble
     clock_at_end = ((strobe[:, -1] - strobe[:, preamble]) / tracked if tracked > 0
                     else np.full(batch, float(params.SPS)))
