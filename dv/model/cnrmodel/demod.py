@@ -98,6 +98,10 @@ REASON_AMBIGUITY = 6
 
 TAP_FRAC = 14
 
+# range of a sample word, to which the Gardner difference and error saturate
+SAMPLE_MAX = (2 ** 15 - 1) / params.UNIT
+SAMPLE_MIN = -2 ** 15 / params.UNIT
+
 
 def to_sample(value):
     """Round to a sample word (UNIT per unit radius)."""
@@ -115,6 +119,13 @@ def _gather(y, base, count):
     index = base[:, None] + np.arange(count)[None, :]
     index = np.clip(index, 0, y.shape[1] - 1)
     return y[rows, index]
+
+
+def saturate_sample(value):
+    if np.iscomplexobj(value):
+        return (np.clip(value.real, SAMPLE_MIN, SAMPLE_MAX)
+                + 1j * np.clip(value.imag, SAMPLE_MIN, SAMPLE_MAX))
+    return np.clip(value, SAMPLE_MIN, SAMPLE_MAX)
 
 
 def interpolate(y, t):
@@ -272,7 +283,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             if settings.fixed_point:
                 slope = to_sample(slope)
             slope_sum += known[:, k] * slope
-        error = np.real(np.conj(values[:, i - 1]) * (values[:, i - 2] - values[:, i]))
+        difference = saturate_sample(values[:, i - 2] - values[:, i])
+        error = saturate_sample(np.real(np.conj(values[:, i - 1]) * difference))
         gardner[:, k] = error
         # symbol 0's error is formed but the loop starts at symbol 1
         if k >= 1:
