@@ -212,28 +212,17 @@ Failing tests
    * - ``test-model-strong``
      - QPSK bursts on 24 LSB of noise from 14 to 32 dB, 100 per point, checked against the generator's truth
        with the detection and arrival targets, which a stronger burst must meet as well. The model finds
-       every burst up to 26 dB, but at 32 dB only 5 %, 71 % and 70 % at L = 32, 64 and 128, and the arrival
-       RMS of the bursts it finds there is 0.68 to 2.4 symbols. At 26 dB the arrival RMS is 0.031, 0.032 and
-       0.028 symbol at L = 32, 64 and 128. See Bursts that fill the history and Clock-offset term of the
-       arrival, below.
-   * - ``test-top-strong_top``
-     - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
-       finds all twelve with the model's timing lock symbols, and ten of them lie within the model's bounds.
-       One soft value of the 26 dB burst on carrier 7 lies 2 LSB outside the bound, and its arrival equals
-       the model's. On the 32 dB burst with a 128-symbol preamble (carrier 19) the RTL ends training at
-       symbol 35 and the model at symbol 49. The RTL's arrival lies 3/256 symbol from the truth, where the
-       model's lies 3.5 symbols before it, and 72 decisions of the burst differ.
-   * - ``test-top-double_strobe_top``
-     - The bursts of stimulus commands 1127 (carrier 20) and 1513 (carrier 15) of the full arrival run, with
-       that run's seed and frame count so that the stream of both carriers is the same. Symbol 2 of carrier 20
-       and symbol 13 of carrier 15 lie 2 LSB from the model's soft values, with no differing decision. See
-       Loop update after two strobes in one sample, below.
+       every burst up to 26 dB and every 32 dB burst at L = 64 and 128, but none at L = 32. The arrival RMS
+       is 0.0210 symbol at L = 32 and 26 dB and 0.0219 at L = 64 and 32 dB, and at most 0.0134 at the other
+       points where bursts are found. See Bursts that fill the history, below.
    * - ``test-timing-strong``
      - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Bursts that
-       fill the history, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
-       symbol error power of 0.0122 against the bench's 0.01, and the 128-symbol burst at 2.53 times
-       (carrier 5) an arrival error of 0.0302 symbol against its bound of 0.0283. Both bounds hold at the
-       unit radius.
+       fill the history, below). Every burst locks and is found, and every arrival lies within its bound. The
+       burst at 3.0 times (carrier 12) has a symbol error power of 0.0124 against the bench's 0.01, a bound
+       that holds at the unit radius. The Gardner error, and with it the gain of the loop, grows with the
+       square of the amplitude. With the four loop gains divided by 9 (plusargs ``+kp_acq=146 +ki_acq=178
+       +kp_trk=36 +ki_trk=23`` on the bench binary) every burst passes, with a worst symbol error power of
+       0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
        the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
@@ -333,44 +322,17 @@ Missing features and weaknesses
        The bench does not compare the acquisition words. In ``make targets-arrival`` on commit eddac5e the
        RTL's fraction for stimulus command 1513 (carrier 15) is 4/128 and the model's 5/128, with the same
        peak sum of 305,247, so that burst's strobes start 0.0078 sample before the model's.
-   * - Loop update after two strobes in one sample
-     - The timing NCO places two interpolants in one visit when the step is shorter than one sample and a
-       strobe lies closer to the start of its input sample than the step falls short. When the first of the two
-       is a symbol strobe, the position of the interpolant after them is formed in that visit with the step of
-       the previous visit (``cnr_timing_nco``, ``phase_next = pos2 - 1``). The symbol's loop update then takes
-       effect two interpolants after its strobe, where doc/units.rst and doc/model.rst specify one, and the
-       strobes stay offset by the change of step until the loop pulls them back at its tracking gains. In
-       ``make targets-arrival`` on commit eddac5e this explains the soft values of stimulus commands 1127
-       (carrier 20) and 1513 (carrier 15), which lie 1.58 and 1.68 LSB from the model's with no differing
-       decision. The RTL's strobes follow the model's to 1e-5 sample (command 1513 from its fraction, 0.0078
-       sample earlier) until such a visit, at preamble symbols 2 and 14 of command 1127 (0.001 and -0.044
-       sample) and 2 and 10 of command 1513 (-0.039 and -0.050 sample), and then lie 0.043 to 0.058 and 0.09 to
-       0.11 sample before the model's to the end of the burst. ``test-top-double_strobe_top`` replays both
-       bursts with the stimulus of that run and fails on the same two soft values. Every symbol is still
-       formed, counted and sent in its place, and both bursts keep the model's decisions, so the strobes of
-       such bursts are off but no data is corrupted. A fix must give the interpolant after the midpoint the new
-       step at the carrier's next visit, which changes the NCO's context and its position sums, and it has not
-       been made.
-   * - Clock-offset term of the arrival
-     - The arrival refers the mean preamble strobe position back to symbol 0 at the loop's strobe spacing, so
-       it subtracts (L - 1) times the timing loop's integrator after its update at the last preamble symbol
-       (doc/units.rst), which is the architecture's clock-offset term. RTL and model both form it. At the end
-       of a 64-symbol preamble the integrator does not yet follow the clock offset, so the term adds noise and
-       a bias rather than removing the offset's drift. On the stimulus of ``make test-model-strong`` at
-       L = 64 and 14 dB (100 bursts, +-100 ppm) the model's integrator has a correlation of 0.08 with the
-       generator's clock offset and a mean of -5.3e-5 per interpolant, which moves the arrival by +0.0017
-       symbol on average. At 26 dB, where the gain is 2.2 times too high (see Bursts that fill the history,
-       below), its mean is -5.4e-4 and the term moves the arrival by +0.017 symbol, so the arrival RMS there
-       is 0.028 to 0.032 symbol at L = 32, 64 and 128, where it was 0.0212 at L = 32 and at most 0.0143 at
-       L = 64 and 128 without the term. At
-       10 dB the model's arrival RMS is 0.0147, 0.0146 and 0.0143 symbol at the three roll-offs with a mean of
-       +0.0022 to +0.0029 (``make model-full``), against 0.0144, 0.0142 and 0.0138 with a mean of +0.0002 to
-       +0.0011 without the term, so the target is met. In ``make targets-arrival`` on commit eddac5e, whose
-       model left the term out, the RTL's difference from the model changed by only -0.06/256 symbol per
-       100 ppm where the exact term gives -0.81, and on stimulus command 1877 (carrier 28, -66 ppm) the RTL's
-       term was -0.0326 sample where the exact term is +0.0041. No data is corrupted, since the arrival is
-       a descriptor field only. Leaving the term out, or taking it from a settled clock estimate, would be a
-       change of the specification.
+   * - Clock offset in the arrival
+     - The arrival refers the preamble strobes back to symbol 0 at the nominal spacing and leaves the timing
+       loop's clock-offset estimate out (doc/units.rst), so a clock offset moves it by (L - 1) / 2 times the
+       offset in symbols, at most 0.0032 symbol at L = 64 and 0.0064 at L = 128 for +-100 ppm. The loop's
+       integrator does not follow the clock offset by the end of a 64-symbol preamble, and a term
+       (L - 1) omega_L taken from it gave the model 0.0147, 0.0146 and 0.0143 symbol RMS at the three
+       roll-offs, with a mean of +0.0022 to +0.0029. Without it,
+       ``make targets-arrival`` on commit ad429e2 gives 0.01417 symbol RMS over 2,000 bursts (interval
+       0.01375 to 0.01463) with a mean of +0.00141, where the model gives 0.01413 on the same bursts. The
+       model's own bursts give 0.0144, 0.0142 and 0.0138 (``arrival_time.py --full``, 2,000 bursts per
+       roll-off).
    * - Rotation phase resolution
      - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
        doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead
@@ -399,9 +361,11 @@ Missing features and weaknesses
        timing unit at two to four times the unit radius. The timing lock test is evaluated over the full range
        of its sums, with the roundings that doc/units.rst gives, and the RTL locks on these bursts where the
        model does. At such amplitudes the Gardner error, and with it the gain of the timing loop, grows with
-       the square of the amplitude. The RTL saturates the error at 8 (its 16-bit word at 2^-12 of the unit),
-       which neither the model nor doc/units.rst does. A copy of the RTL that counted these saturations found
-       1,954 in ``test-timing-strong`` and none in the bench's arrival case at the unit radius.
+       the square of the amplitude. The error and each rail of the Gardner difference saturate to a sample
+       word (doc/units.rst), in the RTL and the model. A copy of the RTL that counted the error's saturations
+       found 1,954 in ``test-timing-strong`` and none in the bench's arrival case at the unit radius. A copy
+       without either saturation raised the worst symbol error power of ``test-timing-strong`` from 0.0124 to
+       0.046, so the saturation is kept.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the

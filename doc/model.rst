@@ -160,7 +160,9 @@ loop as omega += Ki e and v = omega + Kp e, with Kp and Ki half of the per-symbo
 gains in ``params.py`` (the registers hold them per interpolant). The
 interpolant right after a strobe is already placed when that symbol's update
 is written, so the new step takes effect one interpolant later. The Gardner
-error of symbol 0 is formed but not applied.
+error of symbol 0 is formed but not applied. Each rail of the difference
+y(k - 1) - y(k), and then the error, saturate to the range of a sample word
+(-8 to 8 - 2^-12 of the unit radius), as in the RTL.
 
 The lock test runs at preamble symbols 15, 31 and so on. It asserts when
 ``|sum a y|^2 >= TIMING_LOCK_THRESH 16 sum |y|^2`` over the last 16 symbols,
@@ -184,13 +186,10 @@ averaged over mu and over the three roll-offs (the table of
 ``rtl/gen_farrow_tables.py``). The neighbour terms matter: with the lone-pulse
 gain g(0), a preamble with R(1) = 13 of 64 leaves a 34 % gain error. The
 estimate refers to the strobes as a whole. Each strobe is referred back to
-symbol 0 at the loop's strobe spacing of 2 (1 + omega_L) samples per symbol,
-where omega_L is the loop integrator (the clock-offset estimate, in samples per
-interpolant) after its update at preamble symbol L - 1. Averaged over the
-preamble, that spacing gives the term (L - 1) omega_L, and the reported arrival
-is::
+symbol 0 at the nominal spacing of 2 samples per symbol, and the loop's
+clock-offset estimate is not used, so the reported arrival is::
 
-   arrival = mean_k (t_k - 2 k) - (L - 1) omega_L + eps - 8
+   arrival = mean_k (t_k - 2 k) + eps - 8
 
 in carrier samples at the matched-filter input, with the mean over the
 preamble symbols k = 0 to L - 1 and t_k measured from the launch sample. The
@@ -476,7 +475,7 @@ of that target.
      - result
    * - arrival RMS <= 0.02 symbol
      - QPSK 10 dB, L = 64, 2,000 bursts, +-2 %, +-100 ppm, payload 32
-     - 0.0147, 0.0146 and 0.0143 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0022 to +0.0029
+     - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0003 to +0.0012
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
      - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
@@ -503,7 +502,7 @@ of that target.
      - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
    * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
      - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
-     - every burst found up to 26 dB, with arrival RMS 0.0068 to 0.0116 symbol up to 20 dB but 0.031, 0.032 and 0.028 at 26 dB and L = 32, 64 and 128 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.68 to 2.4 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
+     - every burst found up to 26 dB, with arrival RMS 0.0045 to 0.0113 symbol up to 20 dB and 0.0210, 0.0133 and 0.0086 at 26 dB and L = 32, 64 and 128 (missed at L = 32). 32 dB: 0, 100 and 100 % found at L = 32, 64 and 128, arrival RMS 0.0219 and 0.0134 at L = 64 and 128 (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
    * - soft-symbol bound
      - ``make test-model-bound``, rounded datapath against float
      - largest difference 0.57 soft LSB on bursts with equal decisions

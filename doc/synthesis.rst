@@ -135,7 +135,10 @@ The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. Each row of the unit table below is the last run of that unit. The
 acquisition and timing rows predate the registers at the acquisition unit's inputs and the full-range
 timing lock test. On the current RTL those two unit runs met the clock with +4 ps (acquisition, from
-``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``).
+``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
+now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
+arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
+followed by a select on the pending flag, is not among the worst paths of that run.
 
 Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
 
@@ -166,7 +169,7 @@ acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8
 burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
                                                         ``u_search.p2_end_new_reg``
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
-timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
+timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
 output           22,805   5,793      +9        +777     ``u_arb.has_beat_reg[1]`` to ``u_arb.beat_ring_ne_reg``
@@ -200,9 +203,8 @@ Arrival base product in timing
   From the read bypass of the sequencer context (``u_seq.u_seq_ctx.bypass_reg``) to
   ``u_estimator.s2_length_offset_reg``, +4 ps in the unit run. The arrival estimator multiplied the preamble
   length by the clock offset at stage 1, straight from two context reads that each pass a bypass select.
-  Both factors are now registered at stage 2, the product is formed at stage 3, and the base of the arrival
-  is completed at stage 4. It is first used at stage 13. The unit run of the changed RTL met the clock with
-  +42 ps, and the path is no longer among its worst paths.
+  Both factors were then registered at stage 2 and the product formed at stage 3, and the unit run met the
+  clock with +42 ps. The product has since gone with the clock-offset term of the arrival (doc/units.rst).
 
 Grant in the output arbiter
   From ``u_arb.beat_carrier_reg`` to the read address of the end-record macros, +1 ps in the unit run. The

@@ -88,13 +88,30 @@ A burst starts with seven interpolants before preamble symbol 0 (mid-points and 
 is 1 + v samples per interpolant, where v = omega + Kp e, omega += Ki e, and e is the Gardner error of the last
 symbol, applied per interpolant. A new step takes effect one interpolant after its strobe. The loop runs on
 acquisition gains and takes its first update at preamble symbol 1, so the error of symbol 0 is formed but not
-applied. The lock
-test runs at preamble symbols 15, 31 and so on: it asserts when abs(sum a y)^2 >= TM_LOCK x 16 x sum abs(y)^2 over
-the last 16 symbols, latches, and switches to the tracking gains at the next visit. If it has not asserted
-within TM_TIMEOUT symbols, the burst ends missed (TIMING). With y in sample LSB, C = sum a y, E the sum of
-floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the threshold x 2^16), the test is
+applied.
+
+The lock test runs at preamble symbols 15, 31 and so on: it asserts when abs(sum a y)^2 >= TM_LOCK x 16 x sum
+abs(y)^2 over the last 16 symbols, latches, and switches to the tracking gains at the next visit. If it has not
+asserted within TM_TIMEOUT symbols, the burst ends missed (TIMING). With y in sample LSB, C = sum a y, E the sum
+of floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the threshold x 2^16), the test is
 evaluated as floor(Re(C) / 32)^2 + floor(Im(C) / 32)^2 >= floor(W floor(E / 16) / 256) for every value that the
 sample words allow.
+
+The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) is formed on sample words. Each rail of the difference
+y(k - 1) - y(k) and the error itself saturate to the range of a sample word, -8 to 8 - 2^-12 of the unit radius.
+A noise-free burst at the unit radius that its gain sets keeps the error below 5, so the limits act only on
+large noise peaks and on bursts whose gain is too high. Such a burst reaches the timing unit at two to three
+times the unit radius, where the error, and with it the gain of the loop, grows with the square of the
+amplitude. The saturation is kept because it bounds that growth. Without it the strong bursts of the timing
+bench (``make test-timing-strong``) showed more symbol error power, not less (doc/known_issues.rst).
+
+The NCO keeps the position of the next interpolant, relative to the carrier's next input sample, in its
+context. A visit forms at most two interpolants. When a symbol strobe and the midpoint after it fall in the
+same input sample, the interpolant after the midpoint must take the symbol's update, which is written only at
+the end of the visit. The context then holds the midpoint's position with a pending flag, and the next visit
+adds its own step to it before it selects its strobes. A pending visit never forms two interpolants, because
+the midpoint lies in the last quarter of its sample and the step differs from one sample by less than a
+quarter.
 
 An interpolant at t samples after the launch sample is formed in the visit of sample floor(t) + 2, the newest of
 its four Farrow points. A launch on a carrier ends the burst that is still running there. The ending burst keeps
@@ -108,16 +125,20 @@ D = sum a_k y'(t_k) over the preamble, and the curvature term kappa = g(0) + (2 
 where R(n) is the preamble's autocorrelation at lag n and g(n) the sampled second derivative of the raised-cosine
 pulse (mean over the three roll-offs). The timing error is Re(C^* D) / (abs(C)^2 abs(kappa)), computed by a
 non-restoring divider. The arrival is the mean of the preamble strobe positions t_k, each referred back to
-symbol 0 at the loop's strobe spacing of 2 (1 + omega_L) samples per symbol, corrected by that error. Here
-omega_L is the loop integrator (the clock-offset estimate, in samples per interpolant) after its update at
-preamble symbol L - 1, so the arrival is mean_k (t_k - 2 k) - (L - 1) omega_L plus the error, in samples. It is
-reported rounded to the nearest 1/128 sample (1/256 symbol).
+symbol 0 at the nominal spacing of 2 samples per symbol, corrected by that error, so it is
+mean_k (t_k - 2 k) plus the error, in samples. It is reported rounded to the nearest 1/128 sample (1/256
+symbol).
+
+The loop's clock-offset estimate is not used. A clock offset moves the mean strobe position by (L - 1) / 2
+times the offset in symbols, at most 0.0032 symbol at L = 64 and 0.0064 at L = 128 for +-100 ppm. At the end of
+a 64-symbol preamble the loop integrator has not settled, and the term (L - 1) omega_L that would remove that
+drift adds more error than the drift itself.
 
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
 ========= ============================================================================================
 0         read the NCO, sample line, sequencer, loop and arrival contexts
-1         NCO adds p + W and p + 2W, shift the sample line, read the preamble table
+1         NCO adds p + v and p + 2v, shift the sample line, read the preamble table
 2         strobe select and next phase, write the NCO and line contexts
 3         sequencer labels, Farrow coefficient sums, mu/6 and mu^2/2
 4         write the sequencer context, mu^3/6
