@@ -92,10 +92,11 @@ A row whose severity is "none" records a claim that held under the checks it nam
        point and leaves too little for loops, clock offset and fixed point. The replay budget left out the
        filter latency.
      - moderate
-     - Data-aided maximum-likelihood estimator on the derivative of the matched-filter output, with the loop's
-       clock-offset estimate. Replay budget recomputed.
-     - ``test-model-arrival`` (model), ``test-timing`` (timing unit, its own stimulus). No top-level RTL run
-       of 2,000 bursts yet.
+     - Data-aided maximum-likelihood estimator on the derivative of the matched-filter output. The strobes are
+       referred to symbol 0 at the nominal spacing, because the loop's clock-offset estimate has not settled
+       at the end of a 64-symbol preamble. Replay budget recomputed.
+     - ``test-model-arrival`` (model), ``test-timing`` (timing unit, its own stimulus), ``make
+       targets-arrival`` (2,000 bursts on the RTL, outside CI).
    * - R11
      - Burst A of 4,096 symbols runs 2 symbols late when burst B, 4 symbols behind it, starts. Switching the
        single timing context to B loses A's last symbols and ``tlast``, A's descriptor never leaves and the
