@@ -308,8 +308,9 @@ Layout results
 --------------
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
-the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below is that
-of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), the output unit on bf74dbc,
+the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below but
+timing is that of commit eddac5e. Timing was laid out on the RTL of commit ad429e2 with ``PNR_CORES=2`` and
+checked alone (``pnr/check_layout.py --build build/pnr cnr_timing``). The output unit was laid out on bf74dbc,
 acquisition and replay on 2f57317, and regs, mf, eq, burst control, ingest and carrier on earlier commits
 (from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
@@ -327,15 +328,15 @@ mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+
 acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
 burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
-timing     109,505 18,374 +101.0 +29.7 +873.8 +15.1 0   0        equivalent  175+77  260.9 (232.5-264.1) 158.8 (130.8-160.6) PASS
+timing     108,479 18,219 +79.6  +36.6 +820.4 +15.1 0   0        equivalent  286+203 258.5 (233.3-265.9) 155.8 (135.2-160.7) PASS
 eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
 carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
 output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +24.6 ps of
-hold at BC in carrier. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
-to ``u_derotator.e1_gain_reg[14]``) and +16.7 to +22.1 ps in the other units, and the worst hold path to an
+The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +23.9 ps of
+hold at BC in timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
+to ``u_derotator.e1_gain_reg[14]``) and +15.1 (timing, ``pre_wr_data[24]``) to +22.1 ps in the other units, and the worst hold path to an
 output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
 control, where it had inserted 10,978 under the port clock's latency range.
 
