@@ -183,8 +183,8 @@ module cnr_timing_nco #(
       if (s2_pos0_reg[SUM_W-1:PHASE_F] == {(SUM_W - PHASE_F) {1'b0}}) begin
         strobe0 = 1'b1;
         started_next = 1'b1;
-        // a pending visit never reaches its second strobe, and the gate keeps every context word
-        // on the single strobe path, so that the induction proof needs no range invariant
+        // A pending visit never reaches a second strobe. The gate makes that hold also for context
+        // words that reset cannot reach, from which the NCO's induction proof starts.
         if (s2_after_one_reg[SUM_W-1] && !s2_pending_reg) begin
           strobe1 = 1'b1;
           if (s2_next_sym_reg) begin
