@@ -96,6 +96,11 @@ module cnr_timing_nco_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) steady |-> out_pending == after_symbol)
   else $error("nco pending flag not set by a symbol strobe and its midpoint alone");
 
+  a_pending_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_pending |-> out_phase[PHASE_F+1:PHASE_F-2] == 4'b0011)
+  else $error("nco pending interpolant outside the last quarter of its sample");
+
   a_continuity :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && have_phase[out_index] |-> {2'b00, out_pos0} == resumed)
