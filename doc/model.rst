@@ -151,16 +151,17 @@ symbol strobe it formed with zeros in place of the missing interpolants. Its
 later data symbols are exported as zero, and the testbench expects erasures
 there.
 
-The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples
-before preamble symbol 0's strobe (launch + 8 + fraction) and places seven
-interpolants before it, the midpoints and symbols -3 to -1, one sample apart.
-Each interpolant then advances by 1 + v samples. At every symbol from preamble
-symbol 1 on, the Gardner error e = Re(y(k - 1/2)* (y(k - 1) - y(k))) updates the
-loop as omega += Ki e and v = omega + Kp e, with Kp and Ki half of the per-symbol
-gains in ``params.py`` (the registers hold them per interpolant). The
-interpolant right after a strobe is already placed when that symbol's update
-is written, so the new step takes effect one interpolant later. The Gardner
-error of symbol 0 is formed but not applied. Each rail of the difference
+The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples before
+preamble symbol 0's strobe (launch + 8 + fraction) and places seven interpolants
+before it, the midpoints and symbols -3 to -1, one sample apart. Each
+interpolant then advances by 1 + v samples. At every symbol from preamble symbol
+1 on, the Gardner error e = Re(y(k - 1/2)* (y(k - 1) - y(k))) updates the loop
+as omega += Ki e and v = omega + Kp e (omega saturated to +-1/32 of a sample,
+and v, taken before that saturation, to +-1/4), with Kp and Ki half of the
+per-symbol gains in ``params.py`` (the registers hold them per interpolant). The
+interpolant right after a strobe is already placed when that symbol's update is
+written, so the new step takes effect one interpolant later. The Gardner error
+of symbol 0 is formed but not applied. Each rail of the difference
 y(k - 1) - y(k), and then the error, saturate to the range of a sample word
 (-8 to 8 - 2^-12 of the unit radius), as in the RTL.
 

@@ -86,7 +86,8 @@ symbol over all mu.
 
 A burst starts with seven interpolants before preamble symbol 0 (mid-points and symbols -3 to -1). The NCO step
 is 1 + v samples per interpolant, where v = omega + Kp e, omega += Ki e, and e is the Gardner error of the last
-symbol, applied per interpolant. A new step takes effect one interpolant after its strobe. The loop runs on
+symbol, applied per interpolant. The new omega saturates to -1/32 to 1/32 - 2^-28 samples per interpolant, and v,
+which is formed from the new omega before that saturation, to -1/4 to 1/4 - 2^-28. A new step takes effect one interpolant after its strobe. The loop runs on
 acquisition gains and takes its first update at preamble symbol 1, so the error of symbol 0 is formed but not
 applied.
 

@@ -102,6 +102,11 @@ TAP_FRAC = 14
 SAMPLE_MAX = (2 ** 15 - 1) / params.UNIT
 SAMPLE_MIN = -2 ** 15 / params.UNIT
 
+# limits of the timing loop's step deviation and integrator, in samples per interpolant
+STEP_LIMIT = 2.0 ** -2
+OMEGA_LIMIT = 2.0 ** -5
+NCO_LSB = 2.0 ** -28
+
 
 def to_sample(value):
     """Round to a sample word (UNIT per unit radius)."""
@@ -291,8 +296,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             tracking = (lock_at >= 0) & (lock_at < k)
             kp = np.where(tracking, settings.timing_kp_trk, settings.timing_kp_acq) / 2
             ki = np.where(tracking, settings.timing_ki_trk, settings.timing_ki_acq) / 2
-            omega = omega + ki * error
-            next_step = 1.0 + omega + kp * error
+            integrated = omega + ki * error
+            omega = np.clip(integrated, -OMEGA_LIMIT, OMEGA_LIMIT - NCO_LSB)
+            next_step = 1.0 + np.clip(integrated + kp * error, -STEP_LIMIT, STEP_LIMIT - NCO_LSB)
             switch = i + 2
         if k < preamble and k % span == span - 1:
             index = pre + 2 * np.arange(k - span + 1, k + 1)
