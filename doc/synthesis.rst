@@ -112,7 +112,7 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Three later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+Four later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
 
 ======= ======= ========= ========== ======= ===================================================================
 RTL     cells   registers area um2   slack   worst path
@@ -123,11 +123,13 @@ bf74dbc 455,026 109,320   148,999.6  +4 ps   ``u_eq/u_lms.eb_re_reg[1]`` to ``u_
                                              LMS error times a sample and its sum), 1,630 ps against 1,635 ps
 eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to ``u_eq/u_ffsum.tail_re_reg[33]``
                                              (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
+efe8073 452,934 109,105   148,775.6  +7 ps   ``u_eq/window_pipe[2][33]`` to ``u_eq/u_ffsum.ff_rr_reg[1][30]`` (a
+                                             tap operand and its product)
 ======= ======= ========= ========== ======= ===================================================================
 
 The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area described
-below.
+unit's lock test, then its NCO and arrival), so the spread of the equalizer's slack comes from the trade of
+slack for area described below.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
