@@ -321,7 +321,10 @@ Missing features and weaknesses
        meet the soft bound.
        The bench does not compare the acquisition words. In ``make targets-arrival`` on commit eddac5e the
        RTL's fraction for stimulus command 1513 (carrier 15) is 4/128 and the model's 5/128, with the same
-       peak sum of 305,247, so that burst's strobes start 0.0078 sample before the model's.
+       peak sum of 305,247, so that burst's strobes start 0.0078 sample before the model's. The same run on
+       commit ad429e2 finds 8 soft values outside the bound against the model, all in three bursts with a
+       differing decision (stimulus command 247 with its carrier lock and seed sector, and commands 1301 and
+       1651 with one slicer decision each), and none that no differing decision explains.
    * - Clock offset in the arrival
      - The arrival refers the preamble strobes back to symbol 0 at the nominal spacing and leaves the timing
        loop's clock-offset estimate out (doc/units.rst), so a clock offset moves it by (L - 1) / 2 times the
