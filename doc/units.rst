@@ -87,9 +87,9 @@ symbol over all mu.
 A burst starts with seven interpolants before preamble symbol 0 (mid-points and symbols -3 to -1). The NCO step
 is 1 + v samples per interpolant, where v = omega + Kp e, omega += Ki e, and e is the Gardner error of the last
 symbol, applied per interpolant. The new omega saturates to -1/32 to 1/32 - 2^-28 samples per interpolant, and v,
-which is formed from the new omega before that saturation, to -1/4 to 1/4 - 2^-28. A new step takes effect one interpolant after its strobe. The loop runs on
-acquisition gains and takes its first update at preamble symbol 1, so the error of symbol 0 is formed but not
-applied.
+which is formed from the new omega before that saturation, to -1/4 to 1/4 - 2^-28. A new step takes effect one
+interpolant after its strobe. The loop runs on acquisition gains and takes its first update at preamble symbol 1,
+so the error of symbol 0 is formed but not applied.
 
 The lock test runs at preamble symbols 15, 31 and so on: it asserts when abs(sum a y)^2 >= TM_LOCK x 16 x sum
 abs(y)^2 over the last 16 symbols, latches, and switches to the tracking gains at the next visit. If it has not
@@ -132,8 +132,8 @@ symbol).
 
 The loop's clock-offset estimate is not used. A clock offset moves the mean strobe position by (L - 1) / 2
 times the offset in symbols, at most 0.0032 symbol at L = 64 and 0.0064 at L = 128 for +-100 ppm. At the end of
-a 64-symbol preamble the loop integrator has not settled, and the term (L - 1) omega_L that would remove that
-drift adds more error than the drift itself.
+a 64-symbol preamble the loop integrator omega_L has not settled, and the term (L - 1) omega_L that would remove
+that drift adds more error than the drift itself.
 
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
