@@ -289,8 +289,8 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e
-       (doc/synthesis.rst).
+     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e, and the timing
+       unit also on that of commit ad429e2 (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
