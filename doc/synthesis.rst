@@ -112,7 +112,7 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Three later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+Four later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
 
 ======= ======= ========= ========== ======= ===================================================================
 RTL     cells   registers area um2   slack   worst path
@@ -123,11 +123,13 @@ bf74dbc 455,026 109,320   148,999.6  +4 ps   ``u_eq/u_lms.eb_re_reg[1]`` to ``u_
                                              LMS error times a sample and its sum), 1,630 ps against 1,635 ps
 eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to ``u_eq/u_ffsum.tail_re_reg[33]``
                                              (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
+efe8073 452,934 109,105   148,775.6  +7 ps   ``u_eq/window_pipe[2][33]`` to ``u_eq/u_ffsum.ff_rr_reg[1][30]`` (a
+                                             tap operand and its product)
 ======= ======= ========= ========== ======= ===================================================================
 
 The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area described
-below.
+unit's lock test, then its NCO and arrival), so the spread of the equalizer's slack comes from the trade of
+slack for area described below.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -135,7 +137,10 @@ The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. Each row of the unit table below is the last run of that unit. The
 acquisition and timing rows predate the registers at the acquisition unit's inputs and the full-range
 timing lock test. On the current RTL those two unit runs met the clock with +4 ps (acquisition, from
-``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``).
+``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
+now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
+arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
+followed by a select on the pending flag, is not among the worst paths of that run.
 
 Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
 
@@ -166,7 +171,7 @@ acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8
 burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
                                                         ``u_search.p2_end_new_reg``
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
-timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
+timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
 output           22,805   5,793      +9        +777     ``u_arb.has_beat_reg[1]`` to ``u_arb.beat_ring_ne_reg``
@@ -200,9 +205,8 @@ Arrival base product in timing
   From the read bypass of the sequencer context (``u_seq.u_seq_ctx.bypass_reg``) to
   ``u_estimator.s2_length_offset_reg``, +4 ps in the unit run. The arrival estimator multiplied the preamble
   length by the clock offset at stage 1, straight from two context reads that each pass a bypass select.
-  Both factors are now registered at stage 2, the product is formed at stage 3, and the base of the arrival
-  is completed at stage 4. It is first used at stage 13. The unit run of the changed RTL met the clock with
-  +42 ps, and the path is no longer among its worst paths.
+  Both factors were then registered at stage 2 and the product formed at stage 3, and the unit run met the
+  clock with +42 ps. The product has since gone with the clock-offset term of the arrival (doc/units.rst).
 
 Grant in the output arbiter
   From ``u_arb.beat_carrier_reg`` to the read address of the end-record macros, +1 ps in the unit run. The
@@ -306,8 +310,9 @@ Layout results
 --------------
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
-the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below is that
-of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), the output unit on bf74dbc,
+the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below but
+timing is that of commit eddac5e. Timing was laid out on the RTL of commit ad429e2 with ``PNR_CORES=2`` and
+checked alone (``pnr/check_layout.py --build build/pnr cnr_timing``). The output unit was laid out on bf74dbc,
 acquisition and replay on 2f57317, and regs, mf, eq, burst control, ingest and carrier on earlier commits
 (from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
@@ -325,15 +330,15 @@ mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+
 acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
 burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
-timing     109,505 18,374 +101.0 +29.7 +873.8 +15.1 0   0        equivalent  175+77  260.9 (232.5-264.1) 158.8 (130.8-160.6) PASS
+timing     108,479 18,219 +79.6  +36.6 +820.4 +15.1 0   0        equivalent  286+203 258.5 (233.3-265.9) 155.8 (135.2-160.7) PASS
 eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
 carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
 output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +24.6 ps of
-hold at BC in carrier. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
-to ``u_derotator.e1_gain_reg[14]``) and +16.7 to +22.1 ps in the other units, and the worst hold path to an
+The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +23.9 ps of
+hold at BC in timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
+to ``u_derotator.e1_gain_reg[14]``) and +15.1 (timing, ``pre_wr_data[24]``) to +22.1 ps in the other units, and the worst hold path to an
 output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
 control, where it had inserted 10,978 under the port clock's latency range.
 
