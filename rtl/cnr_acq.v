@@ -48,7 +48,7 @@ module cnr_acq #(
 );
 
   // history rails, see the acquisition chapter for the choice of width
-  localparam integer HIST_W = 6;
+  localparam integer HIST_W = 10;
   localparam integer CAR_W = $clog2(NUM_CARRIERS);
   localparam integer NUM_SEG = MAX_PREAMBLE / 8;
   localparam integer LEVELS = $clog2(NUM_SEG);

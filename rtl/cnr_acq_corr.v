@@ -5,7 +5,7 @@ module cnr_acq_corr #(
     parameter integer CAR_W = $clog2(NUM_CARRIERS),
     parameter integer MAX_PREAMBLE = 128,
     parameter integer ETA_ENTRIES = MAX_PREAMBLE / 8 + 1,
-    parameter integer HIST_W = 6,
+    parameter integer HIST_W = 10,
     parameter integer NUM_SEG = MAX_PREAMBLE / 8,
     parameter integer LEVELS = $clog2(NUM_SEG),
     parameter integer C_W = HIST_W + 3,
@@ -161,7 +161,7 @@ module cnr_acq_corr #(
             {quad_reg[(4*k+3)*B_W+B_W-1], quad_reg[(4*k+3)*B_W+:B_W]} + {{(C_W - 4) {1'b0}}, negatives3_reg[4*k+:4]};
       end
 
-      // the rails saturate symmetrically, so |C| <= 8 * 31 and a square never reaches 2^(P_W-1)
+      // the rails saturate symmetrically, so |C| < 2^(C_W-1) and a square never reaches 2^(P_W-1)
       // verilator lint_off UNUSEDSIGNAL
       wire signed [2*C_W-1:0] square_i = $signed(
           corr_reg[(2*k)*C_W+:C_W]
@@ -197,7 +197,7 @@ module cnr_acq_corr #(
 
     // sample energies
     for (k = 0; k < MAX_PREAMBLE; k = k + 1) begin : g_sample
-      // a rail never holds -32, so its square fits SQ_W bits
+      // a rail never holds its most negative code, so its square fits SQ_W bits
       // verilator lint_off UNUSEDSIGNAL
       wire signed [2*HIST_W-1:0] square_i = $signed(
           in_samples[k*2*HIST_W+:HIST_W]

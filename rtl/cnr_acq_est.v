@@ -3,10 +3,10 @@
 module cnr_acq_est #(
     parameter integer NUM_SEG = 16,
     parameter integer LEVELS = $clog2(NUM_SEG),
-    parameter integer C_W = 9,
-    parameter integer S_W = 21,
-    parameter integer E_W = 18,
-    parameter integer T_W = 21,
+    parameter integer C_W = 13,
+    parameter integer S_W = 29,
+    parameter integer E_W = 26,
+    parameter integer T_W = 29,
     parameter integer ITERATIONS = 14
 ) (
     input wire clk,
@@ -58,10 +58,12 @@ module cnr_acq_est #(
   localparam integer SCALE_FILLED = 33;
   localparam integer TABLE_W = 16;
   localparam [31:0] GAIN_MAX = (1 << `CNR_GAIN_W) - 1;
-  localparam integer SIDE_W = `CNR_CAR_W + `CNR_QIDX_W + 1 + `CNR_CAND_W + 2 * S_W + T_W;
+  localparam integer SIDE_W = `CNR_CAR_W + `CNR_QIDX_W + 1 + `CNR_CAND_W + 3 * `CNR_METRIC_W;
+  localparam integer WIDE_W = (S_W > T_W) ? S_W : T_W;
+  localparam [`CNR_METRIC_W-1:0] METRIC_MAX = {`CNR_METRIC_W{1'b1}};
 
   generate
-    if (LATENCY <= BRANCH_LATENCY || LATENCY <= FRAC_LATENCY || S_W > `CNR_METRIC_W || T_W > `CNR_METRIC_W || TOP < 16) begin : g_bad_widths
+    if (LATENCY <= BRANCH_LATENCY || LATENCY <= FRAC_LATENCY || TOP < 16) begin : g_bad_widths
       cnr_elab_error_acq_est_widths u_error ();
     end
   endgenerate
@@ -114,6 +116,17 @@ module cnr_acq_est #(
     end
   endfunction
 
+  // the reported metrics saturate, because S of a burst near full scale needs more bits than the
+  // descriptor field holds
+  function [`CNR_METRIC_W-1:0] sat_metric;
+    input [WIDE_W-1:0] value;
+    reg [WIDE_W+`CNR_METRIC_W-1:0] extended;
+    begin
+      extended   = {{`CNR_METRIC_W{1'b0}}, value};
+      sat_metric = (|extended[WIDE_W+`CNR_METRIC_W-1:`CNR_METRIC_W]) ? METRIC_MAX : extended[`CNR_METRIC_W-1:0];
+    end
+  endfunction
+
   localparam [RSQRT_ENTRIES*TABLE_W-1:0] RSQRT = rsqrt_table(RSQRT_ENTRIES);
   localparam [SCALE_ENTRIES*TABLE_W-1:0] SCALE = scale_table(SCALE_FILLED);
 
@@ -124,17 +137,20 @@ module cnr_acq_est #(
   wire        [            `CNR_QIDX_W-1:0] out_qidx;
   wire                                      out_found;
   wire        [            `CNR_CAND_W-1:0] out_index;
-  wire        [                    S_W-1:0] out_peak;
-  wire        [                    S_W-1:0] out_runner;
-  wire        [                    T_W-1:0] out_thresh;
+  wire        [          `CNR_METRIC_W-1:0] out_peak;
+  wire        [          `CNR_METRIC_W-1:0] out_runner;
+  wire        [          `CNR_METRIC_W-1:0] out_thresh;
+  wire        [          `CNR_METRIC_W-1:0] peak_sat;
+  wire        [          `CNR_METRIC_W-1:0] runner_sat;
+  wire        [          `CNR_METRIC_W-1:0] thresh_sat;
   wire        [           `CNR_PHASE_W-1:0] out_freq;
   wire        [            `CNR_FRAC_W-1:0] out_frac;
   wire        [            `CNR_GAIN_W-1:0] out_gain;
 
   // fraction
   reg signed  [                      S_W:0] diff1_reg;
-  reg signed  [                    S_W+1:0] twice1_reg;
-  reg         [                    S_W-1:0] after1_reg;
+  reg signed  [                      S_W:0] rise1_reg;
+  reg signed  [                      S_W:0] fall1_reg;
   wire        [                    S_W-1:0] diff_negated;
   reg signed  [                    S_W+2:0] den2_reg;
   reg         [                    S_W-1:0] mag2_reg;
@@ -214,15 +230,17 @@ module cnr_acq_est #(
       .out_freq   (out_freq)
   );
 
-  // parabola through the peak and its neighbours, offset (after - before) / (2 (2 peak - before - after))
+  // parabola through the peak and its neighbours, offset (after - before) / (2 (2 peak - before - after)).
+  // The denominator is summed from its two sides a stage later, because 2 peak - before did not fit a
+  // stage at the full metric width.
   always @(posedge clk) begin
-    diff1_reg  <= $signed({1'b0, in_after}) - $signed({1'b0, in_before});
-    twice1_reg <= $signed({1'b0, in_peak, 1'b0}) - $signed({2'b00, in_before});
-    after1_reg <= in_after;
+    diff1_reg <= $signed({1'b0, in_after}) - $signed({1'b0, in_before});
+    rise1_reg <= $signed({1'b0, in_peak}) - $signed({1'b0, in_before});
+    fall1_reg <= $signed({1'b0, in_peak}) - $signed({1'b0, in_after});
   end
 
   always @(posedge clk) begin
-    den2_reg  <= {twice1_reg[S_W+1], twice1_reg} - $signed({3'b000, after1_reg});
+    den2_reg  <= {{2{rise1_reg[S_W]}}, rise1_reg} + {{2{fall1_reg[S_W]}}, fall1_reg};
     mag2_reg  <= diff1_reg[S_W] ? diff_negated : diff1_reg[S_W-1:0];
     neg2_reg  <= diff1_reg[S_W];
     zero2_reg <= (diff1_reg == 0);
@@ -355,13 +373,17 @@ module cnr_acq_est #(
     end
   end
 
+  assign peak_sat   = sat_metric(in_peak);
+  assign runner_sat = sat_metric(in_runner);
+  assign thresh_sat = sat_metric(in_thresh);
+
   // alignment with the frequency branch
   cnr_acq_delay #(
       .WIDTH(SIDE_W),
       .DEPTH(LATENCY)
   ) u_side (
       .clk     (clk),
-      .in_data ({in_carrier, in_qidx, in_found, in_index, in_peak, in_runner, in_thresh}),
+      .in_data ({in_carrier, in_qidx, in_found, in_index, peak_sat, runner_sat, thresh_sat}),
       .out_data(side_out)
   );
 
@@ -405,8 +427,8 @@ module cnr_acq_est #(
   assign res_frac = out_found ? out_frac : {`CNR_FRAC_W{1'b0}};
   assign res_freq = out_found ? out_freq : {`CNR_PHASE_W{1'b0}};
   assign res_gain = out_found ? out_gain : {`CNR_GAIN_W{1'b0}};
-  assign res_peak = {{(`CNR_METRIC_W - S_W) {1'b0}}, out_peak};
-  assign res_runner = {{(`CNR_METRIC_W - S_W) {1'b0}}, out_runner};
-  assign res_thresh = {{(`CNR_METRIC_W - T_W) {1'b0}}, out_thresh};
+  assign res_peak = out_peak;
+  assign res_runner = out_runner;
+  assign res_thresh = out_thresh;
 
 endmodule

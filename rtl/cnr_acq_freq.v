@@ -2,7 +2,7 @@
 
 module cnr_acq_freq #(
     parameter integer NUM_SEG = 16,
-    parameter integer C_W = 9,
+    parameter integer C_W = 13,
     parameter integer LEVELS = $clog2(NUM_SEG),
     parameter integer ITERATIONS = 14
 ) (

@@ -3,7 +3,7 @@
 module cnr_acq_hist #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer MAX_PREAMBLE = 128,
-    parameter integer HIST_W = 6,
+    parameter integer HIST_W = 10,
     parameter integer CAR_W = $clog2(NUM_CARRIERS)
 ) (
     input wire clk,

@@ -3,10 +3,10 @@
 module cnr_acq_track #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer NUM_SEG = 16,
-    parameter integer C_W = 9,
-    parameter integer S_W = 21,
-    parameter integer E_W = 18,
-    parameter integer T_W = 21,
+    parameter integer C_W = 13,
+    parameter integer S_W = 29,
+    parameter integer E_W = 26,
+    parameter integer T_W = 29,
     parameter integer LATENCY = 13
 ) (
     input wire clk,

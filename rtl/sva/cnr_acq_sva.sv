@@ -128,8 +128,10 @@ module cnr_acq_sva #(
   ))
   else $error("acquisition result with unknown bits");
 
+  // a saturated threshold no longer tells a missed window from a found one
   a_res_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_found == (res_peak >= res_thresh))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && (res_found || res_thresh != {`CNR_METRIC_W{1'b1}}) |-> res_found == (res_peak >= res_thresh))
   else
     $error(
         "reported peak %0d and threshold %0d disagree with found %0d",

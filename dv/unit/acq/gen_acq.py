@@ -23,7 +23,7 @@ from cnrmodel.pulses import composite_pulse  # noqa: E402
 
 NUM_CARRIERS = 32
 MAX_PREAMBLE = 128
-HIST_W = 6
+HIST_W = 10
 HIST_MAX = (1 << (HIST_W - 1)) - 1
 SHIFT = 5
 PFA = 3e-7
@@ -31,6 +31,8 @@ BC_LATENCY = 3
 MF_TAPS = 17
 ROLLOFF = 0.35
 NOISE_RMS = 32.0          # input LSBs per rail, about 4 history LSBs after the filter
+METRIC_MAX = (1 << 24) - 1   # descriptor metric fields saturate here
+FULL_SCALE = 2047.0       # input full scale, the largest burst radius served
 
 
 def eta_codes():
@@ -94,6 +96,16 @@ class Burst:
     phase: float = 0.0
     payload: int = 24         # QPSK symbols after the preamble
 
+    @property
+    def amplitude(self):
+        """Constellation radius on the input scale."""
+        return math.sqrt(10 ** (self.esn0_db / 10) * 2 * NOISE_RMS ** 2)
+
+    @property
+    def gain(self):
+        """Q4.12 gain that brings this burst to unit radius, from its own amplitude."""
+        return 2.0 ** 24 / (4.0 * self.amplitude)
+
 
 @dataclass
 class Window:
@@ -117,7 +129,7 @@ def mf_output(length, bursts, preamble, rng, noise=True):
         x += NOISE_RMS * (rng.standard_normal(len(x)) + 1j * rng.standard_normal(len(x)))
     n = np.arange(len(x))
     for burst in bursts:
-        amplitude = math.sqrt(10 ** (burst.esn0_db / 10) * 2 * NOISE_RMS ** 2)
+        amplitude = burst.amplitude
         length_sym = 8 * burst.segments
         symbols = np.concatenate([1.0 - 2.0 * preamble[:length_sym],
                                   rng.choice([1, -1], burst.payload) + 1j * rng.choice([1, -1], burst.payload)])
@@ -190,7 +202,8 @@ def search(carrier, window, shift):
     amplitude = math.sqrt(excess / (56.0 * window.segments)) * (1 << shift)
     gain = min(65535.0, 2.0 ** 24 / amplitude)
 
-    return dict(found=found, index=best - 1, peak=int(peak), thresh=int(thresh[best]), runner=int(runner),
+    return dict(found=found, index=best - 1, peak=min(int(peak), METRIC_MAX),
+                thresh=min(int(thresh[best]), METRIC_MAX), runner=min(int(runner), METRIC_MAX),
                 energy=int(energy[best]), before=int(before), after=int(after), frac=frac, freq=freq,
                 gain=gain, passing=int(passed[1:count + 1].sum()))
 
@@ -374,6 +387,27 @@ def scenario_throughput(rng, frames):
     return scenario
 
 
+def scenario_strong(rng, frames):
+    """Bursts from 14 dB above the noise up to a matched-filter peak at the input's full scale, one carrier
+    per level and preamble length."""
+    scenario = Scenario(frames, rng)
+    top = 20 * math.log10(FULL_SCALE / (NOISE_RMS * math.sqrt(2)))
+    levels = [14.0, 20.0, 26.0, 30.0, top - 0.5, top]
+    truths = {}
+    number = 0
+    for segments in (4, 8, 16):
+        for esn0 in levels:
+            window = Window(40, 16, segments, number % 16)
+            burst = Burst(window.start + rng.uniform(8, 24), segments, esn0, rng.uniform(-0.01, 0.01),
+                          rng.uniform(0, 6.28))
+            scenario.add(number, build_carrier(rng, frames, [window], [burst]), np.ones(frames, dtype=bool))
+            truths[(number, window.qidx)] = burst.gain
+            number += 1
+    for other in range(number, NUM_CARRIERS):
+        scenario.add(other, build_carrier(rng, frames, [], []), np.ones(frames, dtype=bool))
+    return scenario, truths
+
+
 def scenario_false_alarm(rng, positions):
     windows_per_carrier = -(-positions // (NUM_CARRIERS * 128))
     frames = windows_per_carrier * 128 + 2 * MAX_PREAMBLE + 8
@@ -385,7 +419,7 @@ def scenario_false_alarm(rng, positions):
     return scenario
 
 
-def write_test(directory, phases, shift=SHIFT, iso_carrier=-1):
+def write_test(directory, phases, shift=SHIFT, iso_carrier=-1, truths=None):
     directory.mkdir(parents=True, exist_ok=True)
     stim = []
     expected = []
@@ -403,10 +437,11 @@ def write_test(directory, phases, shift=SHIFT, iso_carrier=-1):
             summary["found"] += int(result["found"])
             summary["positions"] += 2 * window.width
             summary["passing"] += result["passing"]
-            expected.append("E %d %d %d %d %d %d %d %d %d %d %d %.4f %.4f %.4f" % (
+            truth = (truths or {}).get((number, window.qidx), 0.0)
+            expected.append("E %d %d %d %d %d %d %d %d %d %d %d %.4f %.4f %.4f %.4f" % (
                 phase, number, window.qidx, int(result["found"]), result["index"], result["peak"], result["thresh"],
                 result["runner"], result["energy"], result["before"], result["after"], result["frac"],
-                result["freq"], result["gain"]))
+                result["freq"], result["gain"], truth))
     # trailing idle frame so that the pipeline drains
     for _ in range(3):
         for number in range(NUM_CARRIERS):
@@ -421,7 +456,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--test", required=True,
-                        choices=["random", "bursts", "abutting", "edge", "isolation", "throughput", "false_alarm"])
+                        choices=["random", "bursts", "abutting", "edge", "isolation", "throughput", "strong",
+                                 "false_alarm"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--positions", type=int, default=1_000_000)
     args = parser.parse_args()
@@ -452,6 +488,9 @@ def main():
         summary = write_test(out, [alone, busy], iso_carrier=number)
     elif args.test == "throughput":
         summary = write_test(out, [scenario_throughput(rng, 420)])
+    elif args.test == "strong":
+        scenario, truths = scenario_strong(rng, 400)
+        summary = write_test(out, [scenario], truths=truths)
     else:
         summary = write_test(out, [scenario_false_alarm(rng, args.positions)])
     print("%s: %d windows, %d found, %d positions, %d passing positions" % (

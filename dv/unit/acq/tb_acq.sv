@@ -9,6 +9,10 @@ module tb_acq;
   localparam integer ETA_ENTRIES = MAX_PREAMBLE / 8 + 1;
   localparam [`CNR_ETA_TABLE_ENTRIES*`CNR_ETA_W-1:0] ETA_TABLE = `CNR_ETA_RESET;
   localparam integer TAG_W = 3 + `CNR_SEG_W + `CNR_QIDX_W + `CNR_CAND_W;
+  // gain against the burst's own, because the estimate comes out low off the pulse peak and under a
+  // frequency offset (up to 1.243 times the burst's own from 14 dB up at +-2 % in make test-model-strong)
+  localparam real GAIN_RATIO_LOW = 0.95;
+  localparam real GAIN_RATIO_HIGH = 1.25;
   localparam integer RES_W = `CNR_QIDX_W + 1 + `CNR_CAND_W + `CNR_FRAC_W + `CNR_PHASE_W + `CNR_GAIN_W +
       3 * `CNR_METRIC_W;
 
@@ -133,6 +137,7 @@ module tb_acq;
     real frac;
     real freq;
     real gain;
+    real truth_gain;
   } expect_t;
 
   expect_t expected[$];
@@ -150,6 +155,7 @@ module tb_acq;
   real worst_frac;
   real worst_freq;
   real worst_gain;
+  real worst_ratio;
   logic [RES_W-1:0] iso_results[2][$];
 
   task automatic fail(string what);
@@ -215,9 +221,19 @@ module tb_acq;
           if (diff > 1.0 + e.gain / 2048.0) begin
             fail($sformatf("window %0d gain %0d expected %f", results, res_gain, e.gain));
           end
+          // against the burst's own amplitude where the stimulus gives it
+          if (e.truth_gain > 0.0) begin
+            diff = $itor(res_gain) / e.truth_gain;
+            if (diff > worst_ratio) worst_ratio = diff;
+            if (diff < GAIN_RATIO_LOW || diff > GAIN_RATIO_HIGH)
+              fail($sformatf(
+                   "window %0d gain %0d is %.3f times the burst's own %.1f", results, res_gain, diff, e.truth_gain));
+          end
           found_count++;
         end else if (res_frac != 0 || res_freq != 0 || res_gain != 0) begin
           fail($sformatf("window %0d missed but carries estimates", results));
+        end else if (e.truth_gain > 0.0) begin
+          fail($sformatf("window %0d holds a burst but is missed", results));
         end
       end
       if (iso_carrier >= 0 && int'(res_carrier) == iso_carrier) begin
@@ -284,7 +300,7 @@ module tb_acq;
       if (line.len() < 2) continue;
       if ($sscanf(
               line,
-              "E %d %d %d %d %d %d %d %d %d %d %d %f %f %f",
+              "E %d %d %d %d %d %d %d %d %d %d %d %f %f %f %f",
               e.phase,
               e.carrier,
               e.qidx,
@@ -298,8 +314,9 @@ module tb_acq;
               e.next_power,
               e.frac,
               e.freq,
-              e.gain
-          ) != 14) begin
+              e.gain,
+              e.truth_gain
+          ) != 15) begin
         $fatal(1, "FAIL %s: unparsed expected line %s", test_name, line);
       end
       expected.push_back(e);
@@ -410,6 +427,7 @@ module tb_acq;
     worst_frac = 0.0;
     worst_freq = 0.0;
     worst_gain = 0.0;
+    worst_ratio = 0.0;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "FAIL acq: no +dir");
     if (!$value$plusargs("test=%s", test_name)) test_name = "acq";
     if (!$value$plusargs("max_found=%d", max_found)) max_found = -1;
@@ -447,6 +465,7 @@ module tb_acq;
     $display(
         "INFO %s: %0d clocks, %0d windows, %0d found, worst frac %.3f, freq %.3f LSB, gain %.2e relative",
         test_name, clocks, results, found_count, worst_frac, worst_freq, worst_gain);
+    if (worst_ratio > 0.0) $display("INFO %s: largest gain %.3f times the bursts' own", test_name, worst_ratio);
     if (errors != 0) begin
       $display("FAIL %s: %0d mismatches", test_name, errors);
       $fatal(1);

@@ -3,7 +3,7 @@ ACQ_RTL := $(addprefix $(RTL_DIR)/,cnr_ram_1r1w.v cnr_context_ram.v cnr_acq_sum.
   cnr_acq_hist.v cnr_acq_corr.v cnr_acq_track.v cnr_acq_freq.v cnr_acq_est.v cnr_acq.v)
 ACQ_TABLES := $(RTL_DIR)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_eta_table.vh
 ACQ_SVA := $(RTL_DIR)/sva/cnr_context_ram_sva.sv $(RTL_DIR)/sva/cnr_acq_sva.sv
-ACQ_TESTS := random bursts abutting edge isolation throughput
+ACQ_TESTS := random bursts abutting edge isolation throughput strong
 
 .PHONY: test-acq test-acq-false-alarm
 
