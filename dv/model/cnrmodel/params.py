@@ -28,6 +28,7 @@ SOFT_SCALE = 32
 ARRIVAL_FRAC_W = 7               # 1/128 sample = 1/256 symbol
 ACQ_FRAC_W = 8                   # acquisition fraction, signed, 1/128 sample
 ETA_W = 16                       # eta_K as an unsigned 0.16 fraction
+METRIC_W = 24                    # descriptor peak, runner-up and threshold, saturated
 
 LAUNCH_LEAD = 8                  # samples ahead of the peak candidate
 
@@ -36,7 +37,7 @@ DC_SHIFT = 12                    # dc += (x - dc) * 2^-DC_SHIFT per valid sample
 
 # acquisition
 SEGMENT = 8                      # symbols per segment
-ACQ_W = 6                        # history rail width, signed
+ACQ_W = 10                       # history rail width, signed
 ACQ_SHIFT = 5                    # MF word >> ACQ_SHIFT, then saturate to ACQ_W
 ETA_PFA = 3e-7                   # per-position false-alarm probability
 

@@ -397,9 +397,10 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
         expected.detail["truth_ppm"] = truth.spec.ppm
         expected.detail["truth_echo_db"] = truth.spec.echo_db
         expected.truth_symbols = truth.layout.symbols[truth.layout.kinds == generator.KIND_DATA]
-    expected.detail["peak_s"] = float(result.search.peak_s[0])
-    expected.detail["runner_s"] = float(result.search.runner_s[0])
-    expected.detail["threshold"] = float(result.search.threshold[0])
+    metric_max = float((1 << params.METRIC_W) - 1)
+    expected.detail["peak_s"] = min(float(result.search.peak_s[0]), metric_max)
+    expected.detail["runner_s"] = min(float(result.search.runner_s[0]), metric_max)
+    expected.detail["threshold"] = min(float(result.search.threshold[0]), metric_max)
     if result.search.found[0]:
         expected.detail["coarse_freq"] = float(result.search.freq[0])
         expected.detail["coarse_frac"] = float(result.search.frac[0])

@@ -7,7 +7,7 @@ from scipy.stats import norm
 from cnrmodel import acquisition, frontend, generator, params
 from cnrmodel.generator import BurstSpec
 
-# sampling phase, frequency and clock offsets, signal energy in E, 6-bit history
+# sampling phase, frequency and clock offsets, signal energy in E, quantized history
 CASES = (
     ("ideal", False, False, False, False),
     ("sampling phase alone", True, False, False, False),
@@ -17,7 +17,7 @@ CASES = (
     ("signal energy in E and sampling phase", True, False, True, False),
     ("signal energy in E and frequency", False, True, True, False),
     ("specified statistic, floating point", True, True, True, False),
-    ("specified statistic, 6-bit history", True, True, True, True),
+    (f"specified statistic, {params.ACQ_W}-bit history", True, True, True, True),
 )
 
 

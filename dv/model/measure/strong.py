@@ -1,22 +1,31 @@
 import argparse
 import sys
 
-from common import np, receiver, run_batches, verdict
+from common import np, params, receiver, run_batches, verdict
 
 from cnrmodel.generator import BurstSpec
 
 DETECT_TARGET = 0.99
 ARRIVAL_TARGET = 0.02
+FULL_SCALE = (1 << (params.IN_W - 1)) - 1
+
+
+def full_scale_esn0(noise):
+    """Es/N0 of a burst whose matched-filter peak reaches the input's full scale, rounded down."""
+    return np.floor(100 * 20 * np.log10(FULL_SCALE / (noise * np.sqrt(2.0)))) / 100
 
 
 def main():
     parser = argparse.ArgumentParser(description="strong bursts at a fixed noise level against truth")
     parser.add_argument("--bursts", type=int, default=100)
     parser.add_argument("--noise", type=float, default=24.0)
-    parser.add_argument("--esn0", type=float, nargs="*", default=[14.0, 20.0, 26.0, 32.0])
+    parser.add_argument("--esn0", type=float, nargs="*", default=None,
+                        help="levels in dB (default 10, 14, 20, 26 and 32 dB and the full-scale level)")
     parser.add_argument("--preambles", type=int, nargs="*", default=[32, 64, 128])
     parser.add_argument("--seed", type=int, default=29)
     args = parser.parse_args()
+    if args.esn0 is None:
+        args.esn0 = [10.0, 14.0, 20.0, 26.0, 32.0, full_scale_esn0(args.noise)]
 
     print(f"QPSK, {args.noise} LSB of noise per rail, {args.bursts} bursts per point, frequency within "
           "+-2 % of symbol rate, +-100 ppm, roll-off 0.25")
