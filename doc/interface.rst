@@ -73,6 +73,12 @@ with ``tvalid`` low is idle: its carrier has no sample in that frame, and nothin
 advances. A carrier slower than the frame rate therefore leaves some of its slots idle. Its matched filter,
 search positions, replay delay and loops are all counted in its own valid samples.
 
+The block serves bursts whose constellation radius, the output of a unit-energy matched filter at the pulse
+centre on the input scale, lies between 64 LSB and the input's full scale of 2,047 LSB, a range of 30 dB, with
+the acquisition history shift at its reset value of 5. Over this range the burst reaches the timing loop at
+unit radius. Below it the gain word stays at its largest value (16 - 2^-12) and the burst arrives below unit
+radius. The false-alarm figure is measured on noise of 24 and 64 LSB rms per rail at the input.
+
 A beat whose ``tuser`` differs from the expected slot is dropped and counted in STAT_DROPS. The carrier of the
 expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
 that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
@@ -213,9 +219,9 @@ Bits         Field     Meaning
                        1/256 symbol (1/128 sample) on the sample counter
 [111:96]     frequency coarse plus fine frequency, signed, cycles per sample x 2^16
 [127:112]    gain      gain applied to the burst, unsigned Q4.12
-[151:128]    peak      correlation metric S of the peak
-[175:152]    runner    largest S more than one symbol from the peak
-[199:176]    threshold eta_K x 8 x E at the peak, the same scale as S
+[151:128]    peak      correlation metric S of the peak, saturated at 2^24 - 1
+[175:152]    runner    largest S more than one symbol from the peak, saturated at 2^24 - 1
+[199:176]    threshold eta_K x 8 x E at the peak, the same scale as S, saturated at 2^24 - 1
 [200]        tlock     timing loop locked at the end of the burst
 [201]        clock     carrier loop locked at the end of the burst
 [202]        frozen    the equalizer froze at least once during the burst

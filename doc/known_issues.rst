@@ -209,28 +209,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-model-strong``
-     - QPSK bursts on 24 LSB of noise from 14 to 32 dB, 100 per point, checked against the generator's truth
-       with the detection and arrival targets, which a stronger burst must meet as well. The model finds
-       every burst up to 26 dB, but at 32 dB only 5 %, 71 % and 70 % at L = 32, 64 and 128, and the arrival
-       RMS of the bursts it finds there is 0.68 to 2.4 symbols. At 26 dB the arrival RMS is 0.031, 0.032 and
-       0.028 symbol at L = 32, 64 and 128. See Bursts that fill the history and Clock-offset term of the
-       arrival, below.
-   * - ``test-top-strong_top``
-     - Twelve bursts from 14 to 32 dB on 24 LSB of noise (see Bursts that fill the history, below). The RTL
-       finds all twelve with the model's timing lock symbols, and ten of them lie within the model's bounds.
-       One soft value of the 26 dB burst on carrier 7 lies 2 LSB outside the bound, and its arrival equals
-       the model's. On the 32 dB burst with a 128-symbol preamble (carrier 19) the RTL ends training at
-       symbol 35 and the model at symbol 49. The RTL's arrival lies 3/256 symbol from the truth, where the
-       model's lies 3.5 symbols before it, and 72 decisions of the burst differ.
    * - ``test-top-double_strobe_top``
      - The bursts of stimulus commands 1127 (carrier 20) and 1513 (carrier 15) of the full arrival run, with
        that run's seed and frame count so that the stream of both carriers is the same. Symbol 2 of carrier 20
        and symbol 13 of carrier 15 lie 2 LSB from the model's soft values, with no differing decision. See
        Loop update after two strobes in one sample, below.
    * - ``test-timing-strong``
-     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Bursts that
-       fill the history, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
+     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
+       saturation, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
        symbol error power of 0.0122 against the bench's 0.01, and the 128-symbol burst at 2.53 times
        (carrier 5) an arrival error of 0.0302 symbol against its bound of 0.0283. Both bounds hold at the
        unit radius.
@@ -359,8 +345,8 @@ Missing features and weaknesses
        a bias rather than removing the offset's drift. On the stimulus of ``make test-model-strong`` at
        L = 64 and 14 dB (100 bursts, +-100 ppm) the model's integrator has a correlation of 0.08 with the
        generator's clock offset and a mean of -5.3e-5 per interpolant, which moves the arrival by +0.0017
-       symbol on average. At 26 dB, where the gain is 2.2 times too high (see Bursts that fill the history,
-       below), its mean is -5.4e-4 and the term moves the arrival by +0.017 symbol, so the arrival RMS there
+       symbol on average. At 26 dB, where the gain was 2.2 times too high before the history was widened,
+       its mean is -5.4e-4 and the term moves the arrival by +0.017 symbol, so the arrival RMS there
        is 0.028 to 0.032 symbol at L = 32, 64 and 128, where it was 0.0212 at L = 32 and at most 0.0143 at
        L = 64 and 128 without the term. At
        10 dB the model's arrival RMS is 0.0147, 0.0146 and 0.0143 symbol at the three roll-offs with a mean of
@@ -380,28 +366,15 @@ Missing features and weaknesses
        matched-filter and sample word roundings, and the burst closest to a seed sector edge lies 0.48 mrad
        above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge than these
        roundings can still be seeded in the other sector, which the bound counts as a differing decision.
-   * - Bursts that fill the history
-     - The gain is taken from the acquisition history, whose rails saturate at 31. At the reset shift of 5 that
-       is a matched-filter amplitude of about 250 input LSB, 18 dB below the input's full scale. A stronger
-       preamble is clipped in the history, so its amplitude estimate stops growing. In ``test-top-strong_top``
-       (24 LSB of noise) the gain words from 20 dB up lie between 11,992 and 16,648, where the bursts' own
-       amplitudes call for 6,193 at 26 dB and 3,104 at 32 dB (the Q4.12 word that brings the generator's
-       constellation radius to the unit radius), so the gain is two to four times too high.
-       ``make test-model-strong`` gives the same ratios, 2.2 at 26 dB and 4.2 at 32 dB (median of 100 bursts),
-       against 1.05 to 1.09 at 14 dB, where the history holds the preamble. The RTL's gain words equal the
-       model's, so the specification fails here rather than the RTL. The shift is one setting for every
-       carrier, chosen for weak bursts, and a shift of 8, which would keep a 32 dB preamble below saturation,
-       leaves 24 LSB of noise at 0.4 LSB of the history. A gain that serves the whole input range needs an
-       amplitude measure that does not saturate, which changes the acquisition unit and the model. Wider
-       history rails at the same shift are one such measure: with the model's rails set to 9 bits in the
-       process, ``strong.py`` passed at every point with median gain ratios of at most 1.09, and with 8 bits it
-       passed at 26, 32 and 33 dB with ratios of at most 1.37. With the gain too high the samples reach the
-       timing unit at two to four times the unit radius. The timing lock test is evaluated over the full range
-       of its sums, with the roundings that doc/units.rst gives, and the RTL locks on these bursts where the
-       model does. At such amplitudes the Gardner error, and with it the gain of the timing loop, grows with
-       the square of the amplitude. The RTL saturates the error at 8 (its 16-bit word at 2^-12 of the unit),
-       which neither the model nor doc/units.rst does. A copy of the RTL that counted these saturations found
-       1,954 in ``test-timing-strong`` and none in the bench's arrival case at the unit radius.
+   * - Gardner error saturation
+     - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
+       full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
+       Gardner error, and with it the gain of the timing loop, grows with the square of the amplitude. The
+       RTL saturates the error at 8 (its 16-bit word at 2^-12 of the unit), which neither the model nor
+       doc/units.rst does. A copy of the RTL that counted these saturations found 1,954 in
+       ``test-timing-strong`` and none in the bench's arrival case at the unit radius. The gain now brings
+       every burst of the input level range to the unit radius (``make test-model-strong``,
+       ``test-top-strong_top``), but ``test-timing-strong`` still drives the timing unit at those amplitudes.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the

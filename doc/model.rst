@@ -109,9 +109,10 @@ Acquisition
 ~~~~~~~~~~~
 
 The history holds the matched-filter word shifted right by ACQ_SHIFT,
-rounded half up and saturated to 6-bit rails. The shift must keep the preamble's
-amplitude below saturation, because the gain estimate is taken from the
-history. For candidate m, C_k(m), S(m) and E(m) are the sums of the
+rounded half up and saturated to 10-bit rails (ACQ_W). At the reset shift the
+rails hold the preamble of every burst up to a matched-filter peak at the
+input's full scale, because the gain estimate is taken from the history. For
+candidate m, C_k(m), S(m) and E(m) are the sums of the
 architecture, and m passes when S(m) >= eta_K 8 E(m), with eta_K as the
 16-bit register holds it. The search covers 2W candidates from the matched
 filter output sample that corresponds to the window's first input sample.
@@ -129,7 +130,11 @@ samples from it. The estimates are:
 - gain, from the preamble amplitude sqrt((S - E) / (56 K)) at the peak. Under
   noise alone S and E both grow by 8 K times the noise power, so the difference
   leaves the signal term 56 K A^2. The Q4.12 gain word is
-  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded.
+  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded, at most 65,535.
+
+The model keeps S, E and the threshold unsaturated. Its exported peak,
+runner-up and threshold saturate at 2^24 - 1 (METRIC_W) as the descriptor
+fields do.
 
 The carrier phase at the peak is still computed and exported, but the replay
 does not use it.
@@ -481,8 +486,8 @@ of that target.
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
      - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
    * - false detections <= 2 per 10^6 positions
-     - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
-     - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
+     - ``make test-model-false-alarm``. Noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
+     - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
      - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
@@ -501,9 +506,9 @@ of that target.
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
      - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
-   * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
-     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
-     - every burst found up to 26 dB, with arrival RMS 0.0068 to 0.0116 symbol up to 20 dB but 0.031, 0.032 and 0.028 at 26 dB and L = 32, 64 and 128 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.68 to 2.4 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
+   * - found >= 99 % and arrival RMS <= 0.02 symbol over the input level range
+     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 10, 14, 20, 26 and 32 dB and at 35.6 dB, where the matched-filter peak reaches the input's full scale (radius 2,045 LSB), L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
+     - every burst found at every point. Arrival RMS 0.0180, 0.0142 and 0.0106 symbol at 10 dB (L = 32, 64 and 128), falling to 0.0036 to 0.0050 from 26 dB up. The gain word is 1.05 to 1.09 times the generator's (median) at every level, at most 1.28 times on one burst
    * - soft-symbol bound
      - ``make test-model-bound``, rounded datapath against float
      - largest difference 0.57 soft LSB on bursts with equal decisions

@@ -181,6 +181,35 @@ holds one 16x16 multiply, one add of up to 32 bits or one select, with two excep
 count of the ingest unit (an increment) and the fit product of the carrier unit, whose factor is
 incremented in the same stage. The speed column changes with the depth of the logic.
 
+Acquisition history width
+-------------------------
+
+The acquisition history was widened from 6-bit to 10-bit rails so that the gain holds over the input level
+range of doc/interface.rst (doc/units.rst). ``make synth-unit-cnr_acq SYNTH_THREADS=2`` gave the figures
+below, the 6-bit row on the RTL of commit 32bb622 and the 10-bit row on the RTL that brought the change. The
+9-bit row is the same RTL with ``HIST_W`` set to 9 for this run only. The slack is the layout estimate. The
+history stores 255 samples of two rails per carrier at 32 carriers, and the macro counts include the
+segment-power and statistics contexts, whose words widen with the sums.
+
+===== ======= ========= ========== ============== ================= ======== ====================================
+rails cells   registers area um2   history bits   fakeregfile_32x46 slack    worst correlator path, slack
+                                                  and _64x64
+===== ======= ========= ========== ============== ================= ======== ====================================
+6     98,838  25,162    22,701.8   97,920 (67     78 and 5          +0 ps    ``u_corr.u_energy.node_reg[22]`` to
+                                   macros)                                   ``u_corr.product_lo_reg[31]``, +0 ps
+9     143,764 32,602    32,509.1   146,880 (100   114 and 6         -11 ps   not among the reported paths, which
+                                   macros)                                   lie in the fraction divider
+10    160,941 35,016    36,121.5   163,200 (111   126 and 7         +14 ps   ``u_corr.mask_tag_reg[4]`` to
+                                   macros)                                   ``u_corr.u_power_prior.node_reg``,
+                                                                             +20 ps
+===== ======= ========= ========== ============== ================= ======== ====================================
+
+The 10-bit rails cost 62,103 cells, 65,280 history bits and 48 macros of the 32x46 and 64x64 shapes, and the
+unit's area grows by 59 %. The worst path of the 10-bit run lies in the frequency estimator's sum tree
+(``u_est.u_freq.u_sum_im``), and the correlator's worst path, a segment-power sum of the previous sample
+behind its length mask, meets the clock with +20 ps. The unit table above and the macro list of the whole
+block predate the change.
+
 Failing paths
 -------------
 
@@ -221,6 +250,13 @@ Frequency estimator in acquisition
   one 27-bit add or subtract of the vectoring CORDIC, selected by the sign of y. The unit run of the current
   RTL meets the clock with +0 ps on the gain scale product (16x16), and the CORDIC stages have +10 ps. The
   whole-block run meets the clock, and this path is not among its worst paths.
+
+Fraction denominator in acquisition
+  From ``u_track.end_before`` to ``u_est.twice1_reg``, -31 ps in the first unit run with 10-bit rails. The
+  stage formed 2 peak - before at the full width of the sums (31 bits), and synthesis built it as a ripple
+  chain. The estimator now forms peak - before and peak - after in that stage and adds them in the next,
+  where the denominator was completed before. The second run met the clock with +14 ps, and the path is
+  not among its worst paths.
 
 Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps

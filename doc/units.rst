@@ -52,10 +52,19 @@ once after the turn.
 Acquisition
 -----------
 
-The history holds each rail at 6 bits: round-half-up after the programmable shift, saturated to +-31. The
+The history holds each rail at 10 bits: round-half-up after the programmable shift, saturated to +-511. The
 unit registers the history shift and the matched-filter sample at its inputs and quantizes in the following
 cycle, so the quantizer uses the shift of the sample's arrival cycle and the gain estimate sees a new shift
 one clock later.
+
+The rails are sized for the input level range of doc/interface.rst. At the reset shift of 5 a rail saturates
+at a matched-filter word of 16,368, about twice the word at the pulse centre of a burst whose matched-filter
+peak reaches the input's full scale (8,188). The samples between the pulse centres of such a burst also stay
+below saturation (at most 463 on a rail in the model, roll-off 0.20, 24 LSB of noise). The weakest burst of the range, of radius 64 input LSB, spans 8 history LSB, and its gain
+word is the largest that the Q4.12 word holds. Rails of 6 bits saturated 18 dB below full scale, and
+stronger bursts then got two to four times too much gain. The reported peak, runner-up and threshold
+saturate at 2^24 - 1, because S of a burst near full scale needs more bits than their fields hold. The
+estimates are formed from the full sums.
 
 The correlations, the threshold test and the peak search follow doc/interface.rst. The runner-up is the largest S
 more than two candidates from the peak, passing or not. The gain is 2^24 / (2^shift sqrt((S - E) / (56 K)))
