@@ -13,6 +13,8 @@ module cnr_context_ram #(
     input  wire [WIDTH-1:0] wr_data
 );
 
+  localparam [WIDTH-1:0] CLEAR = 0;
+
   reg  [NUM_CARRIERS-1:0] written_reg;
   reg  [NUM_CARRIERS-1:0] written_next;
   reg                     bypass_reg;
@@ -63,6 +65,6 @@ module cnr_context_ram #(
     end
   end
 
-  assign rd_data = bypass_reg ? bypass_data_reg : (fresh_reg ? {WIDTH{1'b0}} : ram_data);
+  assign rd_data = bypass_reg ? bypass_data_reg : (fresh_reg ? CLEAR : ram_data);
 
 endmodule
