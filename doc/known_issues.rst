@@ -361,11 +361,15 @@ Missing features and weaknesses
      - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
        doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead
        of 0.002, and the budget's total 0.83 instead of 0.77, still within the 1 LSB bound. The derotator
-       follows the 16-bit phase to within 6e-7 rad. On the six bursts of ``test-top-seed_edge_top`` the
-       RTL's first preamble symbol lies between 0.48 mrad below and 0.33 mrad above the model's, from the
-       matched-filter and sample word roundings, and the burst closest to a seed sector edge lies 0.48 mrad
-       above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge than these
-       roundings can still be seeded in the other sector, which the bound counts as a differing decision.
+       follows the 16-bit phase to within 6e-7 rad. On the six bursts of ``test-top-seed_edge_top``, with the
+       6-bit history, the RTL's first preamble symbol lay between 0.48 mrad below and 0.33 mrad above the
+       model's, from the matched-filter and sample word roundings, and the burst closest to a seed sector
+       edge lay 0.48 mrad above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge
+       than these roundings can still be seeded in the other sector, which the bound counts as a differing
+       decision. The 10-bit history changed the acquisition words of these bursts, which fill the 6-bit
+       history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
+       other sector. Their carrier phases were then set again so that the model's first symbols lie 0.56 to
+       1.76 mrad from the edges. The RTL's distances were not measured again.
    * - Gardner error saturation
      - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
        full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
