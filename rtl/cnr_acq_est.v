@@ -232,7 +232,7 @@ module cnr_acq_est #(
 
   // parabola through the peak and its neighbours, offset (after - before) / (2 (2 peak - before - after)).
   // The denominator is summed from its two sides a stage later, because 2 peak - before did not fit a
-  // stage at the full metric width.
+  // stage at the full width of the sums.
   always @(posedge clk) begin
     diff1_reg <= $signed({1'b0, in_after}) - $signed({1'b0, in_before});
     rise1_reg <= $signed({1'b0, in_peak}) - $signed({1'b0, in_before});
