@@ -213,7 +213,10 @@ Failing tests
      - The bursts of stimulus commands 1127 (carrier 20) and 1513 (carrier 15) of the full arrival run, with
        that run's seed and frame count so that the stream of both carriers is the same. Symbol 2 of carrier 20
        and symbol 13 of carrier 15 lie 2 LSB from the model's soft values, with no differing decision. See
-       Loop update after two strobes in one sample, below.
+       Loop update after two strobes in one sample, below. With the 10-bit acquisition history the gain words
+       of the two bursts are 21,374 and 21,559 instead of 21,608 and 21,646, and the test passes although the
+       NCO is unchanged, so it no longer shows the fault. Its bursts must be taken again from an arrival run
+       on the 10-bit history.
    * - ``test-timing-strong``
      - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
        saturation, below). Every burst locks and is found. The burst at 3.0 times (carrier 12) has a
