@@ -186,8 +186,8 @@ Acquisition history width
 
 The acquisition history was widened from 6-bit to 10-bit rails so that the gain holds over the input level
 range of doc/interface.rst (doc/units.rst). ``make synth-unit-cnr_acq SYNTH_THREADS=2`` gave the figures
-below, the 6-bit row on the RTL of commit 32bb622 and the 10-bit row on the RTL that brought the change. The
-9-bit row is the same RTL with ``HIST_W`` set to 9 for this run only. The slack is the layout estimate. The
+below, the 6-bit row on the RTL of commit 32bb622 and the 10-bit row on the RTL of commit 587863f. The
+9-bit row is the RTL of 587863f with ``HIST_W`` set to 9 for this run only. The slack is the layout estimate. The
 history stores 255 samples of two rails per carrier at 32 carriers, and the macro counts include the
 segment-power and statistics contexts, whose words widen with the sums.
 
@@ -204,8 +204,8 @@ rails cells   registers area um2   history bits   fakeregfile_32x46 slack    wor
                                                                              +20 ps
 ===== ======= ========= ========== ============== ================= ======== ====================================
 
-The 10-bit rails cost 62,103 cells, 65,280 history bits and 48 macros of the 32x46 and 64x64 shapes, and the
-unit's area grows by 59 %. The worst path of the 10-bit run lies in the frequency estimator's sum tree
+The 10-bit rails cost 62,103 cells, 65,280 history bits, 48 more macros of the 32x46 shape and 2 of the 64x64
+shape, and the unit's area grows by 59 %. The worst path of the 10-bit run lies in the frequency estimator's sum tree
 (``u_est.u_freq.u_sum_im``), and the correlator's worst path, a segment-power sum of the previous sample
 behind its length mask, meets the clock with +20 ps. The unit table above and the macro list of the whole
 block predate the change.
