@@ -233,8 +233,12 @@ Failing tests
        interval shows the target met.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.433
-       against 0.174 (the model 0.436 on the same bursts).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.432
+       against 0.174 (the model 0.436 on the same bursts). With the 10-bit history, 14 soft values of the
+       3 dB burst of stimulus command 39 (carrier 28) lie 2 LSB outside the bound with no differing decision.
+       Its gain word is 29,660 in the RTL and 29,661 in the model. The RTL's reciprocal square root with one
+       Newton step gives a gain word one below or above the model's rounded one in 29 of the 61 found
+       bursts of this run, and in 25 of 61 on the 6-bit history.
 
 Missing features and weaknesses
 -------------------------------

@@ -623,7 +623,7 @@ Known limits
 
 - A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
   frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
-  bursts, 11 have no peak, 5 fail the training and 4 the carrier lock.
+  bursts, 12 have no peak, 5 fail the training and 3 the carrier lock.
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.
