@@ -236,9 +236,10 @@ Failing tests
        burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.432
        against 0.174 (the model 0.436 on the same bursts). With the 10-bit history, 14 soft values of the
        3 dB burst of stimulus command 39 (carrier 28) lie 2 LSB outside the bound with no differing decision.
-       Its gain word is 29,660 in the RTL and 29,661 in the model. The RTL's reciprocal square root with one
-       Newton step gives a gain word one below or above the model's rounded one in 29 of the 61 found
-       bursts of this run, and in 25 of 61 on the 6-bit history.
+       Its gain word is 29,660 in the RTL and 29,661 in the model. The RTL forms the gain by a reciprocal
+       square root from a table and one Newton step, and its word differs from the model's rounded one by
+       up to 2 in 19 of the 31 bursts that both find in this run (16 of 31 with the 6-bit history) and in
+       54 of 93 in ``test-targets-detect`` (47 of 93).
 
 Missing features and weaknesses
 -------------------------------
