@@ -229,7 +229,7 @@ Failing tests
        above.
    * - ``test-targets-loss-8psk``
      - The reduced run's SER without pilots is 1.015e-2 over 49,152 symbols (Wilson interval 0.930e-2 to
-       1.108e-2) against 1e-2, and the model's on the same bursts 9.91e-3. The run passes only when the
+       1.108e-2) against 1e-2, and the model's on the same bursts 9.867e-3. The run passes only when the
        interval shows the target met.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every

@@ -493,7 +493,7 @@ of that target.
      - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
+     - at theory + 0.5 dB (14.05 dB): SER 1.011e-2 without pilots (missed), 9.705e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
