@@ -209,15 +209,9 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-model-strong``
-     - QPSK bursts on 24 LSB of noise from 14 to 32 dB, 100 per point, checked against the generator's truth
-       with the detection and arrival targets, which a stronger burst must meet as well. The model finds
-       every burst up to 26 dB and every 32 dB burst at L = 64 and 128, but none at L = 32. The arrival RMS
-       is 0.0210 symbol at L = 32 and 26 dB and 0.0219 at L = 64 and 32 dB, and at most 0.0134 at the other
-       points where bursts are found. See Bursts that fill the history, below.
    * - ``test-timing-strong``
-     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Bursts that
-       fill the history, below). Every burst locks and is found, and every arrival lies within its bound. The
+     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
+       saturation, below). Every burst locks and is found, and every arrival lies within its bound. The
        burst at 3.0 times (carrier 12) has a symbol error power of 0.0124 against the bench's 0.01, a bound
        that holds at the unit radius. The Gardner error, and with it the gain of the loop, grows with the
        square of the amplitude. With the four loop gains divided by 9 (plusargs ``+kp_acq=146 +ki_acq=178
@@ -229,12 +223,17 @@ Failing tests
        above.
    * - ``test-targets-loss-8psk``
      - The reduced run's SER without pilots is 1.015e-2 over 49,152 symbols (Wilson interval 0.930e-2 to
-       1.108e-2) against 1e-2, and the model's on the same bursts 9.91e-3. The run passes only when the
+       1.108e-2) against 1e-2, and the model's on the same bursts 9.867e-3. The run passes only when the
        interval shows the target met.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.433
-       against 0.174 (the model 0.436 on the same bursts).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.432
+       against 0.174 (the model 0.436 on the same bursts). With the 10-bit history, 14 soft values of the
+       3 dB burst of stimulus command 39 (carrier 28) lie 2 LSB outside the bound with no differing decision.
+       Its gain word is 29,660 in the RTL and 29,661 in the model. The RTL forms the gain by a reciprocal
+       square root from a table and one Newton step, and its word differs from the model's rounded one by
+       up to 2 in 19 of the 31 bursts that both find in this run (16 of 31 with the 6-bit history) and in
+       54 of 93 in ``test-targets-detect`` (47 of 93).
 
 Missing features and weaknesses
 -------------------------------
@@ -340,35 +339,27 @@ Missing features and weaknesses
      - The carrier rotation takes theta rounded to 2,048 steps per cycle, where the soft-symbol budget of
        doc/model.rst assumes 16 bits per cycle. Its term is then pi / 2^11 x 1.4 x 32 = 0.07 soft LSB instead
        of 0.002, and the budget's total 0.83 instead of 0.77, still within the 1 LSB bound. The derotator
-       follows the 16-bit phase to within 6e-7 rad. On the six bursts of ``test-top-seed_edge_top`` the
-       RTL's first preamble symbol lies between 0.48 mrad below and 0.33 mrad above the model's, from the
-       matched-filter and sample word roundings, and the burst closest to a seed sector edge lies 0.48 mrad
-       above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge than these
-       roundings can still be seeded in the other sector, which the bound counts as a differing decision.
-   * - Bursts that fill the history
-     - The gain is taken from the acquisition history, whose rails saturate at 31. At the reset shift of 5 that
-       is a matched-filter amplitude of about 250 input LSB, 18 dB below the input's full scale. A stronger
-       preamble is clipped in the history, so its amplitude estimate stops growing. In ``test-top-strong_top``
-       (24 LSB of noise) the gain words from 20 dB up lie between 11,992 and 16,648, where the bursts' own
-       amplitudes call for 6,193 at 26 dB and 3,104 at 32 dB (the Q4.12 word that brings the generator's
-       constellation radius to the unit radius), so the gain is two to four times too high.
-       ``make test-model-strong`` gives the same ratios, 2.2 at 26 dB and 4.2 at 32 dB (median of 100 bursts),
-       against 1.05 to 1.09 at 14 dB, where the history holds the preamble. The RTL's gain words equal the
-       model's, so the specification fails here rather than the RTL. The shift is one setting for every
-       carrier, chosen for weak bursts, and a shift of 8, which would keep a 32 dB preamble below saturation,
-       leaves 24 LSB of noise at 0.4 LSB of the history. A gain that serves the whole input range needs an
-       amplitude measure that does not saturate, which changes the acquisition unit and the model. Wider
-       history rails at the same shift are one such measure: with the model's rails set to 9 bits in the
-       process, ``strong.py`` passed at every point with median gain ratios of at most 1.09, and with 8 bits it
-       passed at 26, 32 and 33 dB with ratios of at most 1.37. With the gain too high the samples reach the
-       timing unit at two to four times the unit radius. The timing lock test is evaluated over the full range
-       of its sums, with the roundings that doc/units.rst gives, and the RTL locks on these bursts where the
-       model does. At such amplitudes the Gardner error, and with it the gain of the timing loop, grows with
-       the square of the amplitude. The error and each rail of the Gardner difference saturate to a sample
-       word (doc/units.rst), in the RTL and the model. A copy of the RTL that counted the error's saturations
-       found 1,954 in ``test-timing-strong`` and none in the bench's arrival case at the unit radius. A copy
-       without either saturation raised the worst symbol error power of ``test-timing-strong`` from 0.0124 to
-       0.046, so the saturation is kept.
+       follows the 16-bit phase to within 6e-7 rad. On the six bursts of ``test-top-seed_edge_top``, with the
+       6-bit history, the RTL's first preamble symbol lay between 0.48 mrad below and 0.33 mrad above the
+       model's, from the matched-filter and sample word roundings, and the burst closest to a seed sector
+       edge lay 0.48 mrad above it in the model and 0.22 mrad above it in the RTL. A burst closer to the edge
+       than these roundings can still be seeded in the other sector, which the bound counts as a differing
+       decision. The 10-bit history changed the acquisition words of these bursts, which fill the 6-bit
+       history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
+       other sector. Their carrier phases were then set again so that the model's first symbols lie 0.56 to
+       1.76 mrad from the edges. The RTL's distances were not measured again.
+   * - Gardner error saturation
+     - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
+       full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
+       Gardner error, and with it the gain of the timing loop, grows with the square of the amplitude. The
+       error and each rail of the Gardner difference saturate to a sample word (doc/units.rst), in the RTL and
+       the model. A copy of the RTL that counted the error's saturations found 1,954 in ``test-timing-strong``
+       and none in the bench's arrival case at the unit radius. A copy without either saturation raised the
+       worst symbol error power of ``test-timing-strong`` from 0.0124 to 0.046, so the saturation is kept.
+       The gain now brings every burst of the input level range to the unit radius (``make
+       test-model-strong``, ``test-top-strong_top``), but ``test-timing-strong`` still drives the timing unit
+       at those amplitudes, and passing it needs a loop gain that follows the amplitude, which is a change of
+       the algorithm that has not been made.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the

@@ -109,9 +109,10 @@ Acquisition
 ~~~~~~~~~~~
 
 The history holds the matched-filter word shifted right by ACQ_SHIFT,
-rounded half up and saturated to 6-bit rails. The shift must keep the preamble's
-amplitude below saturation, because the gain estimate is taken from the
-history. For candidate m, C_k(m), S(m) and E(m) are the sums of the
+rounded half up and saturated to 10-bit rails (ACQ_W). At the reset shift the
+rails hold the preamble of every burst up to a matched-filter peak at the
+input's full scale, because the gain estimate is taken from the history. For
+candidate m, C_k(m), S(m) and E(m) are the sums of the
 architecture, and m passes when S(m) >= eta_K 8 E(m), with eta_K as the
 16-bit register holds it. The search covers 2W candidates from the matched
 filter output sample that corresponds to the window's first input sample.
@@ -129,7 +130,11 @@ samples from it. The estimates are:
 - gain, from the preamble amplitude sqrt((S - E) / (56 K)) at the peak. Under
   noise alone S and E both grow by 8 K times the noise power, so the difference
   leaves the signal term 56 K A^2. The Q4.12 gain word is
-  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded.
+  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded, at most 65,535.
+
+The model keeps S, E and the threshold unsaturated. Its exported peak,
+runner-up and threshold saturate at 2^24 - 1 (METRIC_W) as the descriptor
+fields do.
 
 The carrier phase at the peak is still computed and exported, but the replay
 does not use it.
@@ -481,14 +486,14 @@ of that target.
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
      - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
    * - false detections <= 2 per 10^6 positions
-     - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
-     - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
+     - ``make test-model-false-alarm``. Noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
+     - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
-     - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
+     - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.45e-4 with pilots, no false slip
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
+     - at theory + 0.5 dB (14.05 dB): SER 1.011e-2 without pilots (missed), 9.705e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
@@ -497,13 +502,13 @@ of that target.
      - 2.0 %: 70 to 78.5 % found. 2.5 %: 7 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
-     - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
+     - QPSK: none (P = 1 and P = 2, SER 8.1e-4 and 9.6e-4). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
-   * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
-     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
-     - every burst found up to 26 dB, with arrival RMS 0.0045 to 0.0113 symbol up to 20 dB and 0.0210, 0.0133 and 0.0086 at 26 dB and L = 32, 64 and 128 (missed at L = 32). 32 dB: 0, 100 and 100 % found at L = 32, 64 and 128, arrival RMS 0.0219 and 0.0134 at L = 64 and 128 (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
+     - one slip counted in every burst. SER 1.25e-3 before and 1.22e-3 after the snap (P = 1), 1.20e-3 and 8.1e-4 (P = 2)
+   * - found >= 99 % and arrival RMS <= 0.02 symbol over the input level range
+     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 10, 14, 20, 26 and 32 dB and at 35.6 dB, where the matched-filter peak reaches the input's full scale (radius 2,045 LSB), L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
+     - every burst found at every point. Arrival RMS 0.0180, 0.0142 and 0.0106 symbol at 10 dB (L = 32, 64 and 128), falling to 0.0036 to 0.0050 from 26 dB up. The gain word is 1.05 to 1.09 times the generator's (median) at every level, at most 1.28 times on one burst
    * - soft-symbol bound
      - ``make test-model-bound``, rounded datapath against float
      - largest difference 0.57 soft LSB on bursts with equal decisions
@@ -618,7 +623,7 @@ Known limits
 
 - A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
   frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
-  bursts, 11 have no peak, 5 fail the training and 4 the carrier lock.
+  bursts, 12 have no peak, 5 fail the training and 3 the carrier lock.
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.
