@@ -440,19 +440,19 @@ def edge_list(order, rows, shift):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-o", "--output", default="cnr_ldpc_codes.vh")
+    parser.add_argument("--hazard", metavar="FILE",
+                        help="also write the codes here, ordered to provoke hazards two layers apart")
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--latency", type=int, default=10,
                         help="cycles from a layer's last read to its first write")
-    parser.add_argument("--hazard", action="store_true",
-                        help="order the layers to provoke hazards two layers apart")
     parser.add_argument("--report", help="write the report here instead of to standard output")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    script_line = "rtl/gen_ldpc_codes.py --seed %d --latency %d%s" % (
-        args.seed, args.latency, " --hazard" if args.hazard else "")
-    report = [f"{script_line}", ""]
-    codes = []
+    script_line = f"rtl/gen_ldpc_codes.py --seed {args.seed} --latency {args.latency}"
+    report = [script_line, ""]
+    codes = {False: [], True: []}
+    hazard_report = []
     for rate_index, (rate, layers) in enumerate(zip(RATES, LAYERS)):
         placed, threshold = design_base(layers, rng)
         mask = base_mask(layers, placed)
@@ -464,39 +464,48 @@ def main():
                       f"row degrees {' '.join(str(d) for d in row_degrees)}, "
                       f"EXIT threshold {threshold:.2f} dB")
 
+        def stalls(order):
+            return cycles_per_iteration(order, args.latency, iterations=4)
+
+        def hazards(order):
+            return -two_apart_hazards(order, args.latency)
+
+        orders = {False: order_layers(rows, stalls, random.Random(f"{args.seed} order {rate}"))}
         if args.hazard:
-            def cost(order):
-                return -two_apart_hazards(order, args.latency)
-        else:
-            def cost(order):
-                return cycles_per_iteration(order, args.latency, iterations=4)
-        order = order_layers(rows, cost, random.Random(f"{args.seed} order {rate}"))
-        base_rows = []
-        for columns in order:
-            row = next(r for r in range(layers) if rows[r] == sorted(columns) and r not in base_rows)
-            base_rows.append(row)
-        per_latency = {latency: cycles_per_iteration(order, latency) for latency in REPORT_LATENCIES}
-        report.append("  layer order (base rows) " + " ".join(str(r) for r in base_rows) +
-                      ", cycles per iteration " +
-                      ", ".join(f"{per_latency[latency]} at latency {latency}" for latency in REPORT_LATENCIES) +
-                      f" (budget {BUDGET}), two-apart hazards per iteration "
-                      f"{two_apart_hazards(order, args.latency, iterations=3) // 3}")
+            orders[True] = order_layers(rows, hazards, random.Random(f"{args.seed} hazard {rate}"))
+        base_rows = {}
+        for hazard, order in orders.items():
+            base_rows[hazard] = []
+            for columns in order:
+                base_rows[hazard].append(next(r for r in range(layers) if rows[r] == sorted(columns)))
+            per_latency = {latency: cycles_per_iteration(order, latency) for latency in REPORT_LATENCIES}
+            (hazard_report if hazard else report).append(
+                f"  rate {rate} layer order (base rows) " + " ".join(str(r) for r in base_rows[hazard]) +
+                ", cycles per iteration " +
+                ", ".join(f"{per_latency[latency]} at latency {latency}" for latency in REPORT_LATENCIES) +
+                f" (budget {BUDGET}), two-apart hazards per iteration at latency {args.latency} "
+                f"{two_apart_hazards(order, args.latency, iterations=3) // 3}")
 
         for lift_index, lift in enumerate(LIFTS):
             shift = choose_shifts(layers, placed, lift, rng)
             counts = cycle_counts(layers, shift, lift)
             report.append(f"  code {code_id(rate_index, lift_index)} Z {lift}: girth {girth(counts)}, cycles " +
                           ", ".join(f"{counts[length]} of length {length}" for length in sorted(counts)))
-            codes.append({
-                "id": code_id(rate_index, lift_index),
-                "rate": rate,
-                "lift": lift,
-                "layers": layers,
-                "edges": edge_list(order, base_rows, shift),
-            })
+            for hazard, order in orders.items():
+                codes[hazard].append({
+                    "id": code_id(rate_index, lift_index),
+                    "rate": rate,
+                    "lift": lift,
+                    "layers": layers,
+                    "edges": edge_list(order, base_rows[hazard], shift),
+                })
 
     with open(args.output, "w", encoding="ascii") as out:
-        out.write("\n".join(table_lines(codes, script_line)) + "\n")
+        out.write("\n".join(table_lines(codes[False], script_line)) + "\n")
+    if args.hazard:
+        with open(args.hazard, "w", encoding="ascii") as out:
+            out.write("\n".join(table_lines(codes[True], script_line + " --hazard")) + "\n")
+        report += ["", "hazard order"] + hazard_report
     text = "\n".join(report) + "\n"
     if args.report:
         with open(args.report, "w", encoding="ascii") as out:

@@ -11,8 +11,9 @@ import shutil
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
-# reference model runs simulate no RTL, and the target runs on the RTL are not coverage runs
-NOT_BENCHES = ("test-model-", "test-targets-")
+# reference model runs and the code table check simulate no RTL, and the target runs on the RTL are
+# not coverage runs
+NOT_BENCHES = ("test-model-", "test-targets-", "test-ldpc-codes")
 
 # what the data of a bench depends on
 SOURCES = ["rtl", "dv/tb", "dv/unit", "dv/tests", "dv/model/cnrmodel", "dv/coverage/cnr_rx_cover.sv",

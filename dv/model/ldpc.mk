@@ -1,0 +1,18 @@
+LDPC_MEASURE := dv/model/ldpc_measure
+LDPC_BUILD := $(BUILD)/ldpc
+
+.PHONY: test-ldpc-codes ldpc-code-family
+
+# the committed code tables against a fresh run of their generator, then the codes as parsed
+test-ldpc-codes:
+	@mkdir -p $(LDPC_BUILD)
+	$(PYTHON) $(RTL_DIR)/gen_ldpc_codes.py -o $(LDPC_BUILD)/cnr_ldpc_codes.vh \
+	  --hazard $(LDPC_BUILD)/cnr_ldpc_codes_hazard.vh --report $(LDPC_BUILD)/codes_report.txt
+	cmp $(RTL_DIR)/cnr_ldpc_codes.vh $(LDPC_BUILD)/cnr_ldpc_codes.vh
+	cmp dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh $(LDPC_BUILD)/cnr_ldpc_codes_hazard.vh
+	$(PYTHON) $(LDPC_MEASURE)/check_codes.py
+
+# frame error rates of the code family, outside CI (about an hour on two processes)
+ldpc-code-family:
+	@mkdir -p $(LDPC_BUILD)
+	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/code_family.py --processes 2 --output $(LDPC_BUILD)/code_family.txt
