@@ -35,11 +35,14 @@ BUDGET = 186
 
 # information column degrees, largest first
 PROFILES = {
-    12: (8, 8, 8, 3, 3, 3, 3, 3, 3, 3, 3, 3),
+    12: (6, 6, 6, 6, 6, 6, 3, 3, 3, 3, 3, 3),
     8: (8, 6, 6, 6, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3),
-    6: (6, 6, 4, 4, 4, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3),
-    4: (4, 4, 4, 4, 4, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3),
+    6: (4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 3, 3, 3, 3, 3, 3),
+    4: (4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 3, 3, 3, 3),
 }
+
+# design number of the codes whose first shifts were replaced, by code id
+DESIGNS = {}
 
 # shift of the weight-3 parity column in its first and last rows
 PARITY_SHIFT = 1
@@ -47,6 +50,7 @@ PARITY_SHIFT = 1
 PLACEMENT_CANDIDATES = 8
 ORDER_MOVES = 20000
 SHIFT_PASSES = 4
+SHIFT_ROUNDS = 40
 REPORT_LATENCIES = (8, 10, 12)
 
 
@@ -228,18 +232,35 @@ def choose_shifts(layers, placed, lift, rng):
         cost = forbidden(edge, (1000, 1))
         lowest = min(cost)
         shift[edge] = rng.choice([s for s in range(lift) if cost[s] == lowest])
-    for _ in range(SHIFT_PASSES):
-        changed = False
-        rng.shuffle(order)
-        for edge in order:
-            cost = forbidden(edge, (1000, 1))
-            lowest = min(cost)
-            if cost[shift[edge]] > lowest:
-                shift[edge] = rng.choice([s for s in range(lift) if cost[s] == lowest])
-                changed = True
-        if not changed:
-            break
-    return shift
+    for _ in range(SHIFT_ROUNDS):
+        for _ in range(SHIFT_PASSES):
+            changed = False
+            rng.shuffle(order)
+            for edge in order:
+                cost = forbidden(edge, (1000, 1))
+                lowest = min(cost)
+                if cost[shift[edge]] > lowest:
+                    shift[edge] = rng.choice([s for s in range(lift) if cost[s] == lowest])
+                    changed = True
+            if not changed:
+                break
+
+        # edges left on a 4-cycle are drawn again, to leave the local minimum
+        stuck = [edge for edge in order if forbidden(edge, (1, 0))[shift[edge]] > 0]
+        if not stuck:
+            return shift
+        for edge in stuck:
+            shift[edge] = rng.randrange(lift)
+    raise RuntimeError(f"no shifts without 4-cycles found at Z {lift}")
+
+
+def code_shifts(seed, rate_index, lift_index, placed, design=None):
+    """Shifts of one code from its own random stream, the code's design number selecting the stream."""
+    code = code_id(rate_index, lift_index)
+    if design is None:
+        design = DESIGNS.get(code, 0)
+    rng = random.Random(f"{seed} shifts {code} {design}")
+    return choose_shifts(LAYERS[rate_index], placed, LIFTS[lift_index], rng)
 
 
 # lifted graph
@@ -448,13 +469,12 @@ def main():
     parser.add_argument("--report", help="write the report here instead of to standard output")
     args = parser.parse_args()
 
-    rng = random.Random(args.seed)
     script_line = f"rtl/gen_ldpc_codes.py --seed {args.seed} --latency {args.latency}"
     report = [script_line, ""]
     codes = {False: [], True: []}
     hazard_report = []
     for rate_index, (rate, layers) in enumerate(zip(RATES, LAYERS)):
-        placed, threshold = design_base(layers, rng)
+        placed, threshold = design_base(layers, random.Random(f"{args.seed} base {rate}"))
         mask = base_mask(layers, placed)
         rows = [list(np.flatnonzero(mask[r])) for r in range(layers)]
         column_degrees = mask.sum(axis=0)
@@ -487,7 +507,7 @@ def main():
                 f"{two_apart_hazards(order, args.latency, iterations=3) // 3}")
 
         for lift_index, lift in enumerate(LIFTS):
-            shift = choose_shifts(layers, placed, lift, rng)
+            shift = code_shifts(args.seed, rate_index, lift_index, placed)
             counts = cycle_counts(layers, shift, lift)
             report.append(f"  code {code_id(rate_index, lift_index)} Z {lift}: girth {girth(counts)}, cycles " +
                           ", ".join(f"{counts[length]} of length {length}" for length in sorted(counts)))

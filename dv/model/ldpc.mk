@@ -1,7 +1,7 @@
 LDPC_MEASURE := dv/model/ldpc_measure
 LDPC_BUILD := $(BUILD)/ldpc
 
-.PHONY: test-ldpc-codes ldpc-code-family
+.PHONY: test-ldpc-codes ldpc-code-family ldpc-code-designs
 
 # the committed code tables against a fresh run of their generator, then the codes as parsed
 test-ldpc-codes:
@@ -16,3 +16,8 @@ test-ldpc-codes:
 ldpc-code-family:
 	@mkdir -p $(LDPC_BUILD)
 	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/code_family.py --processes 2 --output $(LDPC_BUILD)/code_family.txt
+
+# alternative shift designs of some codes at the normal approximation plus 1.1 dB, outside CI
+LDPC_DESIGN_CODES ?= 0 4 8 12
+ldpc-code-designs:
+	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/code_designs.py --processes 2 --codes $(LDPC_DESIGN_CODES)

@@ -1,15 +1,4 @@
-"""Floating-point sum-product decoder, flooding schedule, over a batch of frames.
-
-decode(code, llr) takes channel LLRs of shape (frames, N), positive for bit 0,
-and returns (bits, iterations, converged): hard decisions (frames, N) as uint8,
-the iterations each frame ran, and whether its syndrome came out zero. A frame
-stops at the first iteration whose hard decisions satisfy every check (iteration
-0 is the channel's own decision), or after max_iterations.
-
-Check nodes use the tanh rule with the product of the other edges formed from
-prefix and suffix products, so no division is needed. The product is clipped to
-keep the message magnitude below MESSAGE_LIMIT.
-"""
+"""Floating-point sum-product decoder, flooding schedule, over a batch of frames."""
 
 import functools
 
@@ -17,6 +6,8 @@ import numpy as np
 from scipy import sparse
 
 MAX_ITERATIONS = 50
+# single precision by default, for speed; tanh(x / 2) rounds to 1 from about x = 17, so check
+# messages are clipped to 15
 MESSAGE_LIMIT = 15.0
 # stands in for the missing edges of a short row, which then pass tanh = 1
 PAD_LLR = 40.0
@@ -86,6 +77,14 @@ def _check_update(v2c, grid, dtype):
 
 
 def decode(code, llr, max_iterations=MAX_ITERATIONS, dtype=np.float32):
+    """Decode channel LLRs (frames, N), positive for bit 0.
+
+    Returns (bits, iterations, converged): hard decisions (frames, N) as uint8, the
+    iterations each frame ran, and whether its syndrome is zero. A frame stops after
+    the first iteration whose decisions satisfy every check (iteration 0 being the
+    channel's own decisions) or after max_iterations. Check nodes use the tanh rule,
+    with the product of the other edges formed from prefix and suffix products.
+    """
     grid = layout(code)
     gather = grid.gather.astype(dtype)
     llr = np.atleast_2d(np.asarray(llr, dtype=dtype))
