@@ -493,6 +493,7 @@ def main():
         orders = {False: order_layers(rows, stalls, random.Random(f"{args.seed} order {rate}"))}
         if args.hazard:
             orders[True] = order_layers(rows, hazards, random.Random(f"{args.seed} hazard {rate}"))
+        steady = {latency: cycles_per_iteration(orders[False], latency) for latency in REPORT_LATENCIES}
         base_rows = {}
         for hazard, order in orders.items():
             base_rows[hazard] = []
@@ -510,7 +511,9 @@ def main():
             shift = code_shifts(args.seed, rate_index, lift_index, placed)
             counts = cycle_counts(layers, shift, lift)
             report.append(f"  code {code_id(rate_index, lift_index)} Z {lift}: girth {girth(counts)}, cycles " +
-                          ", ".join(f"{counts[length]} of length {length}" for length in sorted(counts)))
+                          ", ".join(f"{counts[length]} of length {length}" for length in sorted(counts)) +
+                          ", cycles per iteration " + " ".join(str(steady[latency]) for latency in REPORT_LATENCIES) +
+                          " at latency " + " ".join(str(latency) for latency in REPORT_LATENCIES))
             for hazard, order in orders.items():
                 codes[hazard].append({
                     "id": code_id(rate_index, lift_index),
