@@ -1,21 +1,8 @@
 #!/usr/bin/env python3
 """Write rtl/cnr_ldpc_codes.vh, the code table of the LDPC decoder bank.
 
-The family holds 12 quasi-cyclic codes, base matrices of mb rows and 24 block
-columns for the rates 1/2, 2/3, 3/4 and 5/6 (mb = 12, 8, 6, 4), each lifted by
-Z = 24, 48 and 96. Information columns come first, then the dual-diagonal
-parity part. The base matrix of a rate is placed from its degree profile and
-kept from a few candidates by its protograph EXIT threshold. Shifts are chosen
-per code, edge by edge, against 4-cycles first and 6-cycles second. Layers and
-the columns inside each layer are then ordered against the engine's read stalls,
-and the table lists the edges in that order.
-
-With --hazard the same codes are written in an order that makes a layer read,
-early, a column that the layer two ahead of it still writes, for the engine's
-testbench.
-
-The report gives every code's girth, its cycle counts from the lifted graph and
-its cycles per iteration at the read-to-write latencies 8, 10 and 12.
+Twelve quasi-cyclic codes, rates 1/2 to 5/6 each lifted by 24, 48 and 96, listed
+block by block in the order that the decoder engine reads them.
 """
 
 import argparse

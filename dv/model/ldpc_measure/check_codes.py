@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Check the committed LDPC code tables from their parsed contents.
-
-Every code of the family must be present with its layer count, N and K, every
-shift below Z, no 4-cycle in the lifted graph (no two checks share two bits),
-the dual-diagonal parity part, and a parity part of full rank over GF(2). The
-hazard-ordered table must hold the same codes in another order.
-"""
+"""Check the committed LDPC code tables from their parsed contents."""
 
 import argparse
 import math

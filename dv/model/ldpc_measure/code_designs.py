@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Frame error rate of a code's alternative shift designs at one Eb/N0.
-
-The generator draws a code's shifts from a random stream that its design number
-selects. This runs designs 0 to D - 1 of each code given, with the generator's
-own base matrix, through the floating-point sum-product decoder at the normal
-approximation plus an offset, to pick a second design for a code that missed.
-"""
+"""Frame error rate of a code's alternative shift designs at one Eb/N0."""
 
 import argparse
 import multiprocessing

@@ -1,13 +1,9 @@
 #!/usr/bin/env python3
-"""Frame error rate of every code of the family against the normal approximation.
+"""Frame error rate of every code at 50 sum-product iterations against the normal approximation.
 
-Each code runs the floating-point sum-product decoder at 50 iterations on BPSK
-over AWGN. The all-zero codeword is sent, which gives the same error rate as
-random codewords because the code is linear, the channel is symmetric and the
-decoder treats both signs alike. A coarse search finds the Eb/N0 of FER 1e-3,
-then points on either side run to at least the given number of frame errors and
-the Eb/N0 at FER 1e-3 is interpolated between the two that bracket it (log FER
-linear in dB). A code passes within the stated gap of the normal approximation.
+The all-zero codeword is sent. The code is linear, the channel symmetric and the
+decoder treats both signs alike, so the frame error rate is that of random
+codewords.
 """
 
 import argparse

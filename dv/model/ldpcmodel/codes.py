@@ -1,14 +1,7 @@
-"""The LDPC code family as the decoder bank reads it from the generated code table.
+"""The LDPC code family as read from the generated code table.
 
-read_table(path) parses rtl/cnr_ldpc_codes.vh (or the engine's hazard table) and
-returns {code id: Code}. load(code) gives one code of the committed table.
-
-A Code holds the layer count mb, the lifting size Z, N and K, the edges in the
-table's order (layer, column, shift, last), the base matrix with its rows in
-layer order (-1 where a block is empty) and the sparse parity-check matrix H
-whose row l Z + i is check i of layer l. Bits are indexed as the codeword's
-bits, so bit c Z + i is lane i of block column c, and the first K are the
-information bits.
+H has its rows in the table's layer order (row l Z + i is check i of layer l) and
+its columns in codeword order, the first K being the information bits.
 """
 
 import collections
