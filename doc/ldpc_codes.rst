@@ -305,12 +305,12 @@ the table. Rate 2/3 has the most stalls because its weight-8 information column
 is in every layer.
 
 The hazard table is annealed instead to the most reads of a column whose last
-pending write, at the cycle the read would issue without a stall, belongs to
-the layer two ahead of the reading layer (so the layer in between does not
-contain the column). At LAT 10 this happens 24, 8 and 4 times an iteration for
-rates 1/2, 2/3 and 3/4. At rate 5/6 every layer holds 21 or 22 of the 24
-columns, so the layer in between always contains the column and no such read
-exists.
+pending write, at the cycle the read would otherwise issue, belongs to the layer
+two before the reading layer (so the layer in between does not contain the
+column). At LAT 10 this happens 24, 8 and 4 times an iteration for rates 1/2,
+2/3 and 3/4. At rate 5/6, where every layer holds 21 or 22 of the 24 columns,
+the search found no order with such a read, so the engine's testbench gets
+these hazards from the other rates only.
 
 Sum-product decoder
 -------------------
