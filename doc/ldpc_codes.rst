@@ -473,6 +473,9 @@ parsed tables, and without the script's own code, it then checks every code's
 layer count, N and K, that every shift is below Z and every column below 24,
 that no two checks share two bits (no 4-cycle), the dual-diagonal parity part,
 that the parity part of H has full rank over GF(2), and that the hazard table
-holds the same codes. Last, 64 random codewords of each Z = 24 code, their parity
+holds the same codes. A stall model of its own, written from the rules above,
+must give every code at most 186 cycles an iteration at LAT 8, 10 and 12, and
+the hazard table at least one read of a column pending from two layers before.
+Last, 64 random codewords of each Z = 24 code, their parity
 solved over GF(2), must satisfy H and come back from the sum-product decoder
 about 3 dB above the code's FER 1e-3 point.
