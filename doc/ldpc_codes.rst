@@ -307,10 +307,12 @@ is in every layer.
 The hazard table is annealed instead to the most reads of a column whose last
 pending write, at the cycle the read would otherwise issue, belongs to the layer
 two before the reading layer (so the layer in between does not contain the
-column). At LAT 10 this happens 24, 8 and 4 times an iteration for rates 1/2,
-2/3 and 3/4. At rate 5/6, where every layer holds 21 or 22 of the 24 columns,
-the search found no order with such a read, so the engine's testbench gets
-these hazards from the other rates only.
+column). The script anneals twice, once from a random order and once from a
+constructed one, in which each layer reads first the columns that the layer
+before it lacks and writes last the columns that the next layer lacks and the
+layer after that contains, and keeps the better result. At LAT 10 this gives 25,
+9, 4 and 1 such reads an iteration for rates 1/2, 2/3, 3/4 and 5/6. Rate 5/6
+has so few because every layer holds 21 or 22 of the 24 columns.
 
 Sum-product decoder
 -------------------
@@ -475,7 +477,8 @@ that no two checks share two bits (no 4-cycle), the dual-diagonal parity part,
 that the parity part of H has full rank over GF(2), and that the hazard table
 holds the same codes. A stall model of its own, written from the rules above,
 must give every code at most 186 cycles an iteration at LAT 8, 10 and 12, and
-the hazard table at least one read of a column pending from two layers before.
+every code of the hazard table at least one read of a column pending from two
+layers before.
 Last, 64 random codewords of each Z = 24 code, their parity
 solved over GF(2), must satisfy H and come back from the sum-product decoder
 about 3 dB above the code's FER 1e-3 point.

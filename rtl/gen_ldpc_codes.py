@@ -36,6 +36,7 @@ PARITY_SHIFT = 1
 
 PLACEMENT_CANDIDATES = 8
 ORDER_MOVES = 20000
+HAZARD_MOVES = 20000
 SHIFT_PASSES = 4
 SHIFT_ROUNDS = 40
 REPORT_LATENCIES = (8, 10, 12)
@@ -367,10 +368,13 @@ def two_apart_hazards(layers, latency, iterations=3):
     return hazards
 
 
-def order_layers(rows, cost, rng, moves=ORDER_MOVES):
+def order_layers(rows, cost, rng, moves=ORDER_MOVES, start=None):
     """Anneal the layer order and each layer's column order to the lowest cost."""
-    current = [row[:] for row in rows]
-    rng.shuffle(current)
+    if start is None:
+        current = [row[:] for row in rows]
+        rng.shuffle(current)
+    else:
+        current = [row[:] for row in start]
     current_cost = cost(current)
     best, best_cost = [row[:] for row in current], current_cost
     temperature = 2.0
@@ -391,6 +395,23 @@ def order_layers(rows, cost, rng, moves=ORDER_MOVES):
                 best, best_cost = [row[:] for row in candidate], value
         temperature = max(0.05, 2.0 * (1.0 - move / moves))
     return best
+
+
+def hazard_start(rows, rng):
+    """Layers in random order, each reading first the columns that its predecessor lacks and
+    writing last those that its successor lacks and the layer after that reads."""
+    order = [row[:] for row in rows]
+    rng.shuffle(order)
+    count = len(order)
+    start = []
+    for index, columns in enumerate(order):
+        previous = set(order[index - 1])
+        following = set(order[(index + 1) % count])
+        second = set(order[(index + 2) % count])
+        early = [c for c in columns if c not in previous]
+        late = [c for c in columns if c not in following and c in second and c not in early]
+        start.append(early + [c for c in columns if c not in early and c not in late] + late)
+    return start
 
 
 # table
@@ -479,7 +500,12 @@ def main():
 
         orders = {False: order_layers(rows, stalls, random.Random(f"{args.seed} order {rate}"))}
         if args.hazard:
-            orders[True] = order_layers(rows, hazards, random.Random(f"{args.seed} hazard {rate}"))
+            # annealing from a random start finds most hazards, except where nearly every layer
+            # holds every column, as at rate 5/6, which needs the constructed start
+            stream = random.Random(f"{args.seed} hazard {rate}")
+            candidates = [order_layers(rows, hazards, stream, HAZARD_MOVES),
+                          order_layers(rows, hazards, stream, HAZARD_MOVES, start=hazard_start(rows, stream))]
+            orders[True] = min(candidates, key=hazards)
         steady = {latency: cycles_per_iteration(orders[False], latency) for latency in REPORT_LATENCIES}
         base_rows = {}
         for hazard, order in orders.items():

@@ -215,10 +215,13 @@ def main():
             if max(cycles) > BUDGET:
                 problems.append(f"code {code_id}: {max(cycles)} cycles per iteration, budget {BUDGET}")
     if hazard is not None:
-        provoked = sum(two_apart_reads(code, 10) for code in hazard.values())
-        print(f"hazard table: {provoked} reads of a column pending from two layers before, 4 iterations at latency 10")
-        if provoked == 0:
-            problems.append("the hazard table provokes no read of a column pending from two layers before")
+        for code_id in sorted(hazard):
+            provoked = two_apart_reads(hazard[code_id], 10)
+            print(f"code {code_id:2d} in hazard order: {provoked} reads of a column pending from two layers "
+                  "before in 4 iterations at latency 10")
+            if provoked == 0:
+                problems.append(f"code {code_id}: the hazard order provokes no read of a column pending from "
+                                "two layers before")
 
     for problem in problems:
         print(problem)
