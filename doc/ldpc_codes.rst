@@ -18,7 +18,7 @@ never edited by hand::
    python3 rtl/gen_ldpc_codes.py -o rtl/cnr_ldpc_codes.vh \
      --hazard dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh --report build/ldpc/codes_report.txt
 
-The script needs NumPy and SciPy and runs in about 25 s. Its defaults are seed
+The script needs NumPy and SciPy and runs in about 35 s. Its defaults are seed
 1 and a read-to-write latency of 10 cycles.
 
 Codes
