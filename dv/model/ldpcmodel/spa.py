@@ -6,8 +6,8 @@ import numpy as np
 from scipy import sparse
 
 MAX_ITERATIONS = 50
-# single precision by default, for speed; tanh(x / 2) rounds to 1 from about x = 17, so check
-# messages are clipped to 15
+# single precision is the default, for speed, and there tanh(x / 2) rounds to 1 from about x = 17,
+# so check messages are clipped to 15
 MESSAGE_LIMIT = 15.0
 # stands in for the missing edges of a short row, which then pass tanh = 1
 PAD_LLR = 40.0
