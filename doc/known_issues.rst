@@ -209,6 +209,12 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``test-top-seed_edge_top``
+     - Six QPSK bursts whose first preamble symbols lie close to a seed sector edge. With the 10-bit
+       acquisition history the burst on carrier 25 lies 0.27 mrad from its edge in the model, inside the
+       RTL's first-symbol roundings, and the RTL seeds it in the other sector. The bench reports 9 soft
+       values outside the bound, all in that burst, which has a differing decision. See Rotation phase
+       resolution, below.
    * - ``test-timing-strong``
      - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
        saturation, below). Every burst locks and is found, and every arrival lies within its bound. The
@@ -346,8 +352,8 @@ Missing features and weaknesses
        than these roundings can still be seeded in the other sector, which the bound counts as a differing
        decision. The 10-bit history changed the acquisition words of these bursts, which fill the 6-bit
        history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
-       other sector. Their carrier phases were then set again so that the model's first symbols lie 0.56 to
-       1.76 mrad from the edges. The RTL's distances were not measured again.
+       other sector. The test keeps its stimulus and fails (9 soft values outside the bound, all in the burst
+       whose seed sector differs), and it is listed among the failing tests above.
    * - Gardner error saturation
      - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
        full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
