@@ -25,6 +25,8 @@ module cnr_bc_intake #(
     output wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
     output wire                              taken_valid,
     output wire [                CIDX_W-1:0] taken_carrier,
+    output wire [                 QBITS-1:0] taken_qidx,
+    output wire [            `CNR_TAG_W-1:0] taken_tag,
 
     // verdict
     output wire                    vrd_valid,
@@ -92,6 +94,8 @@ module cnr_bc_intake #(
   assign s_axis_cmd_tready = cmd_ready;
   assign taken_valid = i1_valid_reg;
   assign taken_carrier = i1_carrier_reg;
+  assign taken_qidx = i1_ptr_reg[QBITS-1:0];
+  assign taken_tag = i1_cmd_reg[`CNR_CMD_TAG];
   assign stat_cmd = stat_cmd_reg;
 
   genvar g;

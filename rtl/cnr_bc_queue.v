@@ -15,6 +15,7 @@ module cnr_bc_queue #(
     output wire [NUM_CARRIERS-1:0] flush_mask,
     output wire [NUM_CARRIERS-1:0] queue_full,
     output wire [NUM_CARRIERS-1:0] carrier_busy,
+    output wire [(NUM_CARRIERS<<QBITS)-1:0] mark_set,
 
     // intake
     input  wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
@@ -170,6 +171,11 @@ module cnr_bc_queue #(
   reg [ENTRIES-1:0] tail_found_reg;
   reg [ENTRIES-1:0] cut_reg;
 
+  // tlast of the window accepted on the soft stream, which every window waits for
+  reg [ENTRIES-1:0] closed_reg;
+  reg [ENTRIES-1:0] mark_reg;
+  reg [ENTRIES-1:0] mark_next;
+
   generate
     for (g = 0; g < NUM_CARRIERS; g = g + 1) begin : g_carrier
       wire [PTR_W-1:0] used = intake_ptr[g] - report_ptr_reg[g];
@@ -264,7 +270,7 @@ module cnr_bc_queue #(
       wire overlap = searched && (pre == PRE_OVERLAP);
       wire retired = !waiting && (post == POST_RETIRED);
       assign report_qidx_flat[g*QBITS+:QBITS] = report_ptr_reg[g][QBITS-1:0];
-      assign head_ready[g] = (report_ptr_reg[g] != demod_ptr_reg[g]) &&
+      assign head_ready[g] = (report_ptr_reg[g] != demod_ptr_reg[g]) && closed_reg[addr] &&
           (done || (cut && unfinished));
       assign head_outcome_flat[g*`CNR_OUT_W+:`CNR_OUT_W] = ((no_peak || overlap) && !cut) ?
           `CNR_OUT_MISSED : `CNR_OUT_ABORTED;
@@ -495,6 +501,55 @@ module cnr_bc_queue #(
       end
     end
   end
+
+  // windows that close without a data symbol get a marker beat: those passed over at the
+  // demodulation head, and those a flush or realign takes before their launch
+  wire mark_skip = demod_advance && !launch_go;
+
+  always @(*) begin
+    mark_next = {ENTRIES{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (flush_mask[e>>QBITS] && mark_flushed(
+              e[QBITS-1:0], demod_ptr_reg[e>>QBITS], intake_ptr[e>>QBITS], taken_here[e>>QBITS]
+          )) begin
+        mark_next[e] = 1'b1;
+      end
+    end
+    if (mark_skip) begin
+      mark_next[upd_demod_addr] = 1'b1;
+    end
+  end
+
+  function mark_flushed;
+    input [QBITS-1:0] qidx;
+    input [PTR_W-1:0] demod;
+    input [PTR_W-1:0] intake;
+    input taken;
+    reg [QBITS-1:0] distance;
+    reg [PTR_W-1:0] waiting;
+    begin
+      distance = qidx - demod[QBITS-1:0];
+      waiting = intake - demod - {{(PTR_W - 1) {1'b0}}, taken};
+      mark_flushed = ({1'b0, distance} < waiting);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_reg <= {ENTRIES{1'b0}};
+      closed_reg <= {ENTRIES{1'b0}};
+    end else begin
+      mark_reg <= mark_next;
+      if (taken_valid) begin
+        closed_reg[{taken_carrier, taken_qidx}] <= 1'b0;
+      end
+      if (ret_valid && ret_tlast) begin
+        closed_reg[ret_addr] <= 1'b1;
+      end
+    end
+  end
+
+  assign mark_set = mark_reg;
 
   always @(posedge clk) begin
     if (vrd_valid) begin

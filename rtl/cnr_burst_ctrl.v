@@ -27,6 +27,13 @@ module cnr_burst_ctrl #(
     output wire [NUM_CARRIERS-1:0] carrier_busy,
     output wire                    stat_cmd,
 
+    // command tags and windows that deliver no data, for the soft stream
+    output wire                                   tag_valid,
+    output wire [(NUM_CARRIERS > 1 ? $clog2(NUM_CARRIERS) : 1)-1:0] tag_carrier,
+    output wire [  (QUEUE_DEPTH > 1 ? $clog2(QUEUE_DEPTH) : 1)-1:0] tag_qidx,
+    output wire [                   `CNR_TAG_W-1:0] tag_data,
+    output wire [      NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set,
+
     input wire                    mf_valid,
     input wire [  `CNR_CAR_W-1:0] mf_carrier,
     input wire                    mf_sample_valid,
@@ -156,6 +163,13 @@ module cnr_burst_ctrl #(
   wire [NUM_CARRIERS-1:0] flush_mask;
   wire taken_valid;
   wire [CIDX_W-1:0] taken_carrier;
+  wire [QBITS-1:0] taken_qidx;
+  wire [`CNR_TAG_W-1:0] taken_tag;
+
+  assign tag_valid = taken_valid;
+  assign tag_carrier = taken_carrier;
+  assign tag_qidx = taken_qidx;
+  assign tag_data = taken_tag;
 
   // intake and validation
   wire vrd_valid;
@@ -204,6 +218,8 @@ module cnr_burst_ctrl #(
       .intake_ptr_flat  (intake_ptr_flat),
       .taken_valid      (taken_valid),
       .taken_carrier    (taken_carrier),
+      .taken_qidx       (taken_qidx),
+      .taken_tag        (taken_tag),
       .vrd_valid        (vrd_valid),
       .vrd_carrier      (vrd_carrier),
       .vrd_ptr          (vrd_ptr),
@@ -400,6 +416,7 @@ module cnr_burst_ctrl #(
       .flush_mask         (flush_mask),
       .queue_full         (queue_full),
       .carrier_busy       (carrier_busy),
+      .mark_set           (mark_set),
       .intake_ptr_flat    (intake_ptr_flat),
       .taken_valid        (taken_valid),
       .taken_carrier      (taken_carrier),

@@ -108,9 +108,12 @@
 
 // soft beat
 `define CNR_SOFT_DATA_W 16
-`define CNR_SOFT_USER_W 8
+`define CNR_SOFT_USER_W 25
+`define CNR_SOFT_CARRIER 5:0
 `define CNR_SOFT_ERASURE 6
 `define CNR_SOFT_ABORT 7
+`define CNR_SOFT_NO_DATA 8
+`define CNR_SOFT_TAG 24:9
 
 // descriptor word
 `define CNR_DESC_W 256

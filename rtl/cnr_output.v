@@ -35,6 +35,13 @@ module cnr_output #(
     input wire [    `CNR_FRAME_LO_W-1:0] sym_arrival_lo,
     input wire [`CNR_ARRIVAL_FRAC_W-1:0] sym_arrival_frac,
 
+    // command tags and windows that deliver no data
+    input wire                                  tag_valid,
+    input wire [       $clog2(NUM_CARRIERS)-1:0] tag_carrier,
+    input wire [        $clog2(QUEUE_DEPTH)-1:0] tag_qidx,
+    input wire [                  `CNR_TAG_W-1:0] tag_data,
+    input wire [NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set,
+
     // soft symbols
     output wire                        m_axis_soft_tvalid,
     input  wire                        m_axis_soft_tready,
@@ -215,6 +222,7 @@ module cnr_output #(
   reg  [    `CNR_ARRIVAL_FRAC_W-1:0] s2_arrival_frac_reg;
   reg  [             `CNR_PAY_W-1:0] s2_count_reg;
   reg                                s2_trunc_reg;
+  reg                                s2_mark_reg;
   wire [                 CIDX_W-1:0] s2_index;
   reg  [                  POS_W-1:0] s2_wpos_reg;
   wire [                  POS_W-1:0] s1_wpos;
@@ -410,6 +418,7 @@ module cnr_output #(
       s2_arrival_frac_reg <= end_here ? s1_arrival_frac_reg : {`CNR_ARRIVAL_FRAC_W{1'b0}};
       s2_count_reg <= stream_end ? ctx_payload : delivered;
       s2_trunc_reg <= stream_end && (delivered != ctx_payload);
+      s2_mark_reg <= (end_here && !stream_end) || (abort_here && !abort_beat);
       s2_wpos_reg <= s1_wpos;
     end
   end
@@ -463,6 +472,14 @@ module cnr_output #(
         s2_abort_beat_reg,
         s2_qidx_reg
       }),
+      .tag_wr_en(tag_valid),
+      .tag_wr_carrier(tag_carrier),
+      .tag_wr_qidx(tag_qidx),
+      .tag_wr_data(tag_data),
+      .mark_set(mark_set),
+      .mark_wr_en(s2_valid_reg && s2_mark_reg),
+      .mark_wr_carrier(s2_index),
+      .mark_wr_qidx(s2_qidx_reg[END_W-1:0]),
       .m_axis_soft_tvalid(m_axis_soft_tvalid),
       .m_axis_soft_tready(m_axis_soft_tready),
       .m_axis_soft_tdata(m_axis_soft_tdata),

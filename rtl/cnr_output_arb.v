@@ -26,6 +26,16 @@ module cnr_output_arb #(
     input wire [                 END_W-1:0] end_wr_slot,
     input wire [   POS_W+1+`CNR_QIDX_W-1:0] end_wr_data,
 
+    // command tags and windows that close without data
+    input wire                         tag_wr_en,
+    input wire [           CIDX_W-1:0] tag_wr_carrier,
+    input wire [            END_W-1:0] tag_wr_qidx,
+    input wire [       `CNR_TAG_W-1:0] tag_wr_data,
+    input wire [(NUM_CARRIERS<<END_W)-1:0] mark_set,
+    input wire                         mark_wr_en,
+    input wire [           CIDX_W-1:0] mark_wr_carrier,
+    input wire [            END_W-1:0] mark_wr_qidx,
+
     // soft symbols
     output wire                        m_axis_soft_tvalid,
     input  wire                        m_axis_soft_tready,
@@ -40,6 +50,7 @@ module cnr_output_arb #(
     output wire [`CNR_QIDX_W-1:0] done_qidx
 );
 
+  localparam integer DEPTH = 1 << END_W;
   localparam integer RING_ENTRIES = NUM_CARRIERS << RING_W;
   localparam integer END_ENTRIES = NUM_CARRIERS << END_W;
   // A position is kept to the bits that tell apart the beats of one burst. The ring head is compared only
@@ -62,6 +73,13 @@ module cnr_output_arb #(
   reg     [NUM_CARRIERS*(RING_W+1)-1:0] rd_ptr_reg;
   reg     [ NUM_CARRIERS*(END_W+1)-1:0] end_rd_reg;
 
+  // window on the stream and windows owed a marker, per carrier
+  reg     [        NUM_CARRIERS*END_W-1:0] window_reg;
+  reg     [        NUM_CARRIERS*DEPTH-1:0] mark_reg;
+  reg     [        NUM_CARRIERS*DEPTH-1:0] mark_next;
+  reg     [           NUM_CARRIERS-1:0] mark_due;
+  reg     [           NUM_CARRIERS-1:0] mark_due_reg;
+
   // grant stage
   reg     [           NUM_CARRIERS-1:0] has_beat;
   reg     [           NUM_CARRIERS-1:0] has_beat_reg;
@@ -82,6 +100,8 @@ module cnr_output_arb #(
   reg     [                  POS_W-1:0] grant_pos;
   reg     [                   RING_W:0] grant_ring_wr;
   reg     [                    END_W:0] grant_end_wr;
+  reg     [                  END_W-1:0] grant_window;
+  wire                                  grant_mark;
   wire                                  grant;
   wire    [                 CIDX_W-1:0] grant_index;
   wire                                  room;
@@ -94,6 +114,10 @@ module cnr_output_arb #(
   reg                                   beat_ring_ne_reg;
   reg                                   beat_end_ne_reg;
   reg     [                   RING_W:0] beat_ring_rd_reg;
+  reg                                   beat_mark_reg;
+  reg     [                  END_W-1:0] beat_window_reg;
+  wire    [             `CNR_TAG_W-1:0] beat_tag;
+  wire    [            `CNR_QIDX_W-1:0] beat_qidx;
   wire    [            RING_DATA_W-1:0] ring_rd_data;
   wire    [             END_DATA_W-1:0] end_rd_data;
   wire                                  ring_first;
@@ -123,12 +147,13 @@ module cnr_output_arb #(
   always @(*) begin
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
       has_beat[c] = (hpos_reg[c*POS_W+:POS_W] != wpos[c*POS_W+:POS_W]);
+      mark_due[c] = mark_reg[{c[CIDX_W-1:0], window_reg[c*END_W+:END_W]}];
     end
   end
 
   // round robin from the carrier after the last grant, kept one-hot up to the pointer reads because the
-  // grant decides the read address of both macros in the same cycle
-  assign eligible = has_beat_reg & ~beat_hot_reg & ~done_hot_reg;
+  // grant decides the read address of the macros in the same cycle
+  assign eligible = (has_beat_reg | mark_due_reg) & ~beat_hot_reg & ~done_hot_reg;
   assign eligible_upper = eligible & upper_reg;
   assign pick_upper = eligible_upper & (~eligible_upper + LOWEST);
   assign pick_any = eligible & (~eligible + LOWEST);
@@ -144,6 +169,7 @@ module cnr_output_arb #(
     grant_pos     = {POS_W{1'b0}};
     grant_ring_wr = {(RING_W + 1) {1'b0}};
     grant_end_wr  = {(END_W + 1) {1'b0}};
+    grant_window  = {END_W{1'b0}};
     upper_next    = {NUM_CARRIERS{1'b0}};
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
       if (grant_hot[c]) begin
@@ -153,6 +179,7 @@ module cnr_output_arb #(
         grant_pos     = grant_pos | hpos_reg[c*POS_W+:POS_W];
         grant_ring_wr = grant_ring_wr | ring_wr_ptr[c*(RING_W+1)+:RING_W+1];
         grant_end_wr  = grant_end_wr | end_wr_ptr[c*(END_W+1)+:END_W+1];
+        grant_window  = grant_window | window_reg[c*END_W+:END_W];
       end
       if (c > 0) begin
         upper_next[c] = upper_next[c-1] | grant_hot[c-1];
@@ -164,6 +191,7 @@ module cnr_output_arb #(
   assign room = ({1'b0, out_count} + {3'd0, beat_valid_reg} < OUT_DEPTH[3:0]) &&
       ({1'b0, done_count} + {2'd0, out_count} + {4'd0, beat_valid_reg} < DONE_DEPTH[4:0]);
   assign grant = found_any && room && out_ready && done_in_ready;
+  assign grant_mark = |(grant_hot & mark_due_reg);
   assign grant_index = grant_carrier[CIDX_W-1:0];
   assign beat_index = beat_carrier_reg[CIDX_W-1:0];
 
@@ -206,18 +234,36 @@ module cnr_output_arb #(
       .wr_data(end_store)
   );
 
+  // tag of every queue entry, written when the command is taken
+  cnr_ram_1r1w #(
+      .WIDTH (`CNR_TAG_W),
+      .DEPTH (NUM_CARRIERS << END_W),
+      .ADDR_W(CIDX_W + END_W),
+      .LANES (4)
+  ) u_tags (
+      .clk    (clk),
+      .rd_en  (grant),
+      .rd_addr({grant_index, grant_window}),
+      .rd_data(beat_tag),
+      .wr_en  (tag_wr_en),
+      .wr_addr({tag_wr_carrier, tag_wr_qidx}),
+      .wr_data(tag_wr_data)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_valid_reg <= 1'b0;
       beat_hot_reg   <= {NUM_CARRIERS{1'b0}};
       done_hot_reg   <= {NUM_CARRIERS{1'b0}};
       has_beat_reg   <= {NUM_CARRIERS{1'b0}};
+      mark_due_reg   <= {NUM_CARRIERS{1'b0}};
       upper_reg      <= {{(NUM_CARRIERS - 1) {1'b1}}, 1'b0};
     end else begin
       beat_valid_reg <= grant;
       beat_hot_reg   <= grant ? grant_hot : {NUM_CARRIERS{1'b0}};
       done_hot_reg   <= beat_hot_reg;
       has_beat_reg   <= has_beat;
+      mark_due_reg   <= mark_due;
       if (grant) begin
         upper_reg <= upper_next;
       end
@@ -231,22 +277,30 @@ module cnr_output_arb #(
       beat_ring_ne_reg <= (grant_ring_wr != grant_ring_rd);
       beat_end_ne_reg <= (grant_end_wr != grant_end_rd);
       beat_ring_rd_reg <= grant_ring_rd;
+      beat_mark_reg <= grant_mark;
+      beat_window_reg <= grant_window;
     end
   end
 
-  // beat: stored symbol at its position, otherwise an erasure
+  // beat: a marker for a window without data, else the stored symbol at its position, else an erasure.
+  // A marker takes no position, so the symbols of later windows wait behind it.
   assign ring_first = !beat_end_ne_reg || (end_rd_data[END_TAG+:RING_W+1] != beat_ring_rd_reg);
-  assign beat_real = beat_ring_ne_reg && ring_first &&
+  assign beat_real = !beat_mark_reg && beat_ring_ne_reg && ring_first &&
       (ring_rd_data[RING_DATA_W-1:`CNR_SOFT_DATA_W] == beat_pos_reg[LOW_W-1:0]);
-  assign beat_last = beat_end_ne_reg && (end_rd_data[END_DATA_W-1:END_POS] == beat_pos_reg[LOW_W-1:0]);
-  assign beat_abort = beat_last && end_rd_data[`CNR_QIDX_W];
+  assign beat_last = beat_mark_reg ||
+      (beat_end_ne_reg && (end_rd_data[END_DATA_W-1:END_POS] == beat_pos_reg[LOW_W-1:0]));
+  assign beat_abort = !beat_mark_reg && beat_last && end_rd_data[`CNR_QIDX_W];
+  assign beat_qidx = beat_mark_reg ? {{(`CNR_QIDX_W - END_W) {1'b0}}, beat_window_reg} :
+      end_rd_data[`CNR_QIDX_W-1:0];
   assign beat_word = {
     beat_real ? ring_rd_data[`CNR_SOFT_DATA_W-1:0] : {`CNR_SOFT_DATA_W{1'b0}},
+    beat_tag,
+    beat_mark_reg,
     beat_abort,
-    !beat_real && !beat_abort,
+    !beat_real && !beat_abort && !beat_mark_reg,
     beat_carrier_reg,
     beat_last,
-    end_rd_data[`CNR_QIDX_W-1:0]
+    beat_qidx
   };
 
   always @(posedge clk) begin
@@ -254,7 +308,7 @@ module cnr_output_arb #(
       hpos_reg   <= {(NUM_CARRIERS * POS_W) {1'b0}};
       rd_ptr_reg <= {(NUM_CARRIERS * (RING_W + 1)) {1'b0}};
       end_rd_reg <= {(NUM_CARRIERS * (END_W + 1)) {1'b0}};
-    end else if (beat_valid_reg) begin
+    end else if (beat_valid_reg && !beat_mark_reg) begin
       hpos_reg[beat_index*POS_W+:POS_W] <= beat_pos_reg + 1'b1;
       if (beat_real) begin
         rd_ptr_reg[beat_index*(RING_W+1)+:RING_W+1] <=
@@ -263,6 +317,29 @@ module cnr_output_arb #(
       if (beat_last) begin
         end_rd_reg[beat_index*(END_W+1)+:END_W+1] <=
             end_rd_reg[beat_index*(END_W+1)+:END_W+1] + 1'b1;
+      end
+    end
+  end
+
+  // the stream moves to the next window at every tlast, markers included
+  always @(*) begin
+    mark_next = mark_reg | mark_set;
+    if (mark_wr_en) begin
+      mark_next[{mark_wr_carrier, mark_wr_qidx}] = 1'b1;
+    end
+    if (beat_valid_reg && beat_mark_reg) begin
+      mark_next[{beat_index, beat_window_reg}] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_reg <= {(NUM_CARRIERS * END_W) {1'b0}};
+      mark_reg   <= {(NUM_CARRIERS * DEPTH) {1'b0}};
+    end else begin
+      mark_reg <= mark_next;
+      if (beat_valid_reg && beat_last) begin
+        window_reg[beat_index*END_W+:END_W] <= beat_window_reg + 1'b1;
       end
     end
   end

@@ -120,6 +120,13 @@ module cnr_rx #(
   // status into the registers
   wire [   NUM_CARRIERS-1:0] carrier_busy;
   wire                       stat_cmd;
+
+  // command tags and marker requests for the soft stream
+  wire                                  tag_valid;
+  wire [      $clog2(NUM_CARRIERS)-1:0] tag_carrier;
+  wire [       $clog2(QUEUE_DEPTH)-1:0] tag_qidx;
+  wire [                `CNR_TAG_W-1:0] tag_data;
+  wire [NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set;
   wire                       stat_found;
   wire                       stat_missed;
   wire                       stat_aborted;
@@ -523,6 +530,11 @@ module cnr_rx #(
       .flush_carrier    (flush_carrier),
       .carrier_busy     (carrier_busy),
       .stat_cmd         (stat_cmd),
+      .tag_valid        (tag_valid),
+      .tag_carrier      (tag_carrier),
+      .tag_qidx         (tag_qidx),
+      .tag_data         (tag_data),
+      .mark_set         (mark_set),
       .mf_valid         (mf_valid),
       .mf_carrier       (mf_carrier),
       .mf_sample_valid  (mf_sample_valid),
@@ -882,6 +894,11 @@ module cnr_rx #(
       .sym_fine_freq     (sym_fine_freq),
       .sym_arrival_lo    (sym_arrival_lo),
       .sym_arrival_frac  (sym_arrival_frac),
+      .tag_valid         (tag_valid),
+      .tag_carrier       (tag_carrier),
+      .tag_qidx          (tag_qidx),
+      .tag_data          (tag_data),
+      .mark_set          (mark_set),
       .m_axis_soft_tvalid(m_axis_soft_tvalid),
       .m_axis_soft_tready(m_axis_soft_tready),
       .m_axis_soft_tdata (m_axis_soft_tdata),

@@ -30,7 +30,11 @@ module cnr_output_arb_sva #(
     input wire              beat_ring_ne,
     input wire              beat_end_ne,
     input wire              beat_real,
-    input wire              beat_last
+    input wire              beat_last,
+    input wire              beat_mark,
+    input wire [ END_W-1:0] beat_window,
+    input wire [ END_W-1:0] beat_end_qidx,
+    input wire              beat_mark_owed
 );
 
   reg [POS_W-1:0] ring_pos[0:(NUM_CARRIERS<<RING_W)-1];
@@ -53,12 +57,21 @@ module cnr_output_arb_sva #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid |-> beat_real == (beat_ring_ne && head_pos == beat_pos))
+      beat_valid && !beat_mark |-> beat_real == (beat_ring_ne && head_pos == beat_pos))
   else $error("stored symbol sent at another position than its own");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid |-> beat_last == (beat_end_ne && next_end_pos == beat_pos))
+      beat_valid && !beat_mark |-> beat_last == (beat_end_ne && next_end_pos == beat_pos))
   else $error("burst end sent at another position than its own");
+
+  // the symbols at the head belong to the window on the stream, so a marker never overtakes them
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_mark && beat_end_ne |-> beat_end_qidx == beat_window)
+  else $error("beat of a later window sent before the window on the stream closed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_mark |-> beat_mark_owed && !beat_real)
+  else $error("marker sent for a window that is not owed one");
 
 endmodule
 
@@ -88,5 +101,9 @@ bind cnr_output_arb cnr_output_arb_sva #(
     .beat_ring_ne   (beat_ring_ne_reg),
     .beat_end_ne    (beat_end_ne_reg),
     .beat_real      (beat_real),
-    .beat_last      (beat_last)
+    .beat_last      (beat_last),
+    .beat_mark      (beat_mark_reg),
+    .beat_window    (beat_window_reg),
+    .beat_end_qidx  (end_rd_data[END_W-1:0]),
+    .beat_mark_owed (mark_reg[{beat_index, beat_window_reg}])
 );

@@ -22,7 +22,8 @@ module tb_output;
     END_TRUNC,
     END_ABORT,
     END_ABORT_PRE,
-    END_MISSED
+    END_MISSED,
+    END_SKIP
   } end_kind_t;
 
   typedef enum int {
@@ -35,6 +36,7 @@ module tb_output;
   typedef struct {
     int        carrier;
     int        qidx;
+    int        tag;
     int        payload;
     end_kind_t kind;
     int        cut;
@@ -64,6 +66,8 @@ module tb_output;
     logic [15:0] data;
     bit          erasure;
     bit          abort;
+    bit          no_data;
+    int          tag;
     bit          last;
   } beat_t;
 
@@ -118,12 +122,19 @@ module tb_output;
   logic [`CNR_ARRIVAL_FRAC_W-1:0] rel_arrival_frac;
   logic [`CNR_COUNT_W-1:0] rel_count, rel_erasures;
 
+  logic tag_valid;
+  logic [3:0] tag_carrier;
+  logic [3:0] tag_qidx;
+  logic [`CNR_TAG_W-1:0] tag_data;
+  logic [NC*QUEUE_DEPTH-1:0] mark_set;
+
   logic desc_tvalid, desc_tready;
   logic [`CNR_DESC_W-1:0] desc_tdata;
   logic stat_found, stat_missed, stat_aborted, stat_overflow;
 
   cnr_output #(
-      .NUM_CARRIERS(NC)
+      .NUM_CARRIERS(NC),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -150,6 +161,11 @@ module tb_output;
       .sym_fine_freq     (sym_fine_freq),
       .sym_arrival_lo    (sym_arrival_lo),
       .sym_arrival_frac  (sym_arrival_frac),
+      .tag_valid         (tag_valid),
+      .tag_carrier       (tag_carrier),
+      .tag_qidx          (tag_qidx),
+      .tag_data          (tag_data),
+      .mark_set          (mark_set),
       .m_axis_soft_tvalid(soft_tvalid),
       .m_axis_soft_tready(soft_tready),
       .m_axis_soft_tdata (soft_tdata),
@@ -242,6 +258,7 @@ module tb_output;
   string test_name;
   int errors;
   int percent_normal, percent_trunc, percent_abort, percent_abort_pre, percent_missed;
+  int percent_skip;
   int sink_mode;
   int max_payload;
   int min_payload;
@@ -274,6 +291,7 @@ module tb_output;
   int trunc_bursts;
   int abort_beats;
   int bursts_checked;
+  int markers_checked;
   int tlast_reports;
 
   task automatic fail(string message);
@@ -300,7 +318,12 @@ module tb_output;
     burst_t b;
     b.carrier = c;
     b.qidx = next_qidx[c];
-    next_qidx[c] = (next_qidx[c] + 1) % 32;
+    next_qidx[c] = (next_qidx[c] + 1) % QUEUE_DEPTH;
+    b.tag = rnd_range(0, 65535);
+    tag_valid = 1'b1;
+    tag_carrier = 4'(c);
+    tag_qidx = 4'(b.qidx);
+    tag_data = 16'(b.tag);
     b.payload = chance(10) ? rnd_range(1, 3) : rnd_range(min_payload, max_payload);
     pick_kind(b);
     b.tlock = chance(50);
@@ -357,6 +380,16 @@ module tb_output;
     status_queue[bursts[id].carrier].push_back(id);
   endtask
 
+  // a window that burst control passes over without a launch
+  task automatic put_skip(int c);
+    int id;
+    id = new_burst(c);
+    bursts[id].kind = END_SKIP;
+    mark_set[c*QUEUE_DEPTH+bursts[id].qidx] = 1'b1;
+    stream_queue[c].push_back(id);
+    gen_wait[c] = rnd_range(0, 4);
+  endtask
+
   task automatic put_launch(int c);
     int id;
     id = new_burst(c);
@@ -402,7 +435,10 @@ module tb_output;
     case (gen_state[c])
       GEN_IDLE: begin
         if (gen_wait[c] > 0) gen_wait[c]--;
-        else if (!draining && in_flight[c] < QUEUE_DEPTH) put_launch(c);
+        else if (!draining && in_flight[c] < QUEUE_DEPTH) begin
+          if (chance(percent_skip)) put_skip(c);
+          else put_launch(c);
+        end
       end
       GEN_PRE: begin
         if (chance(40)) begin
@@ -412,12 +448,14 @@ module tb_output;
         if (gen_wait[c] > 0) gen_wait[c]--;
         else if (bursts[id].kind == END_MISSED) begin
           put_end(id, OUT_MISSED, rnd_range(RSN_TIMING, RSN_AMBIGUITY));
+          stream_queue[c].push_back(id);
           gen_state[c] = GEN_IDLE;
           gen_wait[c]  = rnd_range(0, 4);
           if (chance(30) && in_flight[c] < QUEUE_DEPTH) put_launch(c);
         end else if (bursts[id].kind == END_ABORT_PRE) begin
           sym_abort = 1'b1;
           status_queue[c].push_back(id);
+          stream_queue[c].push_back(id);
           bursts[id].outcome = OUT_ABORTED;
           bursts[id].reason = RSN_FLUSH;
           gen_state[c] = GEN_IDLE;
@@ -505,6 +543,38 @@ module tb_output;
     b = bursts[id];
     erased = 0;
     erased_in_data = 0;
+    foreach (partial[b.carrier][k]) begin
+      if (partial[b.carrier][k].tag != b.tag)
+        fail($sformatf(
+             "carrier %0d qidx %0d beat %0d: tag %h, expected %h",
+             b.carrier,
+             b.qidx,
+             k,
+             partial[b.carrier][k].tag,
+             b.tag
+             ));
+    end
+
+    // a window without a data symbol closes with one marker beat
+    if (b.kind == END_MISSED || b.kind == END_ABORT_PRE || b.kind == END_SKIP) begin
+      beat_t beat;
+      if (partial[b.carrier].size() != 1) begin
+        fail($sformatf(
+             "carrier %0d qidx %0d: %0d beats for a window without data",
+             b.carrier,
+             b.qidx,
+             partial[b.carrier].size()
+             ));
+        return;
+      end
+      beat = partial[b.carrier][0];
+      if (!beat.no_data || !beat.last || beat.erasure || beat.abort || beat.data != 16'd0)
+        fail($sformatf("carrier %0d qidx %0d: marker beat fields", b.carrier, b.qidx));
+      if (b.kind != END_SKIP && !b.status_seen) fail("marker before its status report");
+      markers_checked++;
+      return;
+    end
+
     expected_len = (b.kind == END_ABORT) ? b.delivered + 1 : b.payload;
     if (partial[b.carrier].size() != expected_len) begin
       fail($sformatf(
@@ -522,11 +592,13 @@ module tb_output;
       if (beat.last != (k == expected_len - 1))
         fail($sformatf("tlast at beat %0d of %0d", k, expected_len));
       if (b.kind == END_ABORT && k == expected_len - 1) begin
-        if (!beat.abort || beat.erasure || beat.data != 16'd0) fail("abort beat flags or data");
+        if (!beat.abort || beat.erasure || beat.no_data || beat.data != 16'd0)
+          fail("abort beat flags or data");
         abort_beats++;
         continue;
       end
       if (beat.abort) fail("abort bit on a symbol beat");
+      if (beat.no_data) fail("no-data bit on a symbol beat");
       if (k >= b.delivered) begin
         if (!beat.erasure || beat.data != 16'd0) fail($sformatf("pad %0d is not an erasure", k));
         erased++;
@@ -571,11 +643,13 @@ module tb_output;
       beat.data = soft_tdata;
       beat.erasure = soft_tuser[`CNR_SOFT_ERASURE];
       beat.abort = soft_tuser[`CNR_SOFT_ABORT];
+      beat.no_data = soft_tuser[`CNR_SOFT_NO_DATA];
+      beat.tag = int'(soft_tuser[`CNR_SOFT_TAG]);
       beat.last = soft_tlast;
       if (c >= NC) fail("carrier tag out of range");
       else begin
         partial[c].push_back(beat);
-        if (!beat.erasure && !beat.abort) real_accept_cycle[c].push_back(cycle);
+        if (!beat.erasure && !beat.abort && !beat.no_data) real_accept_cycle[c].push_back(cycle);
         if (beat.last) begin
           if (stream_queue[c].size() == 0)
             fail($sformatf("tlast on carrier %0d with no burst closed", c));
@@ -629,7 +703,6 @@ module tb_output;
           endcase
           bursts[id].status_seen  = 1'b1;
           bursts[id].status_cycle = cycle;
-          if (bursts[id].kind == END_MISSED || bursts[id].kind == END_ABORT_PRE) in_flight[c]--;
           bursts[id].rep_count = int'(ret_count);
           bursts[id].rep_erasures = int'(ret_erasures);
           bursts[id].rep_overflow = ret_overflow;
@@ -642,7 +715,7 @@ module tb_output;
         else begin
           id = tlast_queue[c].pop_front();
           if (ret_qidx != 5'(bursts[id].qidx)) fail("tlast report qidx");
-          if (!bursts[id].status_seen || bursts[id].status_cycle >= cycle)
+          if (bursts[id].kind != END_SKIP && (!bursts[id].status_seen || bursts[id].status_cycle >= cycle))
             fail("tlast report before status");
           if (bursts[id].tlast_cycle >= cycle) fail("tlast report before the beat was taken");
           if (ret_outcome != 0 || ret_reason != 0 || ret_tlock || ret_clock || ret_frozen ||
@@ -815,6 +888,7 @@ module tb_output;
       tlast_queue[c].delete();
       partial[c].delete();
       in_flight[c] = 0;
+      next_qidx[c] = 0;
       sym_cycle[c].delete();
       sym_kept[c].delete();
       real_accept_cycle[c].delete();
@@ -832,6 +906,11 @@ module tb_output;
 
   task automatic step();
     @(negedge clk);
+    tag_valid = 1'b0;
+    tag_carrier = 4'(rnd());
+    tag_qidx = 4'(rnd());
+    tag_data = 16'(rnd());
+    mark_set = '0;
     drive_record(6'(cycle % longint'(NC)));
     drive_release();
     soft_tready = sink_ready();
@@ -854,6 +933,7 @@ module tb_output;
     percent_abort = 0;
     percent_abort_pre = 0;
     percent_missed = 0;
+    percent_skip = 0;
     sink_mode = 0;
     max_payload = 120;
     min_payload = 1;
@@ -871,6 +951,7 @@ module tb_output;
         percent_trunc = 10;
         percent_abort = 10;
         percent_missed = 10;
+        percent_skip = 10;
       end
       "soft_overflow": begin
         sink_mode   = 2;
@@ -896,6 +977,16 @@ module tb_output;
         percent_abort = 15;
         percent_abort_pre = 15;
         percent_missed = 15;
+        percent_skip = 15;
+        max_payload = 200;
+        run_cycles = 400000;
+      end
+      "empty_windows": begin
+        sink_mode = 2;
+        percent_normal = 30;
+        percent_abort_pre = 15;
+        percent_missed = 15;
+        percent_skip = 60;
         max_payload = 200;
         run_cycles = 400000;
       end
@@ -905,6 +996,7 @@ module tb_output;
         percent_trunc = 20;
         percent_abort = 20;
         percent_missed = 20;
+        percent_skip = 10;
         reset_in_traffic = 1'b1;
         desc_test = 1'b1;
       end
@@ -953,6 +1045,8 @@ module tb_output;
         for (int c = 0; c < NC; c++) gen_wait[c] = 0;
         @(negedge clk);
         rst_n = 1'b1;
+        tag_valid = 1'b0;
+        mark_set = '0;
         drive_record(6'(cycle % longint'(NC)));
         desc_test = 1'b1;
         drive_release();
@@ -975,6 +1069,7 @@ module tb_output;
     percent_abort = 0;
     percent_abort_pre = 0;
     percent_missed = 0;
+    percent_skip = 0;
     repeat (200000) begin
       bit busy;
       busy = 1'b0;
@@ -1011,6 +1106,8 @@ module tb_output;
     if (test_name == "soft_free" && erasure_beats_total != 0) fail("erasures without backpressure");
     if (test_name == "soft_overflow" && overflow_bursts == 0) fail("no burst overflowed");
     if (test_name == "flush_mid_payload" && abort_beats == 0) fail("no abort beat");
+    if ((test_name == "empty_windows" || test_name == "retire_order") && markers_checked == 0)
+      fail("no marker beat");
     if (test_name == "truncated_padding" && trunc_bursts == 0) fail("no burst truncated");
     if (test_name == "position_wrap" && overflow_bursts == 0) fail("no burst overflowed");
     if (desc_found + desc_missed + desc_aborted == 0 && (test_name == "desc_packing" || test_name == "reset_mid_traffic"))
@@ -1021,8 +1118,8 @@ module tb_output;
 
     if (errors == 0) begin
       $display(
-          "PASS %s (bursts %0d, erasures %0d, overflowed %0d, truncated %0d, abort beats %0d, descriptors %0d)",
-          test_name, bursts_checked, erasure_beats_total, overflow_bursts, trunc_bursts,
+          "PASS %s (bursts %0d, markers %0d, erasures %0d, overflowed %0d, truncated %0d, abort beats %0d, descriptors %0d)",
+          test_name, bursts_checked, markers_checked, erasure_beats_total, overflow_bursts, trunc_bursts,
           abort_beats, desc_found + desc_missed + desc_aborted);
       $finish(0);
     end else begin
