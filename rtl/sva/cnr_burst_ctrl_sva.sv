@@ -37,8 +37,6 @@ module cnr_burst_ctrl_sva #(
     input logic [ `CNR_QIDX_W-1:0] ret_qidx,
     // verilator lint_on UNUSEDSIGNAL
     input logic                    ret_tlast,
-    input logic [  `CNR_OUT_W-1:0] ret_outcome,
-    input logic [`CNR_COUNT_W-1:0] ret_count,
 
     input logic                    rel_valid,
     input logic                    rel_ready,
@@ -49,6 +47,7 @@ module cnr_burst_ctrl_sva #(
     input logic [`CNR_FRAME_W-1:0] rel_start,
     input logic [`CNR_COUNT_W-1:0] rel_count,
     input logic [NUM_CARRIERS-1:0] carrier_busy,
+    input logic [NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set,
 
     // queue pointers, range queue and release register
     input logic [NUM_CARRIERS*($clog2(QUEUE_DEPTH)+1)-1:0] intake_ptr_flat,
@@ -83,6 +82,8 @@ module cnr_burst_ctrl_sva #(
   logic entry_was_launched[NUM_CARRIERS][QUEUE_DEPTH];
   logic entry_status[NUM_CARRIERS][QUEUE_DEPTH];
   logic [1:0] entry_owed[NUM_CARRIERS][QUEUE_DEPTH];
+  logic entry_marked[NUM_CARRIERS][QUEUE_DEPTH];
+  logic entry_closed[NUM_CARRIERS][QUEUE_DEPTH];
 
   logic [`CNR_TAG_W-1:0] range_tag[RANGE_DEPTH];
   logic [AGE_W-1:0] range_age[RANGE_DEPTH];
@@ -108,8 +109,20 @@ module cnr_burst_ctrl_sva #(
   wire ret_status = ret_valid && !ret_tlast;
   wire ret_final = ret_valid && ret_tlast;
 
-  // a tlast report follows every found burst and every other burst that sent a beat
-  wire ret_owes = (ret_outcome == `CNR_OUT_FOUND) || (ret_count != '0);
+  // every window closes with one tlast on the soft stream: a launched burst after its status, any
+  // other window after its marker request
+  logic mark_bad;
+
+  always_comb begin
+    mark_bad = 1'b0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (mark_set[c*QUEUE_DEPTH+q] && (entry_was_launched[c][q] || entry_marked[c][q])) begin
+          mark_bad = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,6 +139,8 @@ module cnr_burst_ctrl_sva #(
           entry_was_launched[c][q] <= 1'b0;
           entry_status[c][q] <= 1'b0;
           entry_owed[c][q] <= '0;
+          entry_marked[c][q] <= 1'b0;
+          entry_closed[c][q] <= 1'b0;
         end
       end
     end else begin
@@ -137,6 +152,8 @@ module cnr_burst_ctrl_sva #(
         entry_payload[cmd_c][cmd_q] <= s_axis_cmd_tdata[`CNR_CMD_PAYLOAD];
         entry_was_launched[cmd_c][cmd_q] <= 1'b0;
         entry_status[cmd_c][cmd_q] <= 1'b0;
+        entry_marked[cmd_c][cmd_q] <= 1'b0;
+        entry_closed[cmd_c][cmd_q] <= 1'b0;
         shadow_wr[cmd_c] <= shadow_wr[cmd_c] + 1'b1;
       end
       if (cmd_fire && !cmd_in_range) begin
@@ -165,8 +182,15 @@ module cnr_burst_ctrl_sva #(
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         for (int q = 0; q < QUEUE_DEPTH; q++) begin
-          if (ret_valid && ret_c == CIDX_W'(c) && ret_q == QBITS'(q)) begin
-            entry_owed[c][q] <= entry_owed[c][q] + 2'(ret_status && ret_owes) - 2'(ret_final);
+          if ((ret_valid && ret_c == CIDX_W'(c) && ret_q == QBITS'(q)) || mark_set[c*QUEUE_DEPTH+q]) begin
+            entry_owed[c][q] <= entry_owed[c][q] + 2'(ret_status && ret_c == CIDX_W'(c) && ret_q == QBITS'(q)) +
+                2'(mark_set[c*QUEUE_DEPTH+q]) - 2'(ret_final && ret_c == CIDX_W'(c) && ret_q == QBITS'(q));
+          end
+          if (mark_set[c*QUEUE_DEPTH+q]) begin
+            entry_marked[c][q] <= 1'b1;
+          end
+          if (ret_final && ret_c == CIDX_W'(c) && ret_q == QBITS'(q)) begin
+            entry_closed[c][q] <= 1'b1;
           end
         end
       end
@@ -226,7 +250,9 @@ module cnr_burst_ctrl_sva #(
         shadow_consistent = 1'b0;
       end
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        if (entry_owed[c][q] > 2'd1 || (entry_owed[c][q] != 2'd0 && !entry_status[c][q]) ||
+        if (entry_owed[c][q] > 2'd1 ||
+            (entry_owed[c][q] != 2'd0 && !entry_status[c][q] && !entry_marked[c][q]) ||
+            (entry_marked[c][q] && entry_was_launched[c][q]) ||
             (entry_launched[c][q] && (entry_status[c][q] || !entry_was_launched[c][q]))) begin
           entries_consistent = 1'b0;
         end
@@ -268,6 +294,9 @@ module cnr_burst_ctrl_sva #(
       (rel_count == shadow_payload[rel_c][shadow_rd[rel_c]][`CNR_COUNT_W-1:0]);
   wire p_found_tlast = !(rel_first && rel_in_range && rel_outcome == `CNR_OUT_FOUND) ||
       (entry_status[rel_c][rel_q] && entry_owed[rel_c][rel_q] == 2'd0);
+  wire p_closed = !(rel_first && rel_in_range) ||
+      (entry_closed[rel_c][rel_q] && entry_owed[rel_c][rel_q] == 2'd0);
+  wire p_marker = !mark_bad;
   wire p_after_status = !(rel_first && rel_in_range && entry_was_launched[rel_c][rel_q]) ||
       entry_status[rel_c][rel_q];
   wire p_launch_length = !rpl_launch || (rpl_payload == entry_payload[rpl_c][rpl_q]);
@@ -290,6 +319,8 @@ module cnr_burst_ctrl_sva #(
       f_in_order : assert (p_in_order);
       f_found_count : assert (p_found_count);
       f_found_tlast : assert (p_found_tlast);
+      f_closed : assert (p_closed);
+      f_marker : assert (p_marker);
       f_after_status : assert (p_after_status);
       f_launch_length : assert (p_launch_length);
       f_launch_once : assert (p_launch_once);
@@ -343,6 +374,10 @@ module cnr_burst_ctrl_sva #(
   assert property (p_found_count);
   a_found_tlast :
   assert property (p_found_tlast);
+  a_closed :
+  assert property (p_closed);
+  a_marker :
+  assert property (p_marker);
   a_after_status :
   assert property (p_after_status);
   a_launch_length :
@@ -394,8 +429,6 @@ bind cnr_burst_ctrl cnr_burst_ctrl_sva #(
     .ret_carrier      (ret_carrier),
     .ret_qidx         (ret_qidx),
     .ret_tlast        (ret_tlast),
-    .ret_outcome      (ret_outcome),
-    .ret_count        (ret_count),
     .rel_valid        (rel_valid),
     .rel_ready        (rel_ready),
     .rel_outcome      (rel_outcome),
@@ -405,6 +438,7 @@ bind cnr_burst_ctrl cnr_burst_ctrl_sva #(
     .rel_start        (rel_start),
     .rel_count        (rel_count),
     .carrier_busy     (carrier_busy),
+    .mark_set         (mark_set),
     .intake_ptr_flat  (intake_ptr_flat),
     .report_ptr       (u_queue.report_ptr_reg),
     .range_queued     (u_intake.rng_count),

@@ -28,6 +28,11 @@ module tb_bc;
   logic [15:0] cfg_min_lead;
   logic flush_req;
   logic flush_all;
+  logic tag_valid;
+  logic [3:0] tag_carrier;
+  logic [3:0] tag_qidx;
+  logic [`CNR_TAG_W-1:0] tag_data;
+  logic [N*QD-1:0] mark_set;
   logic [`CNR_CAR_W-1:0] flush_carrier;
   logic [N-1:0] carrier_busy;
   logic stat_cmd;
@@ -124,6 +129,11 @@ module tb_bc;
       .flush_carrier(flush_carrier),
       .carrier_busy(carrier_busy),
       .stat_cmd(stat_cmd),
+      .tag_valid(tag_valid),
+      .tag_carrier(tag_carrier),
+      .tag_qidx(tag_qidx),
+      .tag_data(tag_data),
+      .mark_set(mark_set),
       .mf_valid(mf_valid),
       .mf_carrier(mf_carrier),
       .mf_sample_valid(mf_sample_valid),
@@ -224,6 +234,8 @@ module tb_bc;
     int exp_reason;
     bit final_known;
     bit need_tlast;
+    bit found_tail;
+    bit marked;
     bit status_in;
     bit flushed;
     bit opened;
@@ -387,6 +399,7 @@ module tb_bc;
     x.plan_out_reason = (out_kind == `CNR_OUT_MISSED) ? `CNR_RSN_TIMING : `CNR_RSN_NONE;
     x.plan_burst = 40;
     x.plan_tlast = 20;
+    x.need_tlast = 1;
     word = pack(x, reserved, car);
     ticket = cmd_pushed;
     cmd_pushed++;
@@ -608,9 +621,6 @@ module tb_bc;
           end
           active_burst[rec_c[r]] = id;
           last_launch[rec_c[r]] = id;
-          if (wins[id].plan_out == `CNR_OUT_FOUND) begin
-            wins[id].need_tlast = 1;
-          end
           report_queue.push_back('{cycle + wins[id].plan_burst, id, 0, -1, 0, 0, 0});
         end
         if (rpl_abort) begin
@@ -685,10 +695,18 @@ module tb_bc;
           if (!r.tlast) begin
             if (wins[r.id].flushed) finalize(r.id, 0, 0);
             else finalize(r.id, r.outcome, r.reason);
-            wins[r.id].need_tlast = (r.outcome == `CNR_OUT_FOUND);
+            wins[r.id].found_tail = (r.outcome == `CNR_OUT_FOUND);
             wins[r.id].status_in = 1;
+            // the output closes a launched burst without a found outcome with its abort beat or a marker
+            if (r.outcome != `CNR_OUT_FOUND) begin
+              r.due = cycle + 1 + $urandom_range(0, 30);
+              r.tlast = 1;
+              report_queue.push_back(r);
+            end
           end else begin
+            if (!wins[r.id].need_tlast) fail($sformatf("second tlast report for tag %0d", wins[r.id].tag));
             wins[r.id].need_tlast = 0;
+            wins[r.id].found_tail = 0;
           end
           break;
         end
@@ -721,8 +739,10 @@ module tb_bc;
                    rel_outcome, rel_reason, wins[id].exp_outcome, wins[id].exp_reason, cycle);
         if (!wins[id].final_known) fail($sformatf("descriptor tag %0d before its outcome",
                                                   wins[id].tag));
-        else if (wins[id].need_tlast) fail($sformatf("found descriptor tag %0d before tlast",
+        else if (wins[id].need_tlast) fail($sformatf("descriptor tag %0d before its tlast",
                                                       wins[id].tag));
+        if (tag_seen[car][wins[id].q] != wins[id].tag[15:0])
+          fail($sformatf("tag port gave %0d for tag %0d", tag_seen[car][wins[id].q], wins[id].tag));
         if (rel_tag != wins[id].tag[15:0]) fail($sformatf(
               "carrier %0d order: tag %0d expected %0d", car, rel_tag, wins[id].tag));
         else if (rel_outcome != wins[id].exp_outcome[1:0] ||
@@ -747,6 +767,37 @@ module tb_bc;
              rel_gain != '0))
           fail($sformatf("tag %0d unmeasured fields not zero", rel_tag));
         if (rel_gap != wins[id].gap) fail($sformatf("tag %0d gap %0d", rel_tag, rel_gap));
+      end
+    end
+  end
+
+  // tags and marker requests towards the output, which answers a marker with a tlast report
+  logic [15:0] tag_seen[N][QD];
+  typedef struct {
+    longint due;
+    int c;
+    int q;
+  } mark_t;
+  mark_t mark_queue[$];
+
+  always @(posedge clk) begin
+    int id;
+    if (rst_n) begin
+      if (tag_valid) tag_seen[tag_carrier][tag_qidx] = tag_data;
+      for (int c = 0; c < N; c++) begin
+        for (int q = 0; q < QD; q++) begin
+          if (mark_set[c*QD+q]) mark_queue.push_back('{cycle + 4, c, q});
+        end
+      end
+      while (mark_queue.size() != 0 && mark_queue[0].due <= cycle) begin
+        id = slot_id[mark_queue[0].c][mark_queue[0].q];
+        void'(mark_queue.pop_front());
+        if (wins[id].launched) fail($sformatf("marker asked for launched tag %0d", wins[id].tag));
+        else if (wins[id].marked) fail($sformatf("second marker for tag %0d", wins[id].tag));
+        else begin
+          wins[id].marked = 1;
+          report_queue.push_back('{cycle + 1 + $urandom_range(0, 30), id, 1, 0, 0, 0, 0});
+        end
       end
     end
   end
@@ -788,7 +839,7 @@ module tb_bc;
 
   function automatic void id_flush(input int id, input bit realign);
     // a found burst that waits only for its tlast report is not cut
-    if (wins[id].status_in && wins[id].need_tlast && !wins[id].flushed) return;
+    if (wins[id].status_in && wins[id].found_tail && !wins[id].flushed) return;
     wins[id].flushed = 1;
     wins[id].final_known = 0;
     finalize(id, `CNR_OUT_ABORTED, realign ? `CNR_RSN_REALIGN : `CNR_RSN_FLUSH);
@@ -822,6 +873,7 @@ module tb_bc;
     range_tags.delete();
     res_queue.delete();
     report_queue.delete();
+    mark_queue.delete();
     for (int c = 0; c < N; c++) begin
       unreported[c].delete();
       wait_open[c].delete();
