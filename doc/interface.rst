@@ -4,7 +4,8 @@ Interface
 ``cnr_rx`` is a bank of burst PSK demodulators that shares one datapath among ``NUM_CARRIERS`` carriers. It
 runs on one clock and one synchronous active-low reset. Samples arrive in a TDM frame with one slot per
 carrier. Software commands a search window per expected burst, and the block answers every window with exactly
-one descriptor and, for a burst that is found, exactly its commanded number of soft symbols.
+one descriptor and exactly one ``tlast`` on the soft stream. A burst that is found delivers exactly its
+commanded number of soft symbols.
 
 Parameters
 ----------
@@ -42,8 +43,8 @@ s_axis_cmd_tdata     in    128    command word
 m_axis_soft_tvalid   out   1      soft symbol valid
 m_axis_soft_tready   in    1      soft sink ready
 m_axis_soft_tdata    out   16     {Q[7:0], I[7:0]} soft values
-m_axis_soft_tuser    out   8      {abort, erasure, carrier[5:0]}
-m_axis_soft_tlast    out   1      last beat of a burst
+m_axis_soft_tuser    out   25     {tag[15:0], no_data, abort, erasure, carrier[5:0]}
+m_axis_soft_tlast    out   1      last beat of a window
 m_axis_desc_tvalid   out   1      descriptor valid
 m_axis_desc_tready   in    1      descriptor sink ready
 m_axis_desc_tdata    out   256    descriptor word
@@ -158,7 +159,8 @@ tracking                  at the end of the preamble: carrier   CARRIER (4), FRE
 payload                   after the last data symbol            none
 ========================= ===================================== ================================
 
-A burst that fails before its payload ends missed and emits no soft symbols. In the payload a burst always
+A burst that fails before its payload ends missed and sends no data symbols, so its window closes with a
+no-data marker beat. In the payload a burst always
 delivers exactly N data symbols. Loss of lock, a frozen equalizer and phase slips are reported in the
 descriptor but do not stop it.
 
@@ -173,7 +175,7 @@ truncated bit set.
 Soft symbols
 ------------
 
-Only data symbols are sent. Each beat carries one symbol:
+Only data symbols are sent, one per beat, and every beat carries the tag of its command:
 
 ========== ============ ===============================================================================
 Field      Bits         Meaning
@@ -184,8 +186,20 @@ soft Q     tdata[15:8]  floor(32 z_Q + 1/2) saturated to -128..127
 carrier    tuser[5:0]   carrier index
 erasure    tuser[6]     the symbol was lost to a full buffer or to truncation, soft values are zero
 abort      tuser[7]     the beat closes a flushed burst, soft values zero, erasure clear, tlast set
-tlast      tlast        last data symbol of the burst, or the abort beat
+no_data    tuser[8]     marker of a window without data symbols, soft values zero, erasure and abort
+                        clear, tlast set
+tag        tuser[24:9]  tag of the window's command (command bits [127:112])
+tlast      tlast        last beat of the window: the last data symbol, the abort beat or the marker
 ========== ============ ===============================================================================
+
+Every window of a carrier in range ends in exactly one ``tlast`` beat, and per carrier these beats leave in
+command order. The beat is the last data symbol of a found burst, the abort beat of a burst flushed in its
+payload, or one no-data marker beat for a window that delivered no data symbol. That covers a window missed
+at the search or before the payload, one that ended LATE or OVERLAP, one rejected at intake and one flushed
+or realigned before it delivered a data symbol. A marker carries its window's carrier and tag. Every beat of
+a window, whether data, erasure, abort or marker, carries that window's tag, and a window's beats all leave
+before any beat of the carrier's next window. A command whose carrier is out of range (CARRIER_RANGE) has no
+stream and therefore no marker.
 
 Beats of one carrier leave in symbol order. Carriers are served round robin, so bursts of different carriers
 interleave on the stream. Each carrier has a soft buffer of 64 data symbols. A data symbol that arrives while its
@@ -196,7 +210,8 @@ Descriptors
 -----------
 
 Every window ends in exactly one descriptor. Per carrier, descriptors leave in command order, and the
-descriptor of a found burst follows its ``tlast`` beat. Across carriers the order is free.
+descriptor of every window leaves after the window's ``tlast`` beat has been taken on ``m_axis_soft``, so a
+soft sink that stalls also holds the descriptors of windows without data. Across carriers the order is free.
 
 A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
 released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
@@ -271,7 +286,8 @@ flush or realign and a window with an        every window accepted before the fl
 outcome                                      released ends aborted with FLUSH (or REALIGN), and the later
                                              of two such requests gives the reason. The one exception is
                                              the next row. A launched burst still delivers its soft
-                                             symbols or abort beat before its descriptor
+                                             symbols or abort beat before its descriptor, and a window
+                                             without a data symbol its marker
 flush or realign and a burst's last symbol   a found burst whose tlast beat is in the soft buffer and not
                                              yet sent when the request takes effect is not cut, it ends
                                              found. A later request that finds its tlast sent and its

@@ -310,16 +310,6 @@ Missing features and weaknesses
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
-   * - Soft buffer size
-     - The output unit keeps 70,144 bits in 10 ``fakeregfile_128x64`` macros at 32 carriers
-       (``make synth-unit-cnr_output``) against 40 kbit in the architecture's estimate, which counts soft
-       values and flags only. The ring holds 16 bits of soft values and 12 of position per symbol, and the end
-       list 16 records of 25 bits per carrier, as deep as the burst control queue. The positions are needed
-       to send each erasure in its place: the erasure runs in front of the 64 stored symbols of a carrier can
-       have any lengths that the sink's timing gives them, and those lengths alone take at least 471 bits per
-       carrier (doc/units.rst). The estimate can be met only if erasures take buffer space, so that every
-       beat has a slot of its own and no position is stored, and the interface's rule that erasures take no
-       buffer space excludes this.
    * - Two windows ending in one clock
      - Windows of different carriers end in different slots, and burst control ends at most one
        window of a carrier per visit, so no test produces this case at the ports. The closest is

@@ -335,12 +335,29 @@ an erasure. A per-carrier list of burst ends, QUEUE_DEPTH records deep (16 at 32
 position, so ``tlast`` and the retire report are exact however long the sink stalls.
 
 The end list needs no more records than the carrier has queue entries in burst control. A burst gets an end
-record only if it has a data symbol, or if it is found, and such a burst's status report keeps its queue entry
-until the ``tlast`` report, which the output unit sends after the ``tlast`` beat has left the list and the
-port. A flush or realignment does not release the entry earlier. A window that never launched, and a burst
-flushed or missed before its first data symbol, has no end record, and a descriptor that waits for the sink
-has left its entry only after its own ``tlast`` report. The bound checker of the output unit asserts that no
-end record is written into a full end list.
+record only if it has a data symbol, or if it is found. Every queue entry waits for its window's ``tlast``
+report, which the output unit sends after the ``tlast`` beat has left the port, and a flush or realignment
+does not release the entry earlier. A window that never launched, and a burst flushed or missed before its
+first data symbol, has no end record, and a descriptor that waits for the sink has left its entry only after
+its own ``tlast`` report. The bound checker of the output unit asserts that no end record is written into a
+full end list.
+
+A window without a data symbol closes with a marker beat, which takes no position in the beat stream. The
+arbiter keeps, per carrier, the queue index of the window on the stream, which moves on at every ``tlast``
+beat, and one bit per queue entry that marks a window owed a marker. Burst control sets the bit for a window
+that its demodulation head passes over without a launch (missed at the search, LATE, OVERLAP or rejected at
+intake), and for every window from the demodulation head to the intake pointer when a flush or realignment
+takes the carrier. The output unit sets it for a launched burst that ends or is flushed without a data
+symbol. A carrier whose window on the stream is owed a marker sends the marker ahead of any stored beat.
+Otherwise its beats belong to that window, because windows take positions in command order and each window
+closes with one ``tlast``. The bound checker asserts that every end record met at the read side names the
+window on the stream. A later window is launched only after burst control has passed the earlier ones, so a
+marker bit is always set long before a later window's first symbol reaches the ring.
+
+The tag of every beat comes from a table of one 16-bit word per queue entry, written when burst control takes
+the command and read at the grant with the window on the stream as its index. Burst control holds each
+descriptor until the window's ``tlast`` report, so the tag word of an entry is never rewritten while the
+stream still needs it.
 
 The full positions are counted in flops per carrier, and the RAMs keep only their low 12 bits. An end record
 also keeps the carrier's ring write pointer after the last stored symbol of its burst. The arbiter compares
@@ -358,10 +375,11 @@ end records  32 x 16      position (12), ring write pointer (7), abort (1), queu
                           index (5)
 ============ ============ ========================================================== ===========
 
-The 70,144 bits are 1.7 times the architecture's estimate of 40 kbit, which counts soft values and flags only.
-The estimate can be met only if erasures take buffer space, so that every beat has its own slot and no
-position is stored, and the interface's rule that erasures take no buffer space excludes this. The positions
-cannot be left out without changing what the port sends. A sink that takes one beat each time a carrier's ring
-has filled again leaves a run of erasures before each of the 64 stored symbols. The sink's timing sets the run
-lengths, up to 4,032 in all within one burst, and telling apart the sets of 64 lengths with that sum takes 471
-bits per carrier (15 kbit at 32 carriers) on top of the 32,768 bits of soft values.
+The soft buffer is therefore 70,144 bits at the defaults (32 carriers, QUEUE_DEPTH 16), 2,192 bits per
+carrier. This is the design figure. The positions are part of it because erasures take no buffer space. A sink
+that takes one beat each time a carrier's ring has filled again leaves a run of erasures before each of the 64
+stored symbols, with run lengths that the sink's timing sets (up to 4,032 in all within one burst), and
+telling those runs apart takes at least 471 bits per carrier on top of the soft values.
+
+Beside the buffer, the tag table holds 32 x 16 words of 16 bits (8,192 bits) with four words to a macro line,
+and the marker bits and stream windows take 512 and 128 flops.

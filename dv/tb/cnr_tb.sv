@@ -254,6 +254,31 @@ module cnr_tb #(
       .closed      (scoreboard_closed)
   );
 
+  int   stream_failures;
+  logic stream_idle;
+  logic stream_closed;
+
+  cnr_tb_stream #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) stream_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .accepted    (commands_accepted),
+      .sample_count(sample_count),
+      .soft_tvalid (m_axis_soft_tvalid),
+      .soft_tready (m_axis_soft_tready),
+      .soft_tdata  (m_axis_soft_tdata),
+      .soft_tuser  (m_axis_soft_tuser),
+      .soft_tlast  (m_axis_soft_tlast),
+      .desc_tvalid (m_axis_desc_tvalid),
+      .desc_tready (m_axis_desc_tready),
+      .desc_tdata  (m_axis_desc_tdata),
+      .closing     (closing),
+      .failures    (stream_failures),
+      .idle        (stream_idle),
+      .closed      (stream_closed)
+  );
+
   cnr_tb_probe probe (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -775,8 +800,8 @@ module cnr_tb #(
     string diagnosis;
     diagnosis = "";
     closing <= 1'b1;
-    while (!scoreboard_closed) @(posedge clk);
-    total = scoreboard_failures + bench_failures + soft_check.failures + desc_check.failures
+    while (!scoreboard_closed || !stream_closed) @(posedge clk);
+    total = scoreboard_failures + stream_failures + bench_failures + soft_check.failures + desc_check.failures
         + write_response_check.failures + read_response_check.failures;
     // a failing test ends with $finish too, because $fatal stops Verilator before it writes the
     // coverage data. The runner takes the verdict from the result line, never the exit status
@@ -824,7 +849,7 @@ module cnr_tb #(
     run <= 1'b1;
     run_events(events_path);
 
-    wait (source_done && commands_done && scoreboard_idle);
+    wait (source_done && commands_done && scoreboard_idle && stream_idle);
     repeat (drain_cycles) @(posedge clk);
     check_statistics();
     finish_test("");

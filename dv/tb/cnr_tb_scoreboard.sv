@@ -302,6 +302,7 @@ module cnr_tb_scoreboard #(
     erasure = soft_tuser[`CNR_SOFT_ERASURE];
     beats++;
     $fdisplay(soft_fd, "%0d %h %h %0d", carrier, soft_tdata, soft_tuser, soft_tlast);
+    if (soft_tuser[`CNR_SOFT_NO_DATA]) return;
 
     if (!open[carrier] && !stray[carrier]) begin
       if (burst_expect[carrier].size() == 0) begin

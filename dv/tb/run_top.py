@@ -31,6 +31,7 @@ TB_SOURCES = [
     "cnr_tb_sink.sv",
     "cnr_tb_axis_check.sv",
     "cnr_tb_scoreboard.sv",
+    "cnr_tb_stream.sv",
     "cnr_tb_probe.sv",
     "cnr_tb.sv",
 ]
@@ -197,6 +198,7 @@ def plusargs(test, files, outdir):
         "events": files["events"],
         "exp_desc": files["exp_desc"],
         "exp_soft": files["exp_soft"],
+        "exp_stream": files["exp_stream"],
         "model_estimates": files["estimates"],
         "model_states": files["states"],
         "soft_bound": files["soft_bound"],

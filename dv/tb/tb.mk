@@ -9,7 +9,7 @@ TB_RUN = $(PYTHON) $(TB_DIR)/run_top.py $(if $(TB_SEED),--seed $(TB_SEED)) $(if 
 	$(if $(TB_JOBS),--jobs $(TB_JOBS)) \
 	$(if $(TB_VERILATOR_FLAGS),--verilator-flags='$(TB_VERILATOR_FLAGS)') $(if $(TB_PLUSARGS),--plusargs='$(TB_PLUSARGS)')
 TB_SOURCES := $(addprefix $(TB_DIR)/,cnr_tb_source.sv cnr_tb_cmd_driver.sv cnr_tb_sink.sv \
-	cnr_tb_axis_check.sv cnr_tb_scoreboard.sv cnr_tb_probe.sv cnr_tb.sv)
+	cnr_tb_axis_check.sv cnr_tb_scoreboard.sv cnr_tb_stream.sv cnr_tb_probe.sv cnr_tb.sv)
 
 # with COVERAGE_DATA set, the Verilator bench also counts line, branch and cover points, and every test
 # writes its data into that folder

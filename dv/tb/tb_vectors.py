@@ -188,6 +188,39 @@ def convert_soft(source, target, desc_lines, kept):
     target.write_text("\n".join(lines) + "\n")
 
 
+STREAM_KINDS = {"none": 0, "data": 1, "abort": 2, "marker": 3}
+
+
+def convert_stream(source, target, desc_lines):
+    """One line per window in command order: 'index carrier tag kind', where kind is how the
+    window ends on the soft stream (0 no stream, 1 data ending in tlast, 2 abort beat, 3 no-data
+    marker). The model gives data or a marker. A test expectation that the window is not found
+    gives an abort beat with 'abort 1', the full data with 'abort 0' and a marker otherwise."""
+    rows = list(data_lines(source))
+    if len(rows) != len(desc_lines):
+        raise VectorError(f"{source.name}: {len(rows)} windows, the descriptors have {len(desc_lines)}")
+    lines = []
+    for (number, words), desc in zip(rows, desc_lines):
+        if len(words) != 4 or words[2] not in STREAM_KINDS:
+            raise VectorError(f"{source.name}:{number}: expected CARRIER TAG KIND BEATS")
+        fields = desc.split()
+        index, carrier, tag, outcome, abort = fields[0], fields[1], fields[2], int(fields[3]), \
+            int(fields[14])
+        if (words[0], words[1]) != (carrier, tag):
+            raise VectorError(f"{source.name}:{number}: window {index} is not carrier {carrier} "
+                              f"tag {tag}")
+        kind = words[2]
+        if kind != "none":
+            if outcome == 0 or abort == 0:
+                kind = "data"
+            elif abort == 1:
+                kind = "abort"
+            else:
+                kind = "marker"
+        lines.append(f"{index} {carrier} {tag} {STREAM_KINDS[kind]}")
+    target.write_text("\n".join(lines) + "\n")
+
+
 def convert_states(source, target, windows):
     """Decision states of every window in command order: a line 'window INDEX CARRIER TAG
     LAUNCHED TIMING_LOCK TRAINING_END CARRIER_LOCK SEED N', then the N data decisions (slicer
@@ -241,7 +274,7 @@ def prepare(test, vectors, outdir):
     vectors = pathlib.Path(vectors)
     outdir = pathlib.Path(outdir)
     need = ["samples.hex", "commands.hex", "pre.hex", "expected_soft.txt", "expected_desc.txt",
-            "expected_states.txt"]
+            "expected_states.txt", "expected_stream.txt"]
     missing = [name for name in need if not (vectors / name).exists()]
     if missing:
         raise VectorError(f"model export lacks {', '.join(missing)}")
@@ -252,6 +285,7 @@ def prepare(test, vectors, outdir):
         "events": outdir / "events.txt",
         "exp_desc": outdir / "exp_desc.txt",
         "exp_soft": outdir / "exp_soft.txt",
+        "exp_stream": outdir / "exp_stream.txt",
         "estimates": outdir / "model_estimates.txt",
         "states": outdir / "exp_states.txt",
     }
@@ -261,6 +295,8 @@ def prepare(test, vectors, outdir):
                         window_records(vectors / "truth.json"))
     convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
                  files["exp_desc"].read_text().splitlines(), kept)
+    convert_stream(vectors / "expected_stream.txt", files["exp_stream"],
+                   files["exp_desc"].read_text().splitlines())
     convert_states(vectors / "expected_states.txt", files["states"], len(kept))
     convert_estimates(vectors / "truth.json", files["estimates"])
     files["events"].write_text("".join(f"{at} {event}\n" for at, event in test["events"]))

@@ -97,10 +97,12 @@ module cnr_window_sva #(
   // descriptors keep command order, so a window is due no earlier than every window commanded before it
   logic [LO_W-1:0] latest_end[NUM_CARRIERS];
 
-  // soft streams closed by tlast and not yet claimed by a descriptor, and the open one
+  // soft streams closed by tlast and not yet claimed by a descriptor, and the open one. Every window
+  // closes exactly one stream, so stream k of a carrier belongs to its window k.
   logic [COUNT_W-1:0] stream_beats[NUM_CARRIERS][SLOTS];
   logic [COUNT_W-1:0] stream_erasures[NUM_CARRIERS][SLOTS];
   logic stream_abort[NUM_CARRIERS][SLOTS];
+  logic stream_marker[NUM_CARRIERS][SLOTS];
   logic [SBITS:0] stream_wr[NUM_CARRIERS];
   logic [SBITS:0] stream_rd[NUM_CARRIERS];
   logic [COUNT_W-1:0] open_beats[NUM_CARRIERS];
@@ -125,7 +127,9 @@ module cnr_window_sva #(
   wire [CIDX_W-1:0] soft_c = soft_carrier[CIDX_W-1:0];
   wire soft_erasure = m_axis_soft_tuser[`CNR_SOFT_ERASURE];
   wire soft_abort = m_axis_soft_tuser[`CNR_SOFT_ABORT];
-  wire [COUNT_W-1:0] beats_next = open_beats[soft_c] + COUNT_W'(!soft_abort);
+  wire soft_marker = m_axis_soft_tuser[`CNR_SOFT_NO_DATA];
+  wire [`CNR_TAG_W-1:0] soft_tag = m_axis_soft_tuser[`CNR_SOFT_TAG];
+  wire [COUNT_W-1:0] beats_next = open_beats[soft_c] + COUNT_W'(!soft_abort && !soft_marker);
   wire [COUNT_W-1:0] erasures_next = open_erasures[soft_c] + COUNT_W'(soft_erasure);
   wire soft_close = soft_fire && m_axis_soft_tlast;
 
@@ -139,7 +143,7 @@ module cnr_window_sva #(
   wire desc_in_range = desc_carrier < 8'(NUM_CARRIERS);
   wire [CIDX_W-1:0] desc_c = desc_carrier[CIDX_W-1:0];
   wire desc_found = desc_outcome == `CNR_OUT_FOUND;
-  wire desc_claims = desc_fire && desc_in_range && (desc_count != '0);
+  wire desc_claims = desc_fire && desc_in_range;
 
   wire [SBITS-1:0] oldest = window_rd[desc_c][SBITS-1:0];
   wire [SBITS-1:0] claimed = stream_rd[desc_c][SBITS-1:0];
@@ -199,6 +203,7 @@ module cnr_window_sva #(
         stream_beats[soft_c][stream_wr[soft_c][SBITS-1:0]] <= beats_next;
         stream_erasures[soft_c][stream_wr[soft_c][SBITS-1:0]] <= erasures_next;
         stream_abort[soft_c][stream_wr[soft_c][SBITS-1:0]] <= soft_abort;
+        stream_marker[soft_c][stream_wr[soft_c][SBITS-1:0]] <= soft_marker;
         stream_wr[soft_c] <= stream_wr[soft_c] + 1'b1;
       end
 
@@ -272,7 +277,15 @@ module cnr_window_sva #(
       (desc_count == COUNT_W'(window_length[desc_c][oldest]));
   wire p_desc_stream = !desc_claims ||
       (desc_streams != '0 && stream_beats[desc_c][claimed] == desc_count &&
-       stream_erasures[desc_c][claimed] == desc_erasures && !(desc_found && stream_abort[desc_c][claimed]));
+       stream_erasures[desc_c][claimed] == desc_erasures && !(desc_found && stream_abort[desc_c][claimed]) &&
+       stream_marker[desc_c][claimed] == (desc_count == '0));
+  wire [SBITS:0] soft_windows = window_wr[soft_c] - window_rd[soft_c];
+  wire [SBITS:0] soft_streams = stream_wr[soft_c] - stream_rd[soft_c];
+  wire p_soft_window = !soft_fire ||
+      (soft_streams < soft_windows && soft_tag == window_tag[soft_c][stream_wr[soft_c][SBITS-1:0]]);
+  wire p_marker_beat = !(soft_fire && soft_marker) ||
+      (m_axis_soft_tlast && !soft_erasure && !soft_abort && m_axis_soft_tdata == '0 &&
+       open_beats[soft_c] == '0);
   wire p_desc_quiet = !(desc_fire && desc_count == '0) || (!desc_found && desc_erasures == '0);
   wire p_abort_beat = !(soft_fire && soft_abort) ||
       (m_axis_soft_tlast && !soft_erasure && m_axis_soft_tdata == '0);
@@ -308,7 +321,7 @@ module cnr_window_sva #(
       (rel_tag == (rel_in_range ? window_tag[rel_c][rel_slot] : range_tag[range_rel[RBITS-1:0]]));
   wire p_rel_length = !(rel_fire && rel_in_range && rel_found) ||
       (rel_count == COUNT_W'(window_length[rel_c][rel_slot]));
-  wire p_rel_stream = !(rel_fire && rel_in_range && rel_count != '0) ||
+  wire p_rel_stream = !(rel_fire && rel_in_range) ||
       (stream_wr[rel_c] != stream_rd[rel_c] && stream_beats[rel_c][rel_stream] == rel_count &&
        stream_erasures[rel_c][rel_stream] == rel_erasures &&
        !(rel_found && stream_abort[rel_c][rel_stream]));
@@ -381,7 +394,7 @@ module cnr_window_sva #(
   wire p_held_fits = !held_valid ||
       ((held_tag == (held_in_range ? window_tag[held_c][held_slot] : range_tag[range_rd[RBITS-1:0]])) &&
        !(held_in_range && held_found && held_count != COUNT_W'(window_length[held_c][held_slot])) &&
-       !(held_in_range && held_count != '0 &&
+       !(held_in_range &&
          !(stream_wr[held_c] != stream_rd[held_c] && stream_beats[held_c][held_stream] == held_count &&
            stream_erasures[held_c][held_stream] == held_erasures &&
            !(held_found && stream_abort[held_c][held_stream]))) &&
@@ -411,6 +424,8 @@ module cnr_window_sva #(
       f_held_fits : assert (p_held_fits);
 `endif
       f_abort_beat : assert (p_abort_beat);
+      f_soft_window : assert (p_soft_window);
+      f_marker_beat : assert (p_marker_beat);
       f_soft_carrier : assert (p_soft_carrier);
       f_window_bound : assert (p_window_bound);
     end
@@ -441,6 +456,12 @@ module cnr_window_sva #(
   assert property (p_stream_open);
   a_abort_beat :
   assert property (p_abort_beat);
+
+  // every beat carries the tag of the window on the stream, and a marker is that window's only beat
+  a_soft_window :
+  assert property (p_soft_window);
+  a_marker_beat :
+  assert property (p_marker_beat);
 
   // releases in command order, one descriptor at a time in the output unit
   a_rel_window :

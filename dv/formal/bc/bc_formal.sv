@@ -183,14 +183,31 @@ module bc_formal (
   wire end_aborted = head_abort;
   wire end_found = !head_abort && (head_full || head_truncated);
   wire end_missed = !head_abort && !head_full && !head_truncated && (head_done == 0);
-  wire end_owes = end_found || (end_aborted && head_done != 0);
+  // every launched burst closes its window with one tlast beat: data, abort or marker
+  wire end_owes = 1'b1;
   wire end_burst = head_valid && want_end && (end_aborted || end_found || end_missed) &&
       (owed_room || !end_owes);
 
-  // retire reports: status first, tlast reports in free cycles
+  // windows owed a marker by burst control, answered by a tlast report like any other window
+  logic [N*QD-1:0] mark_set;
+  logic [QD-1:0] mark_owed[N];
+  logic [QD-1:0] mark_vector;
+  logic [`CNR_QIDX_W-1:0] mark_qidx;
+
+  // retire reports: status first, tlast reports in free cycles, markers after the carrier's bursts
   logic [1:0] tlast_rotate;
   wire [1:0] tlast_pick = LIVE ? tlast_rotate : tlast_pick_in;
-  wire tlast_report = !end_burst && (owed_count[tlast_pick] != 0) && (LIVE || tlast_take_in);
+  wire tlast_ready = !end_burst && (LIVE || tlast_take_in);
+  wire tlast_report = tlast_ready && (owed_count[tlast_pick] != 0);
+  wire mark_report = tlast_ready && (owed_count[tlast_pick] == 0) && (mark_vector != '0);
+
+  always_comb begin
+    mark_vector = mark_owed[tlast_pick];
+    mark_qidx = '0;
+    for (int q = QD - 1; q >= 0; q--) begin
+      if (mark_vector[q]) mark_qidx = `CNR_QIDX_W'(q);
+    end
+  end
 
   logic ret_valid;
   logic [`CNR_CAR_W-1:0] ret_carrier;
@@ -200,10 +217,11 @@ module bc_formal (
   logic [`CNR_COUNT_W-1:0] ret_count;
 
   always_comb begin
-    ret_valid = end_burst || tlast_report;
+    ret_valid = end_burst || tlast_report || mark_report;
     ret_tlast = !end_burst;
     ret_carrier = end_burst ? `CNR_CAR_W'(rc) : `CNR_CAR_W'(tlast_pick);
-    ret_qidx = end_burst ? band_qidx[rc][0] : owed_qidx[tlast_pick][owed_rd[tlast_pick]];
+    ret_qidx = end_burst ? band_qidx[rc][0] :
+        (tlast_report ? owed_qidx[tlast_pick][owed_rd[tlast_pick]] : mark_qidx);
     ret_outcome = end_aborted ? `CNR_OUT_ABORTED : (end_found ? `CNR_OUT_FOUND : `CNR_OUT_MISSED);
     ret_count = end_found ? head_length : head_done;
     if (!end_burst) begin
@@ -222,8 +240,15 @@ module bc_formal (
         delivered[i] <= '0;
         owed_rd[i] <= '0;
         owed_count[i] <= '0;
+        mark_owed[i] <= '0;
       end
     end else begin
+      for (int i = 0; i < N; i++) begin
+        mark_owed[i] <= mark_owed[i] | mark_set[i*QD+:QD];
+        if (mark_report && tlast_pick == 2'(i)) begin
+          mark_owed[i] <= (mark_owed[i] | mark_set[i*QD+:QD]) & ~(QD'(1) << mark_qidx);
+        end
+      end
       if (deliver) delivered[rc] <= delivered[rc] + 1'b1;
       if (end_burst) begin
         band_valid[rc][0] <= band_valid[rc][1];
@@ -313,6 +338,11 @@ module bc_formal (
       .flush_carrier({4'd0, flush_carrier_in}),
       .carrier_busy(),
       .stat_cmd(),
+      .tag_valid(),
+      .tag_carrier(),
+      .tag_qidx(),
+      .tag_data(),
+      .mark_set(mark_set),
       .mf_valid(1'b1),
       .mf_carrier({4'd0, slot}),
       .mf_sample_valid(mf_sample_valid),

@@ -238,6 +238,13 @@ module bc_out_formal (
   logic [`CNR_ARRIVAL_FRAC_W-1:0] ret_arrival_frac;
   logic [`CNR_COUNT_W-1:0] ret_count, ret_erasures;
 
+  // command tags and marker requests
+  logic tag_valid;
+  logic [1:0] tag_carrier;
+  logic tag_qidx;
+  logic [`CNR_TAG_W-1:0] tag_data;
+  logic [N*QD-1:0] mark_set;
+
   // streams
   logic soft_valid, soft_last, desc_valid;
   logic [`CNR_SOFT_DATA_W-1:0] soft_data;
@@ -269,6 +276,11 @@ module bc_out_formal (
       .flush_carrier({4'd0, flush_carrier_in}),
       .carrier_busy(),
       .stat_cmd(),
+      .tag_valid(tag_valid),
+      .tag_carrier(tag_carrier),
+      .tag_qidx(tag_qidx),
+      .tag_data(tag_data),
+      .mark_set(mark_set),
       .mf_valid(1'b1),
       .mf_carrier({4'd0, slot}),
       .mf_sample_valid(mf_sample_valid),
@@ -381,6 +393,11 @@ module bc_out_formal (
       .sym_fine_freq('0),
       .sym_arrival_lo('0),
       .sym_arrival_frac('0),
+      .tag_valid(tag_valid),
+      .tag_carrier(tag_carrier),
+      .tag_qidx(tag_qidx),
+      .tag_data(tag_data),
+      .mark_set(mark_set),
       .m_axis_soft_tvalid(soft_valid),
       .m_axis_soft_tready(soft_ready),
       .m_axis_soft_tdata(soft_data),

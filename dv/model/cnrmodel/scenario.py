@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demod, generator, params, receiver, tdm
+from . import demod, generator, params, receiver, stream as soft_stream, tdm
 from .generator import BurstSpec
 from .pulses import rolloff_code
 
@@ -478,6 +478,11 @@ def export(path, outdir, **parameters):
             handle.write(f"burst {item.command.carrier} {item.command.tag} {len(item.soft)}\n")
             for z in item.soft:
                 handle.write(f"{32 * z.real:.4f} {32 * z.imag:.4f}\n")
+
+    with open(os.path.join(outdir, "expected_stream.txt"), "w") as handle:
+        handle.write("# per window in command order: carrier tag kind beats\n")
+        for window in soft_stream.windows(results, scenario.num_carriers):
+            handle.write(f"{window.carrier} {window.tag} {window.kind} {window.beats}\n")
 
     with open(os.path.join(outdir, "expected_states.txt"), "w") as handle:
         handle.write("# per window in command order: window tag carrier launched timing_lock "
