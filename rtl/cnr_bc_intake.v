@@ -94,8 +94,6 @@ module cnr_bc_intake #(
   assign s_axis_cmd_tready = cmd_ready;
   assign taken_valid = i1_valid_reg;
   assign taken_carrier = i1_carrier_reg;
-  assign taken_qidx = i1_ptr_reg[QBITS-1:0];
-  assign taken_tag = i1_cmd_reg[`CNR_CMD_TAG];
   assign stat_cmd = stat_cmd_reg;
 
   genvar g;
@@ -168,6 +166,9 @@ module cnr_bc_intake #(
       i1_offset_reg <= counter_offset;
     end
   end
+
+  assign taken_qidx = i1_ptr_reg[QBITS-1:0];
+  assign taken_tag = i1_cmd_reg[`CNR_CMD_TAG];
 
   wire [`CNR_FRAME_W-1:0] i1_start = i1_cmd_reg[`CNR_CMD_START];
   wire [7:0] i1_window = i1_cmd_reg[`CNR_CMD_WINDOW];
