@@ -168,7 +168,7 @@ module cnr_bc_intake #(
   end
 
   assign taken_qidx = i1_ptr_reg[QBITS-1:0];
-  assign taken_tag = i1_cmd_reg[`CNR_CMD_TAG];
+  assign taken_tag  = i1_cmd_reg[`CNR_CMD_TAG];
 
   wire [`CNR_FRAME_W-1:0] i1_start = i1_cmd_reg[`CNR_CMD_START];
   wire [7:0] i1_window = i1_cmd_reg[`CNR_CMD_WINDOW];

@@ -15,6 +15,8 @@ module cnr_bc_queue #(
     output wire [NUM_CARRIERS-1:0] flush_mask,
     output wire [NUM_CARRIERS-1:0] queue_full,
     output wire [NUM_CARRIERS-1:0] carrier_busy,
+
+    // windows owed a no-data marker
     output wire [(NUM_CARRIERS<<QBITS)-1:0] mark_set,
 
     // intake
@@ -536,7 +538,7 @@ module cnr_bc_queue #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mark_reg <= {ENTRIES{1'b0}};
+      mark_reg   <= {ENTRIES{1'b0}};
       closed_reg <= {ENTRIES{1'b0}};
     end else begin
       mark_reg <= mark_next;

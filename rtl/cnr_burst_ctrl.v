@@ -28,11 +28,11 @@ module cnr_burst_ctrl #(
     output wire                    stat_cmd,
 
     // command tags and windows that deliver no data, for the soft stream
-    output wire                                   tag_valid,
+    output wire                                                     tag_valid,
     output wire [(NUM_CARRIERS > 1 ? $clog2(NUM_CARRIERS) : 1)-1:0] tag_carrier,
     output wire [  (QUEUE_DEPTH > 1 ? $clog2(QUEUE_DEPTH) : 1)-1:0] tag_qidx,
-    output wire [                   `CNR_TAG_W-1:0] tag_data,
-    output wire [      NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set,
+    output wire [                                   `CNR_TAG_W-1:0] tag_data,
+    output wire [                     NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set,
 
     input wire                    mf_valid,
     input wire [  `CNR_CAR_W-1:0] mf_carrier,

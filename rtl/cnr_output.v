@@ -36,10 +36,10 @@ module cnr_output #(
     input wire [`CNR_ARRIVAL_FRAC_W-1:0] sym_arrival_frac,
 
     // command tags and windows that deliver no data
-    input wire                                  tag_valid,
-    input wire [       $clog2(NUM_CARRIERS)-1:0] tag_carrier,
-    input wire [        $clog2(QUEUE_DEPTH)-1:0] tag_qidx,
-    input wire [                  `CNR_TAG_W-1:0] tag_data,
+    input wire                                tag_valid,
+    input wire [    $clog2(NUM_CARRIERS)-1:0] tag_carrier,
+    input wire [     $clog2(QUEUE_DEPTH)-1:0] tag_qidx,
+    input wire [              `CNR_TAG_W-1:0] tag_data,
     input wire [NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set,
 
     // soft symbols

@@ -27,14 +27,14 @@ module cnr_output_arb #(
     input wire [   POS_W+1+`CNR_QIDX_W-1:0] end_wr_data,
 
     // command tags and windows that close without data
-    input wire                         tag_wr_en,
-    input wire [           CIDX_W-1:0] tag_wr_carrier,
-    input wire [            END_W-1:0] tag_wr_qidx,
-    input wire [       `CNR_TAG_W-1:0] tag_wr_data,
+    input wire                             tag_wr_en,
+    input wire [               CIDX_W-1:0] tag_wr_carrier,
+    input wire [                END_W-1:0] tag_wr_qidx,
+    input wire [           `CNR_TAG_W-1:0] tag_wr_data,
     input wire [(NUM_CARRIERS<<END_W)-1:0] mark_set,
-    input wire                         mark_wr_en,
-    input wire [           CIDX_W-1:0] mark_wr_carrier,
-    input wire [            END_W-1:0] mark_wr_qidx,
+    input wire                             mark_wr_en,
+    input wire [               CIDX_W-1:0] mark_wr_carrier,
+    input wire [                END_W-1:0] mark_wr_qidx,
 
     // soft symbols
     output wire                        m_axis_soft_tvalid,
@@ -74,9 +74,9 @@ module cnr_output_arb #(
   reg     [ NUM_CARRIERS*(END_W+1)-1:0] end_rd_reg;
 
   // window on the stream and windows owed a marker, per carrier
-  reg     [        NUM_CARRIERS*END_W-1:0] window_reg;
-  reg     [        NUM_CARRIERS*DEPTH-1:0] mark_reg;
-  reg     [        NUM_CARRIERS*DEPTH-1:0] mark_next;
+  reg     [     NUM_CARRIERS*END_W-1:0] window_reg;
+  reg     [     NUM_CARRIERS*DEPTH-1:0] mark_reg;
+  reg     [     NUM_CARRIERS*DEPTH-1:0] mark_next;
   reg     [           NUM_CARRIERS-1:0] mark_due;
   reg     [           NUM_CARRIERS-1:0] mark_due_reg;
 

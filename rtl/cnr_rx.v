@@ -55,6 +55,9 @@ module cnr_rx #(
   localparam integer REPLAY_NEED = 2 * MAX_WINDOW + 2 * MAX_PREAMBLE + `CNR_MF_DELAY + 1 + 10;
   localparam integer REPLAY_DEPTH = 1 << $clog2(REPLAY_NEED);
   localparam integer QUEUE_DEPTH = REPLAY_DEPTH / 32;
+  localparam integer CIDX_W = $clog2(NUM_CARRIERS);
+  localparam integer QBITS = $clog2(QUEUE_DEPTH);
+  localparam integer MARK_W = NUM_CARRIERS * QUEUE_DEPTH;
   localparam integer ETA_ENTRIES = MAX_PREAMBLE / 8 + 1;
 
   generate
@@ -122,11 +125,11 @@ module cnr_rx #(
   wire                       stat_cmd;
 
   // command tags and marker requests for the soft stream
-  wire                                  tag_valid;
-  wire [      $clog2(NUM_CARRIERS)-1:0] tag_carrier;
-  wire [       $clog2(QUEUE_DEPTH)-1:0] tag_qidx;
-  wire [                `CNR_TAG_W-1:0] tag_data;
-  wire [NUM_CARRIERS*QUEUE_DEPTH-1:0] mark_set;
+  wire                       tag_valid;
+  wire [         CIDX_W-1:0] tag_carrier;
+  wire [          QBITS-1:0] tag_qidx;
+  wire [     `CNR_TAG_W-1:0] tag_data;
+  wire [         MARK_W-1:0] mark_set;
   wire                       stat_found;
   wire                       stat_missed;
   wire                       stat_aborted;
