@@ -380,6 +380,8 @@ replay depth and the equalizer length. ``export`` writes these files.
      - per window in command order: outcome, reason, tag, carrier, arrival (1/256 symbol, -1 when not found), frequency (cycles per sample 2^16), data count, truth arrival (1/256 symbol, ``-`` without a burst)
    * - expected_soft.txt
      - per found burst a line ``burst CARRIER TAG COUNT``, then one line per data symbol with 32 Re z and 32 Im z
+   * - expected_stream.txt
+     - per window in command order: ``CARRIER TAG KIND BEATS``, how the window ends on the soft stream (``data`` with the commanded count for a found burst, ``marker`` with one no-data beat for any other window, ``none`` for a carrier out of range, which has no stream)
    * - expected_states.txt
      - per window in command order: ``window TAG CARRIER LAUNCHED T R C S N``, with the burst symbols of the timing lock (T), the end of training (R) and the carrier lock (C), -1 where not reached, the seed's 1/8-cycle sector (S) and the N data decisions that follow as digits, 64 to a line (position k of the angle k pi/4)
    * - truth_symbols.txt
