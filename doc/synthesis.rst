@@ -135,7 +135,9 @@ The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. Each row of the unit table below is the last run of that unit. The
 acquisition and timing rows predate the registers at the acquisition unit's inputs and the full-range
 timing lock test. On the current RTL those two unit runs met the clock with +4 ps (acquisition, from
-``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``).
+``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The burst control and output
+rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds the
+marker bits, the closed bit of every queue entry and the tag table.
 
 Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
 
@@ -163,14 +165,14 @@ ingest           11,111   3,313      +25       +697     ``beat_valid_reg`` to ``
 mf               12,000   3,052      +17       +732     ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
 acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8]`` to ``u_est.scaled10_reg`` (gain
                                                         scale product)
-burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
-                                                        ``u_search.p2_end_new_reg``
+burst_ctrl       68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` row select to
+                                                        ``u_search.p2_launch_diff_reg``
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
 timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
-output           22,805   5,793      +9        +777     ``u_arb.has_beat_reg[1]`` to ``u_arb.beat_ring_ne_reg``
-                                                        (round-robin pick to the ring pointer compare)
+output           26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
+                                                        (round-robin pick to the next upper mask)
 ================ ======== ========== ========= ======== ==========================================================
 
 Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
@@ -307,9 +309,10 @@ Layout results
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
 the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below is that
-of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), the output unit on bf74dbc,
-acquisition and replay on 2f57317, and regs, mf, eq, burst control, ingest and carrier on earlier commits
-(from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
+of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), acquisition and replay on
+2f57317, and regs, mf, eq, ingest and carrier on earlier commits (from 095143f on) whose RTL of those units
+is the same. Burst control and the output unit, which carry the command tags and the no-data markers, were
+laid out on the RTL of commit 1911ecf (``PNR_CORES=2`` and 1) and checked with ``pnr/check_layout.py``. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
 parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
 parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
@@ -323,12 +326,12 @@ regs       22,654  3,184  +339.7 +36.0 +761.9 +17.9 0   0        equivalent  134
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
 acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
-burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
+burst_ctrl 82,095  23,406 +93.5  +17.8 +665.3 +8.5  0   0        equivalent  265+42  370.4 (134.1-401.8) 203.7 (80.1-222.9)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     109,505 18,374 +101.0 +29.7 +873.8 +15.1 0   0        equivalent  175+77  260.9 (232.5-264.1) 158.8 (130.8-160.6) PASS
 eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
 carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
-output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
+output     30,990  7,355  +333.5 +50.6 +742.6 +20.7 0   0        equivalent  318+32  221.1 (52.8-230.8)  136.1 (38.8-147.3)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
 The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +24.6 ps of
