@@ -293,15 +293,18 @@ Missing features and weaknesses
        the symbols still held in the output unit's soft ring and end list, and the checker's closed streams,
        which no checker states. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes),
        before these invariants were added. The window bound (96 cycles in the harness build) is checked only
-       under random stimulus, where the longest time seen was 84 cycles. The same properties and invariants
+       under random stimulus, where the longest time seen was 84 cycles (80 with one ``tlast`` per window and
+       the no-data markers, whose free, steady and window tasks pass at the same depths). The reach, next,
+       prove, pdr and live tasks were not run again with the markers. The same properties and invariants
        run as assertions under random stimulus and in every top-level test. The ``live`` task of
        ``dv/formal/bc``, which ``make formal-bc`` does not run, has a descriptor sink that is ready at least
        every third cycle. With the invariants it was stopped undecided after 38 minutes at PDR frame 34, with 9
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e
-       (doc/synthesis.rst).
+     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e, and burst
+       control and the output unit also on the RTL of commit 1911ecf (doc/synthesis.rst). The other
+       units were not laid out again on that commit.
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
