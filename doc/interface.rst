@@ -262,9 +262,9 @@ Reset
 ``rst_n`` resets the single clock domain, which is the whole block. While it is low, ``s_axis_cmd_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``m_axis_soft_tvalid`` and
 ``m_axis_desc_tvalid`` are low, and the sample input is ignored. Reset clears every queue, buffer and context,
-so no descriptor is sent for a window commanded before it, and the registers return to their reset values. In
-the first cycle after ``rst_n`` rises every port accepts a transfer. The first valid sample beat after reset
-aligns the time base.
+so no descriptor, soft beat or marker is sent for a window commanded before it, and the registers return to
+their reset values. In the first cycle after ``rst_n`` rises every port accepts a transfer. The first valid
+sample beat after reset aligns the time base.
 
 Meeting requests
 ----------------
