@@ -112,7 +112,7 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Three later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+Four later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
 
 ======= ======= ========= ========== ======= ===================================================================
 RTL     cells   registers area um2   slack   worst path
@@ -123,10 +123,12 @@ bf74dbc 455,026 109,320   148,999.6  +4 ps   ``u_eq/u_lms.eb_re_reg[1]`` to ``u_
                                              LMS error times a sample and its sum), 1,630 ps against 1,635 ps
 eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to ``u_eq/u_ffsum.tail_re_reg[33]``
                                              (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
+1911ecf 469,152 111,115   150,942.0  +31 ps  ``u_eq/u_lms.err_re_reg[1]`` to ``u_eq/u_lms.eb_rs_reg[30]`` (the
+                                             LMS error times a sample)
 ======= ======= ========= ========== ======= ===================================================================
 
 The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area described
+unit's lock test, then the command tags and no-data markers of burst control and the output unit), so the spread of the equalizer's slack comes from the trade of slack for area described
 below.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
@@ -139,15 +141,15 @@ timing lock test. On the current RTL those two unit runs met the clock with +4 p
 rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds the
 marker bits, the closed bit of every queue entry and the tag table.
 
-Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
+Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit 1911ecf:
 
 ==================== ======= ========================================================================
 macro                count   arrays
 ==================== ======= ========================================================================
 fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
-fakeregfile_128x64   58      burst control window lists (9 arrays of 512 words, 48 macros), output ring
-                             (2048 x 28, two words a line, 8 macros) and end records (512 x 25, two words
-                             a line, 2 macros)
+fakeregfile_128x64   59      burst control window lists (9 arrays of 512 words, 48 macros), output ring
+                             (2048 x 28, two words a line, 8 macros), end records (512 x 25, two words
+                             a line, 2 macros) and command tags (512 x 16, four words a line, 1 macro)
 fakeregfile_32x46    133     matched-filter delay lines (12), acquisition history and statistics (78),
                              timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
