@@ -381,5 +381,7 @@ With ``rst_n`` left unknown, the same bench reports 195 unknown control samples 
 can fail.
 
 The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
-layout estimate, see Results), and both netlist runs also passed on the netlist of commit bf74dbc. The RTL run
+layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
+1911ecf (469,152 cells, with the command tags and no-data markers, whose ``make sim-gate`` run also checked
+the tag of every soft beat). The RTL run
 was made on commit bf74dbc.
