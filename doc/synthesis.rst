@@ -125,10 +125,13 @@ eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to
                                              (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
 efe8073 452,934 109,105   148,775.6  +7 ps   ``u_eq/window_pipe[2][33]`` to ``u_eq/u_ffsum.ff_rr_reg[1][30]`` (a
                                              tap operand and its product)
+1911ecf 469,152 111,115   150,942.0  +31 ps  ``u_eq/u_lms.err_re_reg[1]`` to ``u_eq/u_lms.eb_rs_reg[30]`` (the
+                                             LMS error times a sample)
 ======= ======= ========= ========== ======= ===================================================================
 
 The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test, then its NCO and arrival), so the spread of the equalizer's slack comes from the trade of
+unit's lock test, then its NCO and arrival, then the command tags and no-data markers of burst control and the output
+unit), so the spread of the equalizer's slack comes from the trade of
 slack for area described below.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
@@ -140,17 +143,19 @@ timing lock test. On the current RTL those two unit runs met the clock with +4 p
 ``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
 now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
 arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
-followed by a select on the pending flag, is not among the worst paths of that run.
+followed by a select on the pending flag, is not among the worst paths of that run. The burst control and output
+rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds the
+marker bits, the closed bit of every queue entry and the tag table.
 
-Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
+Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit 1911ecf:
 
 ==================== ======= ========================================================================
 macro                count   arrays
 ==================== ======= ========================================================================
 fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
-fakeregfile_128x64   58      burst control window lists (9 arrays of 512 words, 48 macros), output ring
-                             (2048 x 28, two words a line, 8 macros) and end records (512 x 25, two words
-                             a line, 2 macros)
+fakeregfile_128x64   59      burst control window lists (9 arrays of 512 words, 48 macros), output ring
+                             (2048 x 28, two words a line, 8 macros), end records (512 x 25, two words
+                             a line, 2 macros) and command tags (512 x 16, four words a line, 1 macro)
 fakeregfile_32x46    133     matched-filter delay lines (12), acquisition history and statistics (78),
                              timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
@@ -168,14 +173,14 @@ ingest           11,111   3,313      +25       +697     ``beat_valid_reg`` to ``
 mf               12,000   3,052      +17       +732     ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
 acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8]`` to ``u_est.scaled10_reg`` (gain
                                                         scale product)
-burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
-                                                        ``u_search.p2_end_new_reg``
+burst_ctrl       68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` row select to
+                                                        ``u_search.p2_launch_diff_reg``
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
 timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
-output           22,805   5,793      +9        +777     ``u_arb.has_beat_reg[1]`` to ``u_arb.beat_ring_ne_reg``
-                                                        (round-robin pick to the ring pointer compare)
+output           26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
+                                                        (round-robin pick to the next upper mask)
 ================ ======== ========== ========= ======== ==========================================================
 
 Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
@@ -347,10 +352,12 @@ Layout results
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
 the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below but
-timing is that of commit eddac5e. Timing was laid out on the RTL of commit ad429e2 with ``PNR_CORES=2`` and
-checked alone (``pnr/check_layout.py --build build/pnr cnr_timing``). The output unit was laid out on bf74dbc,
-acquisition and replay on 2f57317, and regs, mf, eq, burst control, ingest and carrier on earlier commits
-(from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
+timing, burst control and output is that of commit eddac5e. Timing was laid out on the RTL of commit ad429e2
+with ``PNR_CORES=2`` and checked alone (``pnr/check_layout.py --build build/pnr cnr_timing``). Burst control
+and the output unit, which carry the command tags and the no-data markers, were laid out on the RTL of commit
+1911ecf (``PNR_CORES=2`` and 1) and checked with ``pnr/check_layout.py``. Acquisition and replay were laid
+out on 2f57317, and regs, mf, eq, ingest and carrier on earlier commits (from 095143f on) whose RTL of those
+units is the same. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
 parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
 parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
@@ -364,12 +371,12 @@ regs       22,654  3,184  +339.7 +36.0 +761.9 +17.9 0   0        equivalent  134
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
 acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
-burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
+burst_ctrl 82,095  23,406 +93.5  +17.8 +665.3 +8.5  0   0        equivalent  265+42  370.4 (134.1-401.8) 203.7 (80.1-222.9)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     108,479 18,219 +79.6  +36.6 +820.4 +15.1 0   0        equivalent  286+203 258.5 (233.3-265.9) 155.8 (135.2-160.7) PASS
 eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
 carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
-output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
+output     30,990  7,355  +333.5 +50.6 +742.6 +20.7 0   0        equivalent  318+32  221.1 (52.8-230.8)  136.1 (38.8-147.3)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
 The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +23.9 ps of
@@ -417,5 +424,7 @@ With ``rst_n`` left unknown, the same bench reports 195 unknown control samples 
 can fail.
 
 The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
-layout estimate, see Results), and both netlist runs also passed on the netlist of commit bf74dbc. The RTL run
+layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
+1911ecf (469,152 cells, with the command tags and no-data markers, whose ``make sim-gate`` run also checked
+the tag of every soft beat). The RTL run
 was made on commit bf74dbc.

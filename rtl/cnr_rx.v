@@ -55,6 +55,9 @@ module cnr_rx #(
   localparam integer REPLAY_NEED = 2 * MAX_WINDOW + 2 * MAX_PREAMBLE + `CNR_MF_DELAY + 1 + 10;
   localparam integer REPLAY_DEPTH = 1 << $clog2(REPLAY_NEED);
   localparam integer QUEUE_DEPTH = REPLAY_DEPTH / 32;
+  localparam integer CIDX_W = $clog2(NUM_CARRIERS);
+  localparam integer QBITS = $clog2(QUEUE_DEPTH);
+  localparam integer MARK_W = NUM_CARRIERS * QUEUE_DEPTH;
   localparam integer ETA_ENTRIES = MAX_PREAMBLE / 8 + 1;
 
   generate
@@ -120,6 +123,13 @@ module cnr_rx #(
   // status into the registers
   wire [   NUM_CARRIERS-1:0] carrier_busy;
   wire                       stat_cmd;
+
+  // command tags and marker requests for the soft stream
+  wire                       tag_valid;
+  wire [         CIDX_W-1:0] tag_carrier;
+  wire [          QBITS-1:0] tag_qidx;
+  wire [     `CNR_TAG_W-1:0] tag_data;
+  wire [         MARK_W-1:0] mark_set;
   wire                       stat_found;
   wire                       stat_missed;
   wire                       stat_aborted;
@@ -523,6 +533,11 @@ module cnr_rx #(
       .flush_carrier    (flush_carrier),
       .carrier_busy     (carrier_busy),
       .stat_cmd         (stat_cmd),
+      .tag_valid        (tag_valid),
+      .tag_carrier      (tag_carrier),
+      .tag_qidx         (tag_qidx),
+      .tag_data         (tag_data),
+      .mark_set         (mark_set),
       .mf_valid         (mf_valid),
       .mf_carrier       (mf_carrier),
       .mf_sample_valid  (mf_sample_valid),
@@ -882,6 +897,11 @@ module cnr_rx #(
       .sym_fine_freq     (sym_fine_freq),
       .sym_arrival_lo    (sym_arrival_lo),
       .sym_arrival_frac  (sym_arrival_frac),
+      .tag_valid         (tag_valid),
+      .tag_carrier       (tag_carrier),
+      .tag_qidx          (tag_qidx),
+      .tag_data          (tag_data),
+      .mark_set          (mark_set),
       .m_axis_soft_tvalid(m_axis_soft_tvalid),
       .m_axis_soft_tready(m_axis_soft_tready),
       .m_axis_soft_tdata (m_axis_soft_tdata),
