@@ -207,10 +207,10 @@ leaves after its end record, with zero in place of the interpolants after its
 own strobe. At the launch the centre tap is 1 and every other tap 0. For
 symbol k the equalizer forms r = sum w x, z = r exp(-j theta) - sum b d, and the
 decision d (the known value for preamble and pilot symbols, the nearest point
-otherwise). LMS updates w += mu e exp(j theta) x* and b -= (mu / 2) e d_past*
+otherwise). LMS updates w += mu e exp(j theta) x* and b -= 2 mu e d_past*
 with e = d - z. The centre tap's imaginary part is not updated, so the equalizer
 cannot take over the carrier phase. The step mu is EQ_MU_TRAIN (2^-7) on known
-symbols and EQ_MU_DD (2^-8) on data. The burst state moves from timing to
+symbols and EQ_MU_DD (2^-9) on data. The burst state moves from timing to
 training at the timing lock symbol itself. Adaptation and the error power
 ``P += 2^-4 (|e|^2 - P)``, which starts at 1, run from the training state on. The
 state moves from training to tracking on a preamble symbol with P below

@@ -58,7 +58,7 @@ Address             Name                 Access Reset        Fields
 0x003C              TM_KI_TRK            RW     210          as TM_KI_ACQ, after timing lock
 0x0040              TM_LOCK              RW     32768        [15:0] timing lock threshold x 2^16
 0x0044              TM_TIMEOUT           RW     48           [11:0] timing lock timeout in symbols
-0x0048              LMS_MU               RW     0x00000807   [3:0] training step, [11:8] decision-directed
+0x0048              LMS_MU               RW     0x00000907   [3:0] training step, [11:8] decision-directed
                                                              step, each as the shift n of a step 2^-n
 0x004C              TRAIN_THR            RW     16384        [15:0] error power, unit radius squared x 2^14
 0x0050              FREEZE_HI            RW     19661

@@ -158,7 +158,7 @@ the centre tap is 1 and every other tap 0, and the centre tap's imaginary part i
 rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The LMS error
 e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated back for the
 feed-forward update. The feed-forward step is 2^-LMS_MU, with the training shift on preamble symbols and the
-decision-directed shift on every payload symbol, pilots included, and the feedback step is half of it. Pilots
+decision-directed shift on every payload symbol, pilots included, and the feedback step is twice it. Pilots
 keep the small step because a training step there lets the taps take up part of a carrier slip before the
 carrier unit's pilot check has measured it (the carrier bench's slip cases at its own steps show this). The error power starts at 1 and is smoothed with 1/16.
 Training ends on a preamble symbol whose smoothed error power is below TRAIN_THR. In the payload the taps freeze

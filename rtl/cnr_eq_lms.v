@@ -213,7 +213,7 @@ module cnr_eq_lms #(
   // power += (sample - power) / 16
   always @(*) begin
     power_sum = power_old + ((power_new - power_old) >>> 4);
-    fb_shift  = 5'd3 + {1'b0, fb_mu};
+    fb_shift  = 5'd1 + {1'b0, fb_mu};
   end
 
   always @(posedge clk) begin

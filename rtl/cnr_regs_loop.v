@@ -49,7 +49,7 @@ module cnr_regs_loop (
   localparam [15:0] RESET_TM_LOCK = 16'd32768;
   localparam [`CNR_TIMEOUT_W-1:0] RESET_TM_TIMEOUT = 12'd48;
   localparam [`CNR_SHIFT_W-1:0] RESET_LMS_MU_TRAIN = 4'd7;
-  localparam [`CNR_SHIFT_W-1:0] RESET_LMS_MU_DD = 4'd8;
+  localparam [`CNR_SHIFT_W-1:0] RESET_LMS_MU_DD = 4'd9;
   localparam [15:0] RESET_TRAIN_THR = 16'd16384;
   localparam [15:0] RESET_FREEZE_HI = 16'd19661;
   localparam [15:0] RESET_FREEZE_LO = 16'd16384;

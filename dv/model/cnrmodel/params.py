@@ -59,8 +59,8 @@ DIFF_ORDER = 3                   # polynomial order of its Farrow form in mu
 # equalizer
 FF_CENTRE = 2                    # centre tap, counted from the newest interpolant
 EQ_MU_TRAIN = 2.0 ** -7          # LMS step on known symbols, per unit radius^2
-EQ_MU_DD = 2.0 ** -8             # LMS step on decisions
-EQ_MU_DFE_SCALE = 0.5            # feedback step relative to the feed-forward step
+EQ_MU_DD = 2.0 ** -9             # LMS step on decisions
+EQ_MU_DFE_SCALE = 2.0            # feedback step relative to the feed-forward step
 EQ_POWER_SHIFT = 4               # error power smoothing 2^-4 per symbol, from 1
 EQ_TRAIN_THRESH = 16384 / 2 ** 14   # error power, unit radius^2, training to tracking
 EQ_FREEZE_ON = 19661 / 2 ** 14      # error power above which the payload freezes

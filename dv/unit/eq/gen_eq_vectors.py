@@ -157,7 +157,7 @@ def model(burst, taps, rot, mu_train, mu_dd, thr, hi, lo, dfe_init=(0.0, 0.0)):
             centre = w[CENTRE].imag
             w = w + mu * e * np.conj(rot) * np.conj(window)
             w[CENTRE] = w[CENTRE].real + 1j * centre
-            b = b - mu / 2 * e * np.conj(np.array(past))
+            b = b - 2 * mu * e * np.conj(np.array(past))
         if locked and payload:
             frozen = power >= lo if frozen else power > hi
         ever = ever or frozen
