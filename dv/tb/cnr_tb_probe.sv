@@ -169,6 +169,8 @@ module cnr_tb_probe (
   int    differing_symbol [int];
   int    differing_rtl    [int];
   int    differing_model  [int];
+  int    rtl_decisions    [int] [$];
+  int    window_order     [int];
   int    carrier_commands [CarrierSlots] [$];
   int    launch_cursor    [CarrierSlots];
   int    report_cursor    [CarrierSlots];
@@ -265,7 +267,26 @@ module cnr_tb_probe (
   always @(posedge clk) begin
     if (!rst_n || (cmd_tvalid && cmd_tready))
       take_command(!rst_n, cmd_tdata[`CNR_CMD_CARRIER], cmd_index);
+    if (rst_n && cmd_tvalid && cmd_tready)
+      window_order[cmd_index] = 2 << int'(cmd_tdata[`CNR_CMD_MOD]);
   end
+
+  // slicer decisions of a window's data symbols as positions k of the angle k pi/4, -1 where
+  // none was probed
+  function automatic int rtl_decision(int index, int position);
+    if (!rtl_decisions.exists(index) || position >= rtl_decisions[index].size()) return -1;
+    return rtl_decisions[index][position];
+  endfunction
+
+  function automatic int model_decision(int index, int position);
+    if (!model_decisions.exists(index) || position >= model_decisions[index].len()) return -1;
+    return int'(model_decisions[index].getc(position)) - int'("0");
+  endfunction
+
+  function automatic int modulation_order(int index);
+    if (!window_order.exists(index)) return 0;
+    return window_order[index];
+  endfunction
 
   // one line per descriptor: RTL/model symbol of each state, seed sector, differing decisions
   function automatic void log_states(bit [CarrierBits-1:0] carrier, int tag);
@@ -373,6 +394,7 @@ module cnr_tb_probe (
         rtl_state[window*StateCount+1] = symbol_count[carrier] - 1;
       if (kind == int'(`CNR_KIND_DATA)) begin
         position = data_count[carrier];
+        rtl_decisions[window].push_back(decision);
         if (model_decisions.exists(window) && position < model_decisions[window].len()) begin
           model = int'(model_decisions[window].getc(position)) - int'("0");
           if (model != decision) begin
@@ -396,6 +418,7 @@ module cnr_tb_probe (
       data_count[carrier] = 0;
       if (window >= 0) begin
         rtl_launched[window] = 1'b1;
+        rtl_decisions[window].delete();
         for (int k = 0; k < StateCount; k++) rtl_state[window*StateCount+k] = -1;
       end
     end

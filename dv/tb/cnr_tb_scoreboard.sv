@@ -111,6 +111,10 @@ module cnr_tb_scoreboard #(
   int            position            [CarrierSlots];
   int            erasures            [CarrierSlots];
   int            worst               [CarrierSlots];
+  // data symbol after which the open burst is compared by decisions, -1 while by the bound
+  int            decided_from        [CarrierSlots];
+  int            decisions_compared  [CarrierSlots];
+  int            decisions_agreed    [CarrierSlots];
 
   int            soft_bound;
   int            arrival_tolerance;
@@ -156,6 +160,84 @@ module cnr_tb_scoreboard #(
     return a > b ? a - b : b - a;
   endfunction
 
+  // explained differences, and later decisions that fail to agree
+  localparam real Pi = 3.141592653589793;
+  localparam int AgreementPercent = 99;
+  int explained_differences = 0;
+
+  // distance in soft LSB from (x, y) to the decision region of point k pi/4 in M-PSK, which is the
+  // wedge of half-width pi/M about it, so that a point near the origin is near every region
+  function automatic real region_distance(real x, real y, int point, int order);
+    real nearest;
+    nearest = -1.0;
+    for (int side = -1; side <= 1; side += 2) begin
+      real angle;
+      real along;
+      real across;
+      angle  = point * Pi / 4.0 + side * Pi / order;
+      along  = x * $cos(angle) + y * $sin(angle);
+      across = along >= 0.0 ? x * $sin(angle) - y * $cos(angle) : $sqrt(x * x + y * y);
+      if (across < 0.0) across = -across;
+      if (nearest < 0.0 || across < nearest) nearest = across;
+    end
+    return nearest;
+  endfunction
+
+  // A slicer decision that differs from the model's while the model's own soft value lies within
+  // the soft bound of the boundary is explained, and the burst's later symbols are then compared
+  // by decision agreement, because the feedback, LMS and carrier updates differ from there on.
+  function automatic void check_decision(int carrier, int symbol, int model_i, int model_q);
+    int    index;
+    int    rtl;
+    int    model;
+    int    order;
+    real   margin;
+    string text;
+    index = current[carrier].index;
+    rtl   = cnr_tb.probe.rtl_decision(index, symbol);
+    model = cnr_tb.probe.model_decision(index, symbol);
+    order = cnr_tb.probe.modulation_order(index);
+    if (rtl < 0 || model < 0 || order == 0 || rtl == model) return;
+    margin = region_distance(model_i / 1000.0, model_q / 1000.0, rtl, order);
+    if (margin > real'(soft_bound)) return;
+    explained_differences++;
+    decided_from[carrier] = symbol;
+    text = $sformatf("%s symbol %0d: RTL decision %0d, model decision %0d, model soft value %s",
+                     burst_name(index, carrier), symbol, rtl, model, $sformatf(
+                     "(%0.3f, %0.3f) %0.3f LSB from the boundary", model_i / 1000.0,
+                     model_q / 1000.0, margin));
+    $display("EXPLAINED %s", text);
+    $fdisplay(report_fd, "EXPLAINED %s", text);
+  endfunction
+
+  function automatic void compare_decision(int carrier, int symbol);
+    int rtl;
+    int model;
+    rtl   = cnr_tb.probe.rtl_decision(current[carrier].index, symbol);
+    model = cnr_tb.probe.model_decision(current[carrier].index, symbol);
+    decisions_compared[carrier]++;
+    if (rtl >= 0 && rtl == model) decisions_agreed[carrier]++;
+  endfunction
+
+  function automatic void close_decisions(int carrier);
+    int    compared;
+    int    agreed;
+    string text;
+    if (decided_from[carrier] < 0) return;
+    compared = decisions_compared[carrier];
+    agreed = decisions_agreed[carrier];
+    text = $sformatf("%s: %0d of %0d decisions after symbol %0d agree with the model",
+                     burst_name(current[carrier].index, carrier), agreed, compared,
+                     decided_from[carrier]);
+    $display("EXPLAINED %s", text);
+    $fdisplay(report_fd, "EXPLAINED %s", text);
+    if (agreed * 100 < AgreementPercent * compared)
+      fail("decision agreement after an explained difference", burst_name(
+           current[carrier].index, carrier), $sformatf("at least %0d %%", AgreementPercent),
+           $sformatf("%0d of %0d", agreed, compared));
+    decided_from[carrier] = -1;
+  endfunction
+
   // The truth check compares with the generator, not the model. Where the RTL lies within the
   // model tolerance, the model's estimate is off the truth by about as much (noise, or an echo),
   // so the mismatch names that instead of the decisions and is not counted against the model.
@@ -197,6 +279,7 @@ module cnr_tb_scoreboard #(
       position[c] = 0;
       erasures[c] = 0;
       worst[c] = 0;
+      decided_from[c] = -1;
     end
     idle_now = 1'b0;
     closed_now = 1'b0;
@@ -315,6 +398,9 @@ module cnr_tb_scoreboard #(
       position[carrier] = 0;
       erasures[carrier] = 0;
       worst[carrier] = 0;
+      decided_from[carrier] = -1;
+      decisions_compared[carrier] = 0;
+      decisions_agreed[carrier] = 0;
     end
 
     if (stray[carrier]) begin
@@ -334,6 +420,7 @@ module cnr_tb_scoreboard #(
       seen.erasures = erasures[carrier];
       seen.aborted = 1'b1;
       burst_seen[carrier].push_back(seen);
+      close_decisions(carrier);
       open[carrier] = 1'b0;
       return;
     end
@@ -347,6 +434,8 @@ module cnr_tb_scoreboard #(
       if (soft_tdata != '0)
         fail("erasure with a value", burst_name(current[carrier].index, carrier), "zero soft value",
              $sformatf("%h at symbol %0d", soft_tdata, position[carrier]));
+    end else if (decided_from[carrier] >= 0) begin
+      compare_decision(carrier, position[carrier]);
     end else begin
       got_i   = int'($signed(soft_tdata[`CNR_SOFT_W-1:0]));
       got_q   = int'($signed(soft_tdata[2*`CNR_SOFT_W-1:`CNR_SOFT_W]));
@@ -365,6 +454,7 @@ module cnr_tb_scoreboard #(
                    $sformatf("(%0d, %0d) +- %0d from model (%0.3f, %0.3f)", want_i, want_q,
                              soft_bound, model_i / 1000.0, model_q / 1000.0),
                    $sformatf("(%0d, %0d)", got_i, got_q));
+      check_decision(carrier, position[carrier], model_i, model_q);
     end
 
     last_due = position[carrier] == current[carrier].length - 1;
@@ -380,6 +470,7 @@ module cnr_tb_scoreboard #(
       seen.erasures = erasures[carrier];
       seen.aborted = 1'b0;
       burst_seen[carrier].push_back(seen);
+      close_decisions(carrier);
       open[carrier] = 1'b0;
       $fdisplay(report_fd, "burst %s: %0d symbols, %0d erasures, worst error %0d soft LSB",
                 burst_name(seen.index, carrier), seen.beats, seen.erasures, worst[carrier]);
@@ -565,6 +656,8 @@ module cnr_tb_scoreboard #(
     foreach (tally[what]) $fdisplay(report_fd, "%0d x %s", tally[what], what);
     $fdisplay(report_fd, "%0d model mismatches in bursts with a differing decision, %0d that %s",
               explained, unexplained, "no differing decision explains");
+    $fdisplay(report_fd, "%0d differing decisions explained by the model's margin",
+              explained_differences);
     $fdisplay(report_fd, "%0d descriptors, %0d soft beats, %0d failures", descriptors, beats,
               failure_count);
   endtask
