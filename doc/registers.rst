@@ -63,7 +63,7 @@ Address             Name                 Access Reset        Fields
 0x004C              TRAIN_THR            RW     16384        [15:0] error power, unit radius squared x 2^14
 0x0050              FREEZE_HI            RW     19661
 0x0054              FREEZE_LO            RW     16384
-0x0058              TRAIN_TIMEOUT        RW     128          [11:0] training timeout in symbols
+0x0058              TRAIN_TIMEOUT        RW     128          [11:0] training timeout in preamble symbols
 0x0060              CR_KP_ACQ            RW     417          [15:0] proportional gain, cycles per radian x 2^16
 0x0064              CR_KI_ACQ            RW     1335         [15:0] integral gain, cycles per radian x 2^24
 0x0068              CR_KP_TRK            RW     313          as CR_KP_ACQ, after carrier lock

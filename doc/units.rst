@@ -161,7 +161,10 @@ feed-forward update. The feed-forward step is 2^-LMS_MU, with the training shift
 decision-directed shift on every payload symbol, pilots included, and the feedback step is twice it. Pilots
 keep the small step because a training step there lets the taps take up part of a carrier slip before the
 carrier unit's pilot check has measured it (the carrier bench's slip cases at its own steps show this). The error power starts at 1 and is smoothed with 1/16.
-Training ends on a preamble symbol whose smoothed error power is below TRAIN_THR. In the payload the taps freeze
+Training ends on a preamble symbol whose smoothed error power, with that symbol's own error included, is
+below TRAIN_THR. The last preamble symbol can end it too. Its error power is known only after the LMS stages,
+so the equalizer passes its trained flag after each symbol's update to the carrier unit (``eqo_trained``),
+whose end-of-preamble checks take the burst as tracking when that flag is set. In the payload the taps freeze
 while the error power is above FREEZE_HI and resume below FREEZE_LO.
 
 Carrier
@@ -185,7 +188,7 @@ End-of-preamble checks
 
 At the last preamble symbol the burst needs, in order:
 
-* the tracking state,
+* the tracking state, reached at that symbol at the latest,
 * carrier lock, which holds when the lock metric fell below CR_LOCK at any preamble symbol (the gear switch
   latches it),
 * abs(coarse + fine) <= CAPTURE,

@@ -51,6 +51,7 @@ module cnr_carrier #(
     input wire [         `CNR_RSN_W-1:0] eqo_reason,
     input wire                           eqo_tlock,
     input wire                           eqo_frozen,
+    input wire                           eqo_trained,
     input wire [    `CNR_FRAME_LO_W-1:0] eqo_arrival_lo,
     input wire [`CNR_ARRIVAL_FRAC_W-1:0] eqo_arrival_frac,
 
@@ -395,6 +396,7 @@ module cnr_carrier #(
       .clk             (clk),
       .rst_n           (rst_n),
       .state           (eqo_state),
+      .trained14       (eqo_trained),
       .freq_rd_en      (head_valid_pipe[FREQ_READ_STAGE]),
       .freq_rd_ctx     (head_ctx_pipe[FREQ_READ_STAGE]),
       .freq_load_rd    (freq_load_rd),

@@ -12,6 +12,9 @@ module cnr_carrier_status #(
     // stage 9: in-band state
     input wire [`CNR_BST_W-1:0] state,
 
+    // stage 14: equalizer trained after the symbol's power update
+    input wire trained14,
+
     // stage 11: fine frequency context read, to the loop at stage 12
     input  wire              freq_rd_en,
     input  wire [CTX_AW-1:0] freq_rd_ctx,
@@ -97,6 +100,7 @@ module cnr_carrier_status #(
   reg                   launch_pipe    [14:20];
   reg                   freq_used_pipe [14:20];
   reg [ `CNR_BST_W-1:0] state_pipe     [10:20];
+  reg                   trained_pipe   [15:20];
 
   always @(posedge clk) begin
     amb_pass_pipe[14]   <= amb_position13 == 3'd0;
@@ -120,6 +124,10 @@ module cnr_carrier_status #(
     for (k = 11; k <= 20; k = k + 1) begin
       state_pipe[k] <= state_pipe[k-1];
     end
+    trained_pipe[15] <= trained14;
+    for (k = 16; k <= 20; k = k + 1) begin
+      trained_pipe[k] <= trained_pipe[k-1];
+    end
   end
 
   // stage 20: end-of-preamble decision
@@ -128,6 +136,7 @@ module cnr_carrier_status #(
   reg  [      CTX_AW-1:0] status_wr_ctx_reg;
   reg  [         S_W-1:0] status_wr_reg;
   reg  [         S_W-1:0] status_next;
+  reg                     tracking;
   reg                     fail;
   reg  [  `CNR_RSN_W-1:0] fail_reason;
   reg                     strobe;
@@ -152,9 +161,13 @@ module cnr_carrier_status #(
       status_next[S_DEAD] = 1'b0;
     end
 
+    // training can end on the last preamble symbol itself
+    tracking = state_pipe[20] == `CNR_BST_TRACKING ||
+        (state_pipe[20] == `CNR_BST_TRAINING && trained_pipe[20]);
+
     if (strobe && rec20[R_PRE]) begin
       status_next[S_FINE+:`CNR_PHASE_W] = fine;
-      if (state_pipe[20] != `CNR_BST_TRACKING) begin
+      if (!tracking) begin
         fail        = 1'b1;
         fail_reason = (state_pipe[20] == `CNR_BST_TRAINING) ? `CNR_RSN_TRAINING : `CNR_RSN_TIMING;
       end else if (!lock_pass) begin

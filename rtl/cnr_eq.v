@@ -74,6 +74,7 @@ module cnr_eq #(
     output reg [         `CNR_RSN_W-1:0] eqo_reason,
     output reg                           eqo_tlock,
     output reg                           eqo_frozen,
+    output reg                           eqo_trained,
     output reg [    `CNR_FRAME_LO_W-1:0] eqo_arrival_lo,
     output reg [`CNR_ARRIVAL_FRAC_W-1:0] eqo_arrival_frac
 );
@@ -556,9 +557,12 @@ module cnr_eq #(
     end
   end
 
+  // trained flag after the symbol's own power update, for the carrier unit's check at the end of
+  // the preamble; a launch on the record leaves the ending burst's flag
   always @(posedge clk) begin
     late_wr_ctx_reg <= control13[C_CAR+:CTX_AW];
     late_wr_reg     <= late_next;
+    eqo_trained     <= trained_next;
   end
 
 endmodule

@@ -291,14 +291,16 @@ module cnr_eq_symbol #(
       pend_ahead = ctx_ahead + s1_count_reg;
     end
 
-    // training timeout and handoff check at the end of the preamble
-    if (emit && !ctx_hold && training && !trained) begin
+    // training timeout, and the timing lock at the end of the preamble. Training may still end on
+    // the last preamble symbol by its own error power, which the carrier unit's end-of-preamble
+    // check takes from the LMS stage, so a burst still in training is not ended here.
+    if (emit && !ctx_hold && training && !trained && emit_kind == `CNR_KIND_PREAMBLE) begin
       train_count = ctx_train_count + 1'b1;
       if (train_count >= cfg_train_timeout) begin
         own_end = 1'b1;
       end
     end
-    if (emit && !ctx_hold && emit_pre_end && out_state != `CNR_BST_TRACKING) begin
+    if (emit && !ctx_hold && emit_pre_end && !timing_locked) begin
       own_end = 1'b1;
     end
     if (!timing_locked) begin

@@ -264,6 +264,7 @@ module cnr_rx #(
   wire [     `CNR_RSN_W-1:0] eqo_reason;
   wire                       eqo_tlock;
   wire                       eqo_frozen;
+  wire                       eqo_trained;
   wire [ `CNR_FRAME_LO_W-1:0] eqo_arrival_lo;
   wire [`CNR_ARRIVAL_FRAC_W-1:0] eqo_arrival_frac;
 
@@ -782,6 +783,7 @@ module cnr_rx #(
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac)
   );
@@ -826,6 +828,7 @@ module cnr_rx #(
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac),
       .sym_valid        (sym_valid),

@@ -80,6 +80,7 @@ module tb_carrier;
   wire [         `CNR_RSN_W-1:0] eqo_reason;
   wire                           eqo_tlock;
   wire                           eqo_frozen;
+  wire                           eqo_trained;
   wire [    `CNR_FRAME_LO_W-1:0] eqo_arrival_lo;
   wire [`CNR_ARRIVAL_FRAC_W-1:0] eqo_arrival_frac;
 
@@ -149,6 +150,7 @@ module tb_carrier;
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac)
   );
@@ -230,6 +232,7 @@ module tb_carrier;
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac),
       .sym_valid        (sym_valid),

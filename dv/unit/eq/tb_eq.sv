@@ -81,6 +81,7 @@ module tb_eq;
   wire [         `CNR_RSN_W-1:0] eqo_reason;
   wire                           eqo_tlock;
   wire                           eqo_frozen;
+  wire                           eqo_trained;
   wire [    `CNR_FRAME_LO_W-1:0] eqo_arrival_lo;
   wire [`CNR_ARRIVAL_FRAC_W-1:0] eqo_arrival_frac;
 
@@ -150,42 +151,46 @@ module tb_eq;
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac)
   );
 
   // stimulus rows: count i0 q0 i1 q1 sym sel kind known pre_end last state launch abort qidx mod
   // payload freq gap end end_qidx outcome reason tlock
-  reg     [          31:0] rows           [0:MAX_ROWS-1] [0:23];
+  reg     [          31:0] rows            [0:MAX_ROWS-1] [0:23];
   integer                  row_count;
   integer                  row_next;
 
   // captured symbols
   integer                  sym_count;
-  integer                  got_z_i        [0:MAX_SYMS-1];
-  integer                  got_z_q        [0:MAX_SYMS-1];
-  integer                  got_pos        [0:MAX_SYMS-1];
-  integer                  got_y          [0:MAX_SYMS-1];
-  integer                  got_x_i        [0:MAX_SYMS-1];
-  integer                  got_x_q        [0:MAX_SYMS-1];
+  integer                  got_z_i         [0:MAX_SYMS-1];
+  integer                  got_z_q         [0:MAX_SYMS-1];
+  integer                  got_pos         [0:MAX_SYMS-1];
+  integer                  got_y           [0:MAX_SYMS-1];
+  integer                  got_x_i         [0:MAX_SYMS-1];
+  integer                  got_x_q         [0:MAX_SYMS-1];
   integer                  frozen_count;
-  integer                  got_frozen     [0:MAX_SYMS-1];
+  integer                  got_frozen      [0:MAX_SYMS-1];
   integer                  end_count;
   integer                  record_errors;
   integer                  launch_count;
   integer                  pre_end_count;
   integer                  tracking_count;
+  integer                  tracking_early;
+  reg                      trained_seen;
+  reg     [           4:0] own_symbol_pipe;
   reg                      last_seen;
   reg                      end_frozen;
   reg     [`CNR_OUT_W-1:0] end_outcome;
-  integer                  y_history      [         0:4];
+  integer                  y_history       [         0:4];
 
   // symbol, end and launch records in arrival order
   integer                  event_count;
-  reg     [          15:0] event_flags    [0:MAX_SYMS-1];
-  integer                  event_z_i      [0:MAX_SYMS-1];
-  integer                  event_z_q      [0:MAX_SYMS-1];
-  integer                  event_pos      [0:MAX_SYMS-1];
+  reg     [          15:0] event_flags     [0:MAX_SYMS-1];
+  integer                  event_z_i       [0:MAX_SYMS-1];
+  integer                  event_z_q       [0:MAX_SYMS-1];
+  integer                  event_pos       [0:MAX_SYMS-1];
 
   string                   test;
   string                   dir;
@@ -327,7 +332,12 @@ module tb_eq;
           record_errors = record_errors + 1;
         end
         if (eqo_state == `CNR_BST_TRACKING) tracking_count = tracking_count + 1;
+        if (eqo_state == `CNR_BST_TRACKING && !trained_seen) tracking_early = tracking_early + 1;
       end
+
+      // trained flag of the carrier's symbols, five cycles after their record
+      if (own_symbol_pipe[4] && eqo_trained) trained_seen = 1'b1;
+      own_symbol_pipe = {own_symbol_pipe[3:0], eqo_valid && eqo_carrier == CARRIER_ID && eqo_sym};
       if (eqo_valid && eqo_carrier == CARRIER_ID && eqo_launch) begin
         launch_count = launch_count + 1;
         if (eqo_qidx != 5'd1 || eqo_payload == 13'd0 || eqo_mod == 2'd3)
@@ -362,6 +372,9 @@ module tb_eq;
       launch_count = 0;
       pre_end_count = 0;
       tracking_count = 0;
+      tracking_early = 0;
+      trained_seen = 1'b0;
+      own_symbol_pipe = 5'd0;
       last_seen = 1'b0;
       event_count = 0;
       running = 1'b1;
@@ -520,6 +533,9 @@ module tb_eq;
       launch_count = 0;
       pre_end_count = 0;
       tracking_count = 0;
+      tracking_early = 0;
+      trained_seen = 1'b0;
+      own_symbol_pipe = 5'd0;
       last_seen = 1'b0;
       running = 1'b1;
       while (row_next < 6) @(posedge clk);
@@ -662,6 +678,7 @@ module tb_eq;
       if (end_frozen != expect_frozen) fail("frozen flag in the end record");
       if (record_errors != 0 || launch_count != 1) fail("record fields");
       if (tracking_count == 0) fail("training never handed over to tracking");
+      if (tracking_early != 0) fail("tracking before the trained flag");
       if (!expect_frozen && flips != 0) fail("wrong decisions");
     end
   endtask
