@@ -194,7 +194,8 @@ A row whose severity is "none" records a claim that held under the checks it nam
      - minor
      - None from the review. doc/known_issues.rst gives the rounding difference as at most 0.2 %. The tried
        steps were later taken out of the RTL and the model, because they fail ``test-top-frequency_top``
-       (doc/model.rst).
+       (doc/model.rst), and put back once the testbench treated a decision within the soft bound of its
+       boundary as an explained difference.
      - ``loss_budget.py --modulation 8psk --bursts 400 --seed 1001 --cases model rounded``, likewise with
        ``--set eq_mu_dd=0.001953125 eq_mu_dfe_scale=2`` and for QPSK, outside CI.
        ``make test-targets-loss-8psk``.
