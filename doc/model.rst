@@ -489,7 +489,7 @@ of that target.
      - 0.0147, 0.0146 and 0.0143 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0022 to +0.0029
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
-     - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
+     - L = 128: 100 %. L = 64: 99.7 %. L = 32: 93.3 % (missed)
    * - false detections <= 2 per 10^6 positions
      - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
@@ -507,10 +507,10 @@ of that target.
      - 2.0 %: 70 to 78.5 % found. 2.5 %: 7 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
-     - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
+     - QPSK: none (P = 1 and P = 2, SER 6.7e-4 and 8.7e-4). 8PSK: none (P = 1), 3.9e-4 per block (P = 2)
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
+     - one slip counted in every burst. SER 1.25e-3 before and 1.03e-3 after the snap (P = 1), 8.4e-4 and 7.2e-4 (P = 2)
    * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
      - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
      - every burst found up to 26 dB, with arrival RMS 0.0068 to 0.0116 symbol up to 20 dB but 0.031, 0.032 and 0.028 at 26 dB and L = 32, 64 and 128 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.68 to 2.4 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
