@@ -86,7 +86,9 @@ end-of-preamble tracking check when it emitted the last preamble symbol, before 
 was known, while doc/units.rst and the model let the last preamble symbol end training. The 13 bursts that
 differed had their training end at symbol 31 in the model, 12 of them after a timing lock at symbol 31, so
 that symbol was their only chance. The carrier unit now takes the check, with the equalizer's trained flag
-after the symbol's update, and ``test-top-training_end_top`` replays the 13 bursts. The earlier rules (the lock at the last preamble symbol, the fit from
+after the symbol's update. ``test-top-training_end_top`` replays the 13 bursts, and the case ``lastlock`` of
+``make test-carrier`` runs a 20 dB burst whose equalizer receives its last preamble symbol as the first in
+the training state, which the earlier RTL missed with reason TRAINING. The earlier rules (the lock at the last preamble symbol, the fit from
 the first lock and 1/8-cycle ambiguity sectors) lost 152 bursts in the carrier lock, 35 in the capture check
 and 19 in the ambiguity check on the same bursts. doc/units.rst gives the rule now in force and its measured
 trade.

@@ -42,10 +42,10 @@ def layout(rng, preamble, payload, mod, pilot_len, spacing):
     return kinds, known, truth
 
 
-def make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx):
+def make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx, timing_symbols=TIMING_SYMBOLS):
     noise_rms = np.sqrt(10 ** (-esn0_db / 10) / 2)
     stream = eqv.half_stream(symbols, 0.0, 0.25, noise_rms, rng, phase_steps=phase)
-    states = [eqv.STATE_TIMING if k < TIMING_SYMBOLS else eqv.STATE_TRAINING for k in range(len(kinds))]
+    states = [eqv.STATE_TIMING if k < timing_symbols else eqv.STATE_TRAINING for k in range(len(kinds))]
     return eqv.Burst(stream, kinds, known, mod, states, qidx=qidx, freq=coarse & 0xFFFF)
 
 
@@ -75,7 +75,7 @@ def shared_launch(out_dir, seed=13):
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
               spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3, phase0=1.0, ambiguous=False,
-              open_loop=False):
+              open_loop=False, timing_symbols=TIMING_SYMBOLS):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -95,7 +95,8 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
             if kinds[k] == eqv.KIND_PILOT:
                 phase[eqv.LEAD + 2 * k - 1:eqv.LEAD + 2 * k + 1] += pilot_turn
 
-    burst = make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx=3)
+    burst = make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx=3,
+                       timing_symbols=timing_symbols)
     rows = eqv.visits(burst, pre_end=preamble - 1)
     eqv.write_rows(os.path.join(out_dir, f"{name}_stim.txt"), rows)
 
@@ -166,6 +167,12 @@ def main():
     start = np.deg2rad(58)
     make_case(out_dir, "openq", eqv.MOD_QPSK, 100, drift, phase0=start, open_loop=True, seed=14)
     make_case(out_dir, "open8", eqv.MOD_8PSK, 100, drift, phase0=start, open_loop=True, ambiguous=True, seed=15)
+
+    # timing lock on the last preamble symbol: a symbol leaves the equalizer on the record of the next one,
+    # so the records are in the timing state up to the first data symbol's. TRAIN_THR and the freeze
+    # thresholds are at their reset values (TRAIN_THR is 1). The error power starts at 1, and the last
+    # preamble symbol's own error at 20 dB brings it below, so training ends there and the burst is found
+    make_case(out_dir, "lastlock", eqv.MOD_QPSK, 200, 0.0005, timing_symbols=64, seed=16)
 
 
 if __name__ == "__main__":

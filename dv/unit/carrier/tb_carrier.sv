@@ -550,6 +550,12 @@ module tb_carrier;
     tm_valid = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "plus2";
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    // the training and freeze thresholds at their reset values
+    if (test == "lastlock") begin
+      cfg_train_thr = 16'd16384;
+      cfg_freeze_hi = 16'd19661;
+      cfg_freeze_lo = 16'd16384;
+    end
     if (test == "openq" || test == "open8") begin
       open_loop = 1'b1;
       cfg_lms_mu_train = 4'd15;
