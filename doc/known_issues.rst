@@ -292,7 +292,7 @@ Missing features and weaknesses
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
        layout can therefore take those paths past the clock, but every unit layout meets setup at WC, by
-       +58.0 ps at least (eq).
+       +36.0 ps at least (eq, laid out again on the RTL of commit b9b4439).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -318,8 +318,8 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e
-       (doc/synthesis.rst).
+     - Every unit passes every check of ``pnr/check_layout.py``, regs, eq and carrier on the RTL of commit
+       b9b4439 and the others on that of commit eddac5e (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew

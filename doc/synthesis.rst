@@ -306,10 +306,12 @@ Layout results
 --------------
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
-the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below is that
-of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), the output unit on bf74dbc,
-acquisition and replay on 2f57317, and regs, mf, eq, burst control, ingest and carrier on earlier commits
-(from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
+the shared machine, and the reports were checked with ``make pnr-check``. Regs, eq and carrier were laid out
+again on the RTL of commit b9b4439, with the new equalizer steps and the training check in the carrier unit
+(``PNR_CORES=1``, one unit at a time), and their rows give those runs. The RTL of every other unit below is
+that of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), the output unit on
+bf74dbc, acquisition and replay on 2f57317, and mf, burst control and ingest on earlier commits (from 095143f
+on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
 parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
 parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
@@ -319,20 +321,20 @@ wall clock, layout plus equivalence check, in s.
 unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
                    um2    WC     WC    BC     BC        nets
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
-regs       22,654  3,184  +339.7 +36.0 +761.9 +17.9 0   0        equivalent  134+28  147.4 (125.5-150.3) 91.2 (74.3-93.8)    PASS
+regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  137+19  157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
 acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
 burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     109,505 18,374 +101.0 +29.7 +873.8 +15.1 0   0        equivalent  175+77  260.9 (232.5-264.1) 158.8 (130.8-160.6) PASS
-eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
-carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
+eq         90,706  14,703 +36.0  +38.8 +707.8 +19.8 0   0        equivalent  437+245 364.6 (138.4-379.1) 198.9 (81.7-210.0)  PASS
+carrier    28,194  4,724  +57.2  +41.8 +708.7 +17.8 0   0        equivalent  124+103 154.1 (128.2-157.4) 91.7 (76.7-101.8)   PASS
 output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +24.6 ps of
-hold at BC in carrier. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
+The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +21.7 ps of
+hold at BC in eq. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
 to ``u_derotator.e1_gain_reg[14]``) and +16.7 to +22.1 ps in the other units, and the worst hold path to an
 output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
 control, where it had inserted 10,978 under the port clock's latency range.
