@@ -559,8 +559,8 @@ datapath changes the SER by at most 0.2 % (two further sets of 400 bursts). The 
 the steps, so their rows are the same. Other pairs of steps were run on the
 same 400 8PSK bursts. The feedback step matters most, and a smaller
 feed-forward step adds a little. The pair 2^-10 and 2^-8 gave 1 % fewer errors
-than the pair in force, within the spread of the run. The table was made before
-the derotator's residual turn and was not run again.
+than the pair in force, within the spread of the run. The table was not run again
+when the pair was put in force.
 
 The pair in force was first built into the RTL and the model and taken out
 again, because one payload symbol of the 3 dB burst on carrier 12 of ``make
