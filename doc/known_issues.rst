@@ -283,10 +283,11 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 48 ps to spare by the layout estimate of
-       synthesis, on a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_rr_reg[5][1]`` to
-       ``u_eq/u_ffsum.tail_re_reg[33]``). The two runs before it, on RTL that differs only outside the
-       equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
+     - The whole block meets 600 MHz at the slow corner with 23 ps to spare by the layout estimate of
+       synthesis on the RTL of commit b9b4439, on a path in the timing unit's estimator
+       (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
+       eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
+       that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets

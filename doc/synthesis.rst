@@ -112,7 +112,7 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Three later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+Four later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
 
 ======= ======= ========= ========== ======= ===================================================================
 RTL     cells   registers area um2   slack   worst path
@@ -123,11 +123,13 @@ bf74dbc 455,026 109,320   148,999.6  +4 ps   ``u_eq/u_lms.eb_re_reg[1]`` to ``u_
                                              LMS error times a sample and its sum), 1,630 ps against 1,635 ps
 eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to ``u_eq/u_ffsum.tail_re_reg[33]``
                                              (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
+b9b4439 457,350 109,352   149,202.1  +23 ps  ``u_timing/u_estimator.ev_bit_pipe[12]`` to
+                                             ``u_timing/u_estimator.s13_d_q_reg[25]``
 ======= ======= ========= ========== ======= ===================================================================
 
-The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area described
-below.
+The RTL changes between the first three runs lie outside the equalizer (the output unit's end list, then the
+timing unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area
+described below. The last run has the new equalizer steps and the training check in the carrier unit.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -378,5 +380,6 @@ With ``rst_n`` left unknown, the same bench reports 195 unknown control samples 
 can fail.
 
 The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
-layout estimate, see Results), and both netlist runs also passed on the netlist of commit bf74dbc. The RTL run
+layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
+b9b4439 (457,350 cells, +23 ps). On b9b4439 ``make sim-gate`` took 2.1 minutes with the same result. The RTL run
 was made on commit bf74dbc.
