@@ -262,8 +262,9 @@ Failing tests
        the truth, and in one burst 13 of the 14 decisions after an explained difference agree with the model.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.433
-       against 0.174 (the model 0.436 on the same bursts).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
+       0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
+       steps the +2 % bursts decoded at 0.433 (the model 0.436).
 
 Missing features and weaknesses
 -------------------------------
