@@ -49,7 +49,10 @@ Missed targets
      - Best figure after two attempts: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
        2,949,120 symbols, 1,440 bursts) at theory + 0.5 dB against 1e-2, which the interval does not decide,
        so the full run fails as undecided. With 1-symbol pilots every 16 symbols it reaches 9.724e-3 (interval
-       9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. The
+       9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. On the
+       24 bursts of the reduced run (``make test-targets-loss-8psk``) the RTL reaches 9.786e-3 and the model
+       9.460e-3. On bursts of its own the model reaches 9.27e-3 (``make test-model-loss-8psk``, 40 bursts) and
+       9.41e-3, 0.43 dB (interval 9.20e-3 to 9.62e-3, 400 bursts, the loss script of ``make model-full``). The
        second attempt is the decision-directed step of 2^-9 with the feedback step at twice it, which took the
        model from SER 9.97e-3 to 9.44e-3 on 400 bursts (doc/model.rst, loss budget). The first attempt, the
        same steps, was taken out because ``test-top-frequency_top`` failed on a decision 0.055 soft LSB from its
