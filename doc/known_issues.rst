@@ -29,7 +29,8 @@ Missed targets
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
        with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
        error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.252
-       and 0.237, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
+       and 0.237 (0.250 and 0.241 with the present equalizer steps, in the same run on the RTL of commit
+       b9b4439), above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
        check. The model misses the same rule on 1,000 bursts a point of its own (``make model-full``), where
        it finds 99.3 and 99.4 % at +-2.0 % with SER 0.242 and 0.246, and 0.2 and 0.5 % at +-2.5 %, and its
        reduced run (``make test-model-capture``) finds 1 burst at -2.5 %, misses 3 at +2.5 % for another reason
