@@ -50,7 +50,12 @@ Missed targets
      - Best figure after two attempts: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
        2,949,120 symbols, 1,440 bursts) at theory + 0.5 dB against 1e-2, which the interval does not decide,
        so the full run fails as undecided. With 1-symbol pilots every 16 symbols it reaches 9.724e-3 (interval
-       9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. On the
+       9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. The
+       same run with the model on (``run_targets.py --full --model on loss-8psk`` on commit 84a6c60, the RTL of
+       b9b4439, 24 minutes) gives the model 9.804e-3 on the same bursts, whose interval (9.69e-3 to
+       9.92e-3) lies below the target, and 9.559e-3 with pilots, so the RTL makes 1.5 % more errors than the
+       model. Its comparison with the model found 684 explained differences, 3 bursts whose later decisions
+       agree at 95.2 to 98.8 %, and 2 soft values 2 LSB from the model's with no differing decision. On the
        24 bursts of the reduced run (``make test-targets-loss-8psk``) the RTL reaches 9.786e-3 and the model
        9.460e-3. On bursts of its own the model reaches 9.27e-3 (``make test-model-loss-8psk``, 40 bursts) and
        9.41e-3, 0.43 dB (interval 9.20e-3 to 9.62e-3, 400 bursts, the loss script of ``make model-full``). The
