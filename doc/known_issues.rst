@@ -14,20 +14,23 @@ Missed targets
 
    * - Target
      - Status
-   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit eddac5e)
-     - The RTL finds 91.2 % of 1,000 bursts (Wilson interval 89.3 to 92.8 %) against 99 %, with the
+   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit b9b4439)
+     - The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
        end-of-preamble rule of doc/units.rst. The reference model finds 92.3 % of the same bursts, 93.3 % of
        300 of its own (``make test-model-detect-32``) and 91.8 % of 2,000 of its own (``make model-full``).
-       64- and 128-symbol preambles reach 99.7 % in the RTL. Before that rule the RTL found 72.2 % and 70.5 %
-       in two runs. The misses are broken down below. The detector alone loses 4.7 % of the bursts. The bound below shows that the specified statistic with the reset
-       eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated conditions, and 99.19 % (interval
-       99.06 to 99.31 %) only with every candidate at the pulse peak, which leaves nothing for the checks
-       after the detector. This target therefore stays missed with the false-alarm point unchanged.
+       64- and 128-symbol preambles reach 99.8 % and 99.7 % in the RTL. On commit eddac5e the RTL found 91.2 %
+       (89.3 to 92.8 %), and before the end-of-preamble rule 72.2 % and 70.5 % in two runs. The misses are
+       broken down below. The detector alone loses 4.7 % of the bursts. The bound below shows that the
+       specified statistic with the reset eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated
+       conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak, which
+       leaves nothing for the checks after the detector. This target therefore stays missed with the
+       false-alarm point unchanged.
    * - Capture limit at 3 dB (``make targets-capture`` on commit eddac5e)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
        with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
        error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.252
-       and 0.237, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
+       and 0.237 (0.250 and 0.241 with the present equalizer steps, in the same run on the RTL of commit
+       b9b4439), above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
        check. The model misses the same rule on 1,000 bursts a point of its own (``make model-full``), where
        it finds 99.3 and 99.4 % at +-2.0 % with SER 0.242 and 0.246, and 0.2 and 0.5 % at +-2.5 %, and its
        reduced run (``make test-model-capture``) finds 1 burst at -2.5 %, misses 3 at +2.5 % for another reason
@@ -43,42 +46,58 @@ Missed targets
        the tracking gains reached the rule (best 0.220). The decoding rule is therefore out of reach of the
        decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the
        table and the script.
-   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit eddac5e)
-     - The RTL reaches SER 1.043e-2 (Wilson interval 1.032e-2 to 1.055e-2, 2,949,120 symbols, 1,440 bursts) at
-       theory + 0.5 dB against 1e-2. With 1-symbol pilots every 16 symbols it reaches 1.017e-2 (interval
-       0.997e-2 to 1.037e-2, 983,040 symbols), which the interval does not decide. On its own bursts the model
-       reaches 1.01e-2 without pilots and 9.97e-3 with them (``make test-model-loss-8psk``, 40 bursts), and
-       1.0004e-2 (interval 0.979e-2 to 1.022e-2) and 1.0042e-2 with 400 bursts at each point (``make
-       model-full``), a loss of 0.50 dB with and without pilots. Before the end-of-preamble rule now in force
-       the RTL reached 1.114e-2, with one burst of 1,440 that slipped by pi/4 early in its payload and kept
-       the offset. QPSK meets the target in the RTL (SER 9.23e-4) and the
-       model. The model's loss budget (``make model-loss-budget``, doc/model.rst) puts 0.20 dB of the 8PSK
-       loss in the equalizer and 0.09 dB in the carrier loop, and the model with the RTL's roundings differs from
-       it by at most 0.2 % in SER on sets of 400 bursts. A decision-directed step of 2^-9 with a feedback step
-       of twice it took the model to 9.44e-3 (9.45e-3 and 9.55e-3 on two further sets of 400 bursts) and the
-       reduced RTL run to 9.705e-3 (interval 8.875e-3 to 1.061e-2), but it failed
-       ``test-top-frequency_top`` on a decision 0.055 soft LSB from its boundary, so it was taken out again.
+   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit b9b4439)
+     - Best figure after two attempts: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
+       2,949,120 symbols, 1,440 bursts) at theory + 0.5 dB against 1e-2, which the interval does not decide,
+       so the full run fails as undecided. With 1-symbol pilots every 16 symbols it reaches 9.724e-3 (interval
+       9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. The
+       same run with the model on (``run_targets.py --full --model on loss-8psk`` on commit 84a6c60, the RTL of
+       b9b4439, 24 minutes) gives the model 9.804e-3 on the same bursts, whose interval (9.69e-3 to
+       9.92e-3) lies below the target, and 9.559e-3 with pilots, so the RTL makes 1.5 % more errors than the
+       model. Its comparison with the model found 684 explained differences, 3 bursts whose later decisions
+       agree at 95.2 to 98.8 %, and 2 soft values 2 LSB from the model's with no differing decision. On the
+       24 bursts of the reduced run (``make test-targets-loss-8psk``) the RTL reaches 9.786e-3 and the model
+       9.460e-3. On bursts of its own the model reaches 9.27e-3 (``make test-model-loss-8psk``, 40 bursts) and
+       9.41e-3, 0.43 dB (interval 9.20e-3 to 9.62e-3, 400 bursts, the loss script of ``make model-full``). The
+       second attempt is the decision-directed step of 2^-9 with the feedback step at twice it, which took the
+       model from SER 9.97e-3 to 9.44e-3 on 400 bursts (doc/model.rst, loss budget). The first attempt, the
+       same steps, was taken out because ``test-top-frequency_top`` failed on a decision 0.055 soft LSB from its
+       boundary. The testbench now treats such a decision as an explained difference (doc/model.rst,
+       soft-symbol error bound), and on the current RTL and model that test has no differing decision. With
+       the earlier steps (2^-8, feedback step half of it) the RTL reached 1.043e-2 (interval 1.032e-2 to
+       1.055e-2) on commit eddac5e. QPSK meets the target in the RTL and the model. The model's loss budget
+       (``make model-loss-budget``) puts 0.13 dB of the 8PSK loss in the equalizer and 0.08 dB in the carrier
+       loop with the present steps, and 0.17 dB remains with timing, carrier and taps ideal.
 
 Detection misses by cause
 -------------------------
 
-Misses of ``make targets-detect`` on commit eddac5e at Es/N0 3 dB, 1,000 bursts per preamble length, in the
+Misses of ``make targets-detect`` on commit b9b4439 at Es/N0 3 dB, 1,000 bursts per preamble length, in the
 RTL (from the descriptor's reason) and in the reference model on the same bursts. A detector miss is a window
 without a passing candidate (NO_PEAK).
 
 ====== ============= ======== ======== ======== ======== ======== ========= =====
 L      Found         Detector Timing   Training Carrier  Capture  Ambiguity Total
 ====== ============= ======== ======== ======== ======== ======== ========= =====
-32     RTL 91.2 %    47       0        23       15       2        1         88
+32     RTL 92.4 %    47       0        10       17       2        0         76
 32     model 92.3 %  47       0        10       18       2        0         77
-64     RTL 99.7 %    0        0        0        0        0        3         3
+64     RTL 99.8 %    0        0        0        0        0        2         2
 64     model 99.8 %  0        0        0        0        0        2         2
 128    RTL 99.7 %    0        0        0        0        0        3         3
 128    model 99.7 %  0        0        0        0        0        3         3
 ====== ============= ======== ======== ======== ======== ======== ========= =====
 
-At L = 32 the detector is now the largest cause, followed by the equalizer's training test, where the RTL
-misses 13 more bursts than the model. The earlier rules (the lock at the last preamble symbol, the fit from
+At L = 32 the detector is the largest cause, followed by the carrier lock and the equalizer's training test.
+The RTL and the model now differ on one burst (software tag 2171), which the RTL finds and the model misses
+in the carrier lock, whose lock symbols differ. On commit eddac5e, and on commit ffb0655 with the present
+equalizer steps, the RTL missed 23 bursts in training where the model missed 10. The equalizer decided the
+end-of-preamble tracking check when it emitted the last preamble symbol, before that symbol's own error power
+was known, while doc/units.rst and the model let the last preamble symbol end training. The 13 bursts that
+differed had their training end at symbol 31 in the model, 12 of them after a timing lock at symbol 31, so
+that symbol was their only chance. The carrier unit now takes the check, with the equalizer's trained flag
+after the symbol's update. ``test-top-training_end_top`` replays the 13 bursts, and the case ``lastlock`` of
+``make test-carrier`` runs a 20 dB burst whose equalizer receives its last preamble symbol as the first in
+the training state, which the earlier RTL missed with reason TRAINING. The earlier rules (the lock at the last preamble symbol, the fit from
 the first lock and 1/8-cycle ambiguity sectors) lost 152 bursts in the carrier lock, 35 in the capture check
 and 19 in the ambiguity check on the same bursts. doc/units.rst gives the rule now in force and its measured
 trade.
@@ -224,22 +243,26 @@ Failing tests
        +kp_trk=36 +ki_trk=23`` on the bench binary) every burst passes, with a worst symbol error power of
        0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
-     - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, where
-       the model finds 93.8 % of the same bursts, and every 64- and 128-symbol one. The full run's figures are
-       above.
-   * - ``test-targets-loss-8psk``
-     - The reduced run's SER without pilots is 1.015e-2 over 49,152 symbols (Wilson interval 0.930e-2 to
-       1.108e-2) against 1e-2, and the model's on the same bursts 9.867e-3. The run passes only when the
-       interval shows the target met.
+     - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
+       model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
+   * - ``test-top-training_end_top``
+     - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
+       preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
+       (443 bursts on 11 carriers). Before the carrier unit took the end-of-preamble tracking check, the RTL
+       ended all 13 with reason TRAINING. It now gives each the model's outcome, but the test still fails on
+       other differences at 3 dB. Thirteen bursts have soft values outside the bound, by 2 to 23 LSB. Five of
+       them follow a differing carrier lock, seed sector or training end. The other eight keep every compared
+       state of the model, two of them replayed bursts (tags 74 and 2162, both with their timing lock at
+       symbol 31). In the model each of the eight has a visit in which a symbol strobe and the midpoint after
+       it fall in one input sample (see Loop update after two strobes in one sample). Of every third found
+       burst of the case, 29 have such a visit and 117 do not, and none of the 117 leaves the bound. The
+       model with the RTL's roundings stays within 0.05 LSB of the float model on four of the eight. Further, 21 arrivals lie outside the truth tolerance where the model's lie as far from
+       the truth, and in one burst 13 of the 14 decisions after an explained difference agree with the model.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.432
-       against 0.174 (the model 0.436 on the same bursts). With the 10-bit history, 14 soft values of the
-       3 dB burst of stimulus command 39 (carrier 28) lie 2 LSB outside the bound with no differing decision.
-       Its gain word is 29,660 in the RTL and 29,661 in the model. The RTL forms the gain by a reciprocal
-       square root from a table and one Newton step, and its word differs from the model's rounded one by
-       up to 2 in 19 of the 31 bursts that both find in this run (16 of 31 with the 6-bit history) and in
-       54 of 93 in ``test-targets-detect`` (47 of 93).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
+       0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
+       steps the +2 % bursts decoded at 0.433 (the model 0.436).
 
 Missing features and weaknesses
 -------------------------------
@@ -259,16 +282,17 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 48 ps to spare by the layout estimate of
-       synthesis, on a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_rr_reg[5][1]`` to
-       ``u_eq/u_ffsum.tail_re_reg[33]``). The two runs before it, on RTL that differs only outside the
-       equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
+     - The whole block meets 600 MHz at the slow corner with 23 ps to spare by the layout estimate of
+       synthesis on the RTL of commit b9b4439, on a path in the timing unit's estimator
+       (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
+       eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
+       that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
        layout can therefore take those paths past the clock, but every unit layout meets setup at WC, by
-       +58.0 ps at least (eq).
+       +36.0 ps at least (eq, laid out again on the RTL of commit b9b4439).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -296,9 +320,10 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py`` on the RTL of commit eddac5e, the timing
-       unit also on that of commit ad429e2, and burst control and the output unit also on the RTL of commit
-       1911ecf (doc/synthesis.rst). The other units were not laid out again on those commits.
+     - Every unit passes every check of ``pnr/check_layout.py``: acquisition on the RTL of commit 8a4e510,
+       regs, eq and carrier on that of commit b9b4439, burst control and the output unit on that of commit
+       1911ecf, timing on that of commit ad429e2, and the others on that of commit eddac5e
+       (doc/synthesis.rst). No unit was laid out on the merged RTL of all these changes.
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
@@ -314,7 +339,12 @@ Missing features and weaknesses
        window before it.
    * - Decisions that differ from the model's
      - The top-level tests compare each burst's lock symbols, seed sector and slicer decisions with the
-       model's and name a differing decision in every mismatch. The carrier lock of 3 of the 127 bursts of
+       model's and name a differing decision in every mismatch. A slicer decision whose model soft value lies
+       within the soft bound of the boundary is an explained difference, after which the burst is held to
+       99 % decision agreement instead of the bound (doc/model.rst). A differing lock, seed or training end is
+       not, and the soft values after it still fail against the bound. Training ends one symbol apart in
+       burst 96 of ``test-top-training_end_top`` (symbol 17 in the RTL, 18 in the model), which was not
+       investigated further. The carrier lock of 3 of the 127 bursts of
        ``test-top-isolation_c64_top`` asserts one symbol apart in the RTL and the model, and those bursts still
        meet the soft bound.
        The bench does not compare the acquisition words. In ``make targets-arrival`` on commit eddac5e the

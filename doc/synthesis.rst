@@ -127,12 +127,15 @@ efe8073 452,934 109,105   148,775.6  +7 ps   ``u_eq/window_pipe[2][33]`` to ``u_
                                              tap operand and its product)
 1911ecf 469,152 111,115   150,942.0  +31 ps  ``u_eq/u_lms.err_re_reg[1]`` to ``u_eq/u_lms.eb_rs_reg[30]`` (the
                                              LMS error times a sample)
+b9b4439 457,350 109,352   149,202.1  +23 ps  ``u_timing/u_estimator.ev_bit_pipe[12]`` to
+                                             ``u_timing/u_estimator.s13_d_q_reg[25]``
 ======= ======= ========= ========== ======= ===================================================================
 
-The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test, then its NCO and arrival, then the command tags and no-data markers of burst control and the output
-unit), so the spread of the equalizer's slack comes from the trade of
-slack for area described below.
+The RTL changes between the first three runs lie outside the equalizer (the output unit's end list, then the
+timing unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area
+described below. The later runs were made on branches of the work before they were merged: efe8073 with the
+timing unit's NCO and arrival, 1911ecf with the command tags and no-data markers, and b9b4439 with the new
+equalizer steps and the training check in the carrier unit. None was made on the merged RTL.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -351,13 +354,14 @@ Layout results
 --------------
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
-the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below but
-timing, burst control and output is that of commit eddac5e. Timing was laid out on the RTL of commit ad429e2
-with ``PNR_CORES=2`` and checked alone (``pnr/check_layout.py --build build/pnr cnr_timing``). Burst control
-and the output unit, which carry the command tags and the no-data markers, were laid out on the RTL of commit
-1911ecf (``PNR_CORES=2`` and 1) and checked with ``pnr/check_layout.py``. Acquisition and replay were laid
-out on 2f57317, and regs, mf, eq, ingest and carrier on earlier commits (from 095143f on) whose RTL of those
-units is the same. Cells count every placed instance but fill and tap
+the shared machine, and the reports were checked with ``make pnr-check``. The rows come from runs on
+different commits, and no unit was laid out on the merged RTL of all of them. Acquisition, with the 10-bit
+history, was laid out on the RTL of commit 8a4e510 (``PNR_CORES=2``). Regs, eq and carrier were laid out on
+the RTL of commit b9b4439, with the new equalizer steps and the training check in the carrier unit
+(``PNR_CORES=1``). Timing was laid out on the RTL of commit ad429e2 with ``PNR_CORES=2``. Burst control and
+the output unit, which carry the command tags and the no-data markers, were laid out on the RTL of commit
+1911ecf (``PNR_CORES=2`` and 1). Replay was laid out on 2f57317, and mf and ingest on earlier commits (from
+095143f on) whose RTL of those units is the same. Each was checked with ``pnr/check_layout.py``. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
 parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
 parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
@@ -367,21 +371,21 @@ wall clock, layout plus equivalence check, in s.
 unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
                    um2    WC     WC    BC     BC        nets
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
-regs       22,654  3,184  +339.7 +36.0 +761.9 +17.9 0   0        equivalent  134+28  147.4 (125.5-150.3) 91.2 (74.3-93.8)    PASS
+regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  137+19  157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
-acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
+acq        178,458 40,048 +139.8 +41.1 +799.0 +19.8 0   0        equivalent  727+77  448.0 (204.4-457.4) 252.0 (116.6-258.5) PASS
 burst_ctrl 82,095  23,406 +93.5  +17.8 +665.3 +8.5  0   0        equivalent  265+42  370.4 (134.1-401.8) 203.7 (80.1-222.9)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     108,479 18,219 +79.6  +36.6 +820.4 +15.1 0   0        equivalent  286+203 258.5 (233.3-265.9) 155.8 (135.2-160.7) PASS
-eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
-carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
+eq         90,706  14,703 +36.0  +38.8 +707.8 +19.8 0   0        equivalent  437+245 364.6 (138.4-379.1) 198.9 (81.7-210.0)  PASS
+carrier    28,194  4,724  +57.2  +41.8 +708.7 +17.8 0   0        equivalent  124+103 154.1 (128.2-157.4) 91.7 (76.7-101.8)   PASS
 output     30,990  7,355  +333.5 +50.6 +742.6 +20.7 0   0        equivalent  318+32  221.1 (52.8-230.8)  136.1 (38.8-147.3)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +23.9 ps of
-hold at BC in timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
-to ``u_derotator.e1_gain_reg[14]``) and +15.1 (timing, ``pre_wr_data[24]``) to +22.1 ps in the other units, and the worst hold path to an
+The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +21.7 ps of
+hold at BC in eq. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
+to ``u_derotator.e1_gain_reg[14]``) and +16.7 to +22.1 ps in the other units, and the worst hold path to an
 output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
 control, where it had inserted 10,978 under the port clock's latency range.
 
@@ -425,6 +429,5 @@ can fail.
 
 The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
 layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
-1911ecf (469,152 cells, with the command tags and no-data markers, whose ``make sim-gate`` run also checked
-the tag of every soft beat). The RTL run
+b9b4439 (457,350 cells, +23 ps). On b9b4439 ``make sim-gate`` took 2.1 minutes with the same result. The RTL run
 was made on commit bf74dbc.
