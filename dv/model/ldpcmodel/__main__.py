@@ -1,0 +1,3 @@
+from .vectors import main
+
+main()

@@ -1,0 +1,183 @@
+import numpy as np
+
+COLUMNS = 24
+LANES = 96
+LLR_W = 5
+APP_W = 8
+MSG_W = 6
+NORM_NUM = 3
+NORM_SHIFT = 2
+MAX_ITER_DEFAULT = 12
+
+APP_MAX = (1 << (APP_W - 1)) - 1
+MSG_MAX = (1 << (MSG_W - 1)) - 1
+LLR_MAX = (1 << (LLR_W - 1)) - 1
+
+DECODED = 0
+FAILED = 1
+
+
+def code_parts(code):
+    """(layers, Z, mb) of a code given as an object, a dict or a tuple."""
+    if isinstance(code, tuple):
+        return code
+    if isinstance(code, dict):
+        return code["layers"], code["z"], code["mb"]
+    return code.layers, code.z, code.mb
+
+
+def run_size(z):
+    """Codewords that one run holds at lifting size z."""
+    return LANES // z
+
+
+def _gather_index(layers, z, groups):
+    """Flat index into a (COLUMNS, groups z) APP array of every edge and lane, one array
+    per layer. Lane g z + i of edge (c, s) reads bit (i + s) mod z of codeword g."""
+    lanes = groups * z
+    lane = np.arange(lanes)
+    base = (lane // z) * z
+    offset = lane % z
+    index = []
+    for layer in layers:
+        rows = [column * lanes + base + (offset + shift) % z for column, shift in layer]
+        index.append(np.array(rows, dtype=np.intp))
+    return index
+
+
+def _layer(app, message, index, active):
+    """One layer on every frame: app (F, COLUMNS lanes) flat, message (F, d, lanes).
+    Returns the failed-check and changed-decision flags per (frame, lane)."""
+    read = app[:, index]
+    q = np.clip(read - message, -APP_MAX, APP_MAX)
+    magnitude = np.abs(q)
+    negative = q < 0
+
+    # two smallest magnitudes, first position of the smallest, sign product
+    first = np.argmin(magnitude, axis=1)
+    min1 = np.take_along_axis(magnitude, first[:, None, :], axis=1)
+    masked = magnitude.copy()
+    np.put_along_axis(masked, first[:, None, :], APP_MAX + 1, axis=1)
+    min2 = masked.min(axis=1, keepdims=True)
+    parity = np.bitwise_xor.reduce(negative, axis=1)
+
+    edge = np.arange(q.shape[1])[None, :, None]
+    chosen = np.where(edge == first[:, None, :], min2, min1)
+    new_magnitude = np.minimum((NORM_NUM * chosen) >> NORM_SHIFT, MSG_MAX)
+    new_message = np.where(negative ^ parity[:, None, :], -new_magnitude, new_magnitude)
+    written = np.clip(q + new_message, -APP_MAX, APP_MAX)
+
+    failed = np.bitwise_xor.reduce(read < 0, axis=1)
+    changed = ((written < 0) != (read < 0)).any(axis=1)
+    if active is None:
+        app[:, index] = written
+        message[...] = new_message
+    else:
+        app[:, index] = np.where(active[:, None, :], written, read)
+        message[...] = np.where(active[:, None, :], new_message, message)
+    return failed, changed
+
+
+def decode(code, llr, max_iter):
+    """Decode F codewords of one code independently, llr (F, N) integer channel LLRs.
+    A codeword leaves the working set when it stops, which freezes it.
+    Returns (info bits (F, K) uint8, iterations (F,), outcome (F,))."""
+    layers, z, mb = code_parts(code)
+    llr = np.asarray(llr)
+    frames = llr.shape[0]
+    n = COLUMNS * z
+    k = (COLUMNS - mb) * z
+    if llr.shape[1] != n:
+        raise ValueError(f"expected {n} LLRs a codeword, got {llr.shape[1]}")
+
+    index = _gather_index(layers, z, 1)
+    app = np.clip(llr, -LLR_MAX, LLR_MAX).astype(np.int16)
+    messages = [np.zeros((frames, len(layer), z), dtype=np.int16) for layer in layers]
+    live = np.arange(frames)
+    final = np.empty((frames, n), dtype=np.int16)
+    iterations = np.full(frames, max_iter, dtype=np.int64)
+    outcome = np.full(frames, FAILED, dtype=np.int64)
+
+    for iteration in range(1, max_iter + 1):
+        failed = np.zeros(len(live), dtype=bool)
+        changed = np.zeros(len(live), dtype=bool)
+        for layer_index, message in zip(index, messages):
+            layer_failed, layer_changed = _layer(app, message, layer_index, None)
+            failed |= layer_failed.any(axis=1)
+            changed |= layer_changed.any(axis=1)
+
+        stop = ~failed & ~changed
+        outcome[live[stop]] = DECODED
+        iterations[live[stop]] = iteration
+        if iteration == max_iter:
+            stop[:] = True
+        final[live[stop]] = app[stop]
+        keep = ~stop
+        live = live[keep]
+        app = app[keep]
+        messages = [message[keep] for message in messages]
+        if len(live) == 0:
+            break
+
+    bits = (final[:, :k] < 0).astype(np.uint8)
+    return bits, iterations, outcome
+
+
+class RunResult:
+    def __init__(self, bits, iterations, outcome, trace):
+        self.bits = bits
+        self.iterations = iterations
+        self.outcome = outcome
+        self.trace = trace
+
+
+def decode_run(code, llrs, max_iter, trace=False):
+    """Decode one engine run: up to LANES / Z codewords of one code side by side in lanes,
+    codeword g in lanes g Z .. g Z + Z - 1. A codeword that stops is frozen by masking its
+    lanes while the others go on. With trace, the APP array (COLUMNS, G Z) after every
+    iteration is kept."""
+    layers, z, mb = code_parts(code)
+    llrs = [np.asarray(word) for word in llrs]
+    groups = len(llrs)
+    if not 1 <= groups <= run_size(z):
+        raise ValueError(f"a run at Z = {z} holds 1 to {run_size(z)} codewords, got {groups}")
+    lanes = groups * z
+    k = (COLUMNS - mb) * z
+
+    # codeword g, bit c z + i sits at column c, lane g z + i
+    app = np.empty((COLUMNS, lanes), dtype=np.int16)
+    for group, word in enumerate(llrs):
+        app[:, group * z:(group + 1) * z] = np.clip(word, -LLR_MAX, LLR_MAX).reshape(COLUMNS, z)
+    app = app.reshape(1, COLUMNS * lanes)
+
+    index = _gather_index(layers, z, groups)
+    messages = [np.zeros((1, len(layer), lanes), dtype=np.int16) for layer in layers]
+    running = np.ones(groups, dtype=bool)
+    iterations = np.full(groups, max_iter, dtype=np.int64)
+    outcome = np.full(groups, FAILED, dtype=np.int64)
+    history = []
+
+    for iteration in range(1, max_iter + 1):
+        active = np.repeat(running, z)[None, :]
+        failed = np.zeros(groups, dtype=bool)
+        changed = np.zeros(groups, dtype=bool)
+        for layer_index, message in zip(index, messages):
+            layer_failed, layer_changed = _layer(app, message, layer_index, active)
+            failed |= layer_failed.reshape(groups, z).any(axis=1)
+            changed |= layer_changed.reshape(groups, z).any(axis=1)
+        if trace:
+            history.append(app.reshape(COLUMNS, lanes).copy())
+
+        stop = running & ~failed & ~changed
+        outcome[stop] = DECODED
+        iterations[stop] = iteration
+        running &= ~stop
+        if not running.any():
+            break
+
+    grid = app.reshape(COLUMNS, lanes)
+    bits = []
+    for group in range(groups):
+        word = grid[:, group * z:(group + 1) * z].reshape(-1)
+        bits.append((word[:k] < 0).astype(np.uint8))
+    return RunResult(bits, iterations, outcome, history)
