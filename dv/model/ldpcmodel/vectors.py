@@ -4,6 +4,7 @@ import os
 import numpy as np
 
 from . import demapper, encoder, family, layered, mapper
+from .bank import pack_words
 
 # Eb/N0 range (dB) of the random codewords per rate, around each rate's waterfall
 EBN0_RANGE = {0: (1.0, 3.0), 1: (1.8, 3.8), 2: (2.3, 4.3), 3: (3.0, 5.0)}
@@ -13,22 +14,6 @@ MODULATIONS = {"bpsk": mapper.BPSK, "qpsk": mapper.QPSK, "8psk": mapper.PSK8}
 def hex_signed(values, width):
     mask = (1 << width) - 1
     return " ".join(f"{int(value) & mask:x}" for value in np.ravel(values))
-
-
-def pack_words(bits):
-    """Bits in order into 64-bit words, bit k at bit k mod 64 of word k // 64."""
-    bits = np.asarray(bits, dtype=np.uint64)
-    words = []
-    for start in range(0, len(bits), 64):
-        chunk = bits[start:start + 64]
-        words.append(int((chunk << np.arange(len(chunk), dtype=np.uint64)).sum()))
-    return words
-
-
-def keep_of(k):
-    """tkeep of the last beat of a K-bit packet."""
-    tail = (k % 64) // 8
-    return 0xFF if tail == 0 else (1 << tail) - 1
 
 
 def channel_llrs(identifier, info, modulation, ebn0_db, rng, scale=None):
