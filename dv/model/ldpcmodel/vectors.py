@@ -3,11 +3,10 @@ import os
 
 import numpy as np
 
-from . import demapper, encoder, family, layered, mapper
+from . import bank, demapper, encoder, family, layered, mapper, streams
 from .bank import pack_words
+from .streams import EBN0_RANGE
 
-# Eb/N0 range (dB) of the random codewords per rate, around each rate's waterfall
-EBN0_RANGE = {0: (1.0, 3.0), 1: (1.8, 3.8), 2: (2.3, 4.3), 3: (3.0, 5.0)}
 MODULATIONS = {"bpsk": mapper.BPSK, "qpsk": mapper.QPSK, "8psk": mapper.PSK8}
 
 
@@ -54,9 +53,9 @@ def engine_runs(identifiers, runs_per_code, max_iter, modulation, rng):
 
 def write_engine(outdir, runs, trace=False):
     os.makedirs(outdir, exist_ok=True)
-    stimulus = [str(len(runs))]
+    stimulus = [f"{len(runs):x}"]
     expected = []
-    history = [str(len(runs))]
+    history = [f"{len(runs):x}"]
     for identifier, count, max_iter, llrs in runs:
         result = layered.decode_run(family.code(identifier), list(llrs), max_iter, trace=trace)
         stimulus.append(f"{identifier:x} {count:x} {max_iter:x}")
@@ -78,6 +77,48 @@ def write_engine(outdir, runs, trace=False):
     if trace:
         with open(os.path.join(outdir, "engine_trace.hex"), "w") as handle:
             handle.write("\n".join(history) + "\n")
+
+
+def bank_events(case, rng, num_carriers, cmd_depth, bursts):
+    if case == "random":
+        return streams.RandomStream(rng, num_carriers, cmd_depth).events(bursts)
+    if case == "reset":
+        return streams.RandomStream(rng, num_carriers, cmd_depth, resets=2, writes=False).events(bursts)
+    if case == "directed":
+        return streams.directed(num_carriers)[0]
+    raise SystemExit(f"no bank case {case}")
+
+
+def write_bank(outdir, events, model):
+    os.makedirs(outdir, exist_ok=True)
+    stimulus = [f"{len(events):x}"]
+    for event in events:
+        if event[0] == "command":
+            stimulus.append(f"0 {event[1]:016x}")
+        elif event[0] == "beat":
+            stimulus.append(f"1 {event[1]:04x} {event[2]:07x} {event[3]:x}")
+        elif event[0] == "write":
+            stimulus.append(f"2 {event[1]:04x} {event[2]:08x}")
+        else:
+            stimulus.append("3")
+
+    epochs = model.results()
+    expected = [f"{len(epochs):x}"]
+    for epoch in epochs:
+        entries = [entry for carrier in sorted(epoch["outputs"]) for entry in epoch["outputs"][carrier]]
+        expected.append(f"{int(epoch['cut']):x} {len(entries):x}")
+        for entry in entries:
+            expected.append(f"{entry.status:016x} {len(entry.data):x}")
+            for word, keep, _, _ in entry.data:
+                expected.append(f"{word:016x} {keep:02x}")
+
+    with open(os.path.join(outdir, "bank_stim.hex"), "w") as handle:
+        handle.write("\n".join(stimulus) + "\n")
+    with open(os.path.join(outdir, "bank_expect.hex"), "w") as handle:
+        handle.write("\n".join(expected) + "\n")
+    with open(os.path.join(outdir, "bank_counters.hex"), "w") as handle:
+        handle.write(" ".join(f"{model.counters[name]:08x}" for name in bank.COUNTERS) + "\n")
+    return epochs
 
 
 def parse_codes(text):
@@ -103,6 +144,14 @@ def main(argv=None):
     engine.add_argument("--seed", type=int, default=1)
     engine.add_argument("--trace", action="store_true", help="also write the APP after every iteration")
 
+    bank_parser = sub.add_parser("bank", help="commands and soft beats with expected status and data")
+    bank_parser.add_argument("outdir")
+    bank_parser.add_argument("--case", choices=("random", "reset", "directed"), default="random")
+    bank_parser.add_argument("--bursts", type=int, default=40)
+    bank_parser.add_argument("--num-carriers", type=int, default=32)
+    bank_parser.add_argument("--cmd-depth", type=int, default=16)
+    bank_parser.add_argument("--seed", type=int, default=1)
+
     args = parser.parse_args(argv)
     if args.command == "engine":
         if not 1 <= args.max_iter <= 31:
@@ -114,6 +163,14 @@ def main(argv=None):
         runs = engine_runs(identifiers, max(args.runs, 2), args.max_iter, MODULATIONS[args.modulation], rng)
         write_engine(args.outdir, runs, trace=args.trace)
         print(f"engine: {len(runs)} runs, {sum(run[1] for run in runs)} codewords in {args.outdir}")
+    else:
+        rng = np.random.default_rng(args.seed)
+        events = bank_events(args.case, rng, args.num_carriers, args.cmd_depth, args.bursts)
+        model = bank.run(events, args.num_carriers, args.cmd_depth)
+        epochs = write_bank(args.outdir, events, model)
+        statuses = sum(len(entries) for epoch in epochs for entries in epoch["outputs"].values())
+        print(f"bank {args.case}: {len(events)} events, {len(epochs)} epochs, {statuses} status beats "
+              f"in {args.outdir}")
 
 
 if __name__ == "__main__":
