@@ -57,5 +57,6 @@ include tools/tools.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include $(wildcard dv/tb/tb.mk)
 -include $(wildcard dv/model/model.mk)
+-include $(wildcard dv/model/ldpc.mk)
 -include $(wildcard dv/coverage/coverage.mk)
 -include $(wildcard dv/targets/targets.mk)

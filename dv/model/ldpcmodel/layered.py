@@ -78,10 +78,11 @@ def _layer(app, message, index, active):
     return failed, changed
 
 
-def decode(code, llr, max_iter):
+def decode(code, llr, max_iter, final_app=False):
     """Decode F codewords of one code independently, llr (F, N) integer channel LLRs.
     A codeword leaves the working set when it stops, which freezes it.
-    Returns (info bits (F, K) uint8, iterations (F,), outcome (F,))."""
+    Returns (info bits (F, K) uint8, iterations (F,), outcome (F,)), and the final APP
+    values (F, N) after them with final_app."""
     layers, z, mb = code_parts(code)
     llr = np.asarray(llr)
     frames = llr.shape[0]
@@ -120,12 +121,15 @@ def decode(code, llr, max_iter):
             break
 
     bits = (final[:, :k] < 0).astype(np.uint8)
+    if final_app:
+        return bits, iterations, outcome, final
     return bits, iterations, outcome
 
 
 class RunResult:
-    def __init__(self, bits, iterations, outcome, trace):
+    def __init__(self, bits, iterations, outcome, trace, app):
         self.bits = bits
+        self.app = app
         self.iterations = iterations
         self.outcome = outcome
         self.trace = trace
@@ -177,7 +181,9 @@ def decode_run(code, llrs, max_iter, trace=False):
 
     grid = app.reshape(COLUMNS, lanes)
     bits = []
+    final = []
     for group in range(groups):
         word = grid[:, group * z:(group + 1) * z].reshape(-1)
         bits.append((word[:k] < 0).astype(np.uint8))
-    return RunResult(bits, iterations, outcome, history)
+        final.append(word.copy())
+    return RunResult(bits, iterations, outcome, history, final)
