@@ -73,7 +73,9 @@ tlast      tlast        last beat of the window
 
 The beats of one window form a burst: its data and erasure beats in symbol order, ended by the beat with
 ``tlast``. A window that delivered no data consists of one no-data marker. A beat whose carrier is at or above
-NUM_CARRIERS is dropped, and its bits are counted in DROPPED_BITS.
+NUM_CARRIERS is dropped, and its bits are counted in DROPPED_BITS. A dropped data or erasure beat counts the
+bits per symbol of the modulation of the command it belongs to, and one bit where no command gives it a
+modulation (an orphan burst, a carrier out of range, or a rejected command with a modulation of 3).
 
 Decode commands
 ---------------
@@ -122,7 +124,8 @@ queue is empty                            change. Its beats are dropped and thei
 
 A tag that changes without a tlast closes the open burst before the new beat is taken: the head's burst as if
 its tlast had come (truncated when bits are missing), or an orphan burst with its ORPHAN status. This covers a
-reset of the demodulator alone in mid-burst.
+reset of the demodulator alone in mid-burst. An open burst, the head's or an orphan, is continued by every beat
+with its tag, so an orphan burst stays an orphan to its end even if a command with its tag is queued meanwhile.
 
 Closing a command with C codewords of N bits each:
 
