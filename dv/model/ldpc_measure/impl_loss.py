@@ -82,6 +82,32 @@ def measure_point(curve, ebn0, min_errors, max_frames, start=(0, 0, 0)):
     return errors, frames, number
 
 
+def scan_scales(identifier, modulation, ebn0, scales, frames, seed):
+    """Frame errors of the bit-exact decoder at one Eb/N0 for every scale, on the same frames."""
+    rng = np.random.default_rng([seed, identifier, modulation, 0x5CA1E])
+    code = family.code(identifier)
+    n, k, _ = family.sizes(identifier)
+    batch = max(250, 1_500_000 // n)
+    errors = dict.fromkeys(scales, 0)
+    done = 0
+    esn0 = mapper.esn0_of(ebn0, modulation, family.rate(identifier))
+    while done < frames:
+        size = min(batch, frames - done)
+        info = rng.integers(0, 2, (size, k), dtype=np.uint8)
+        received = mapper.awgn(mapper.map_bits(encoder.encode(code, info), modulation), esn0, rng)
+        soft_i, soft_q = mapper.quantize(received)
+        for scale in scales:
+            bits, _, _ = layered.decode(code, demapper.demap(soft_i, soft_q, modulation, scale), FIXED_ITERATIONS)
+            errors[scale] += int(np.count_nonzero((bits != info).any(axis=1)))
+        done += size
+    return errors
+
+
+def _scan_job(arguments):
+    identifier, modulation, ebn0, scales, frames, seed = arguments
+    return arguments, scan_scales(identifier, modulation, ebn0, scales, frames, seed)
+
+
 def interpolate(low, high):
     """Eb/N0 where log10 FER crosses the target between two points (ebn0, errors, frames)."""
     (x0, e0, f0), (x1, e1, f1) = low, high
@@ -184,6 +210,23 @@ def _job(arguments):
     return curve, result, lines
 
 
+def scan(args, identifiers):
+    jobs = []
+    for item in args.scan:
+        name, offset, scales = item.split(":")
+        modulation = MODULATIONS[name]
+        scales = [int(value) for value in scales.split(",")]
+        for identifier in identifiers:
+            guess = GUESS[identifier >> 2] + (GUESS_8PSK if modulation == mapper.PSK8 else 0.0)
+            jobs.append((identifier, modulation, snap(guess + float(offset)), scales, args.scan_frames, args.seed))
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        for (identifier, modulation, ebn0, scales, frames, _), errors in pool.imap(_scan_job, jobs):
+            name = {mapper.QPSK: "qpsk", mapper.PSK8: "8psk"}[modulation]
+            print(f"code {identifier:2d} {name} {ebn0:5.2f} dB {frames} frames: "
+                  + " ".join(f"{scale}:{errors[scale]}" for scale in scales), flush=True)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--codes", default="all", help="comma-separated code ids, or all")
@@ -196,9 +239,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/ldpc_impl_loss.json")
+    parser.add_argument("--scan", nargs="+", metavar="MOD:EBN0_OFFSET:SCALES",
+                        help="instead of the crossings, FER per scale at the guessed crossing plus an offset, "
+                        "for example qpsk:0.3:48,64,96")
+    parser.add_argument("--scan-frames", type=int, default=20000)
     args = parser.parse_args()
 
     identifiers = family.all_ids() if args.codes == "all" else [int(c, 0) for c in args.codes.split(",")]
+    if args.scan:
+        return scan(args, identifiers)
     scales = {mapper.QPSK: args.scale_qpsk, mapper.PSK8: args.scale_8psk}
     curves = []
     for identifier in identifiers:
