@@ -46,35 +46,40 @@ def _gather_index(layers, z, groups):
 
 
 def _layer(app, message, index, active):
-    """One layer on every frame: app (F, COLUMNS lanes) flat, message (F, d, lanes).
-    Returns the failed-check and changed-decision flags per (frame, lane)."""
-    read = app[:, index]
-    q = np.clip(read - message, -APP_MAX, APP_MAX)
+    """One layer on every frame: app (COLUMNS lanes, F), message (d, lanes, F), frames last
+    so that a gather copies whole rows. Returns the failed-check and changed-decision flags
+    per (lane, frame)."""
+    read = app[index]
+    q = read - message
+    np.clip(q, -APP_MAX, APP_MAX, out=q)
     magnitude = np.abs(q)
     negative = q < 0
 
-    # two smallest magnitudes, first position of the smallest, sign product
-    first = np.argmin(magnitude, axis=1)
-    min1 = np.take_along_axis(magnitude, first[:, None, :], axis=1)
-    masked = magnitude.copy()
-    np.put_along_axis(masked, first[:, None, :], APP_MAX + 1, axis=1)
-    min2 = masked.min(axis=1, keepdims=True)
-    parity = np.bitwise_xor.reduce(negative, axis=1)
+    # two smallest magnitudes and the sign product. The edge that holds the smallest takes the
+    # second smallest; where two edges tie at the smallest, both values are equal, so it does
+    # not matter which of them is the first.
+    min1 = magnitude[0].copy()
+    min2 = np.full_like(min1, APP_MAX + 1)
+    for edge in range(1, len(magnitude)):
+        np.minimum(min2, np.maximum(min1, magnitude[edge]), out=min2)
+        np.minimum(min1, magnitude[edge], out=min1)
+    parity = np.bitwise_xor.reduce(negative, axis=0)
 
-    edge = np.arange(q.shape[1])[None, :, None]
-    chosen = np.where(edge == first[:, None, :], min2, min1)
+    chosen = np.where(magnitude == min1, min2, min1)
     new_magnitude = np.minimum((NORM_NUM * chosen) >> NORM_SHIFT, MSG_MAX)
-    new_message = np.where(negative ^ parity[:, None, :], -new_magnitude, new_magnitude)
-    written = np.clip(q + new_message, -APP_MAX, APP_MAX)
+    new_message = np.where(negative ^ parity, -new_magnitude, new_magnitude).astype(message.dtype)
+    written = q + new_message
+    np.clip(written, -APP_MAX, APP_MAX, out=written)
 
-    failed = np.bitwise_xor.reduce(read < 0, axis=1)
-    changed = ((written < 0) != (read < 0)).any(axis=1)
+    read_sign = read < 0
+    failed = np.bitwise_xor.reduce(read_sign, axis=0)
+    changed = ((written < 0) != read_sign).any(axis=0)
     if active is None:
-        app[:, index] = written
+        app[index] = written
         message[...] = new_message
     else:
-        app[:, index] = np.where(active[:, None, :], written, read)
-        message[...] = np.where(active[:, None, :], new_message, message)
+        app[index] = np.where(active, written, read)
+        message[...] = np.where(active, new_message, message)
     return failed, changed
 
 
@@ -92,10 +97,10 @@ def decode(code, llr, max_iter, final_app=False):
         raise ValueError(f"expected {n} LLRs a codeword, got {llr.shape[1]}")
 
     index = _gather_index(layers, z, 1)
-    app = np.clip(llr, -LLR_MAX, LLR_MAX).astype(np.int16)
-    messages = [np.zeros((frames, len(layer), z), dtype=np.int16) for layer in layers]
+    app = np.ascontiguousarray(np.clip(llr, -LLR_MAX, LLR_MAX).astype(np.int16).T)
+    messages = [np.zeros((len(layer), z, frames), dtype=np.int16) for layer in layers]
     live = np.arange(frames)
-    final = np.empty((frames, n), dtype=np.int16)
+    final = np.empty((n, frames), dtype=np.int16)
     iterations = np.full(frames, max_iter, dtype=np.int64)
     outcome = np.full(frames, FAILED, dtype=np.int64)
 
@@ -104,22 +109,25 @@ def decode(code, llr, max_iter, final_app=False):
         changed = np.zeros(len(live), dtype=bool)
         for layer_index, message in zip(index, messages):
             layer_failed, layer_changed = _layer(app, message, layer_index, None)
-            failed |= layer_failed.any(axis=1)
-            changed |= layer_changed.any(axis=1)
+            failed |= layer_failed.any(axis=0)
+            changed |= layer_changed.any(axis=0)
 
         stop = ~failed & ~changed
         outcome[live[stop]] = DECODED
         iterations[live[stop]] = iteration
         if iteration == max_iter:
             stop[:] = True
-        final[live[stop]] = app[stop]
+        if not stop.any():
+            continue
+        final[:, live[stop]] = app[:, stop]
         keep = ~stop
         live = live[keep]
-        app = app[keep]
-        messages = [message[keep] for message in messages]
         if len(live) == 0:
             break
+        app = np.ascontiguousarray(app[:, keep])
+        messages = [np.ascontiguousarray(message[:, :, keep]) for message in messages]
 
+    final = final.T
     bits = (final[:, :k] < 0).astype(np.uint8)
     if final_app:
         return bits, iterations, outcome, final
@@ -152,17 +160,17 @@ def decode_run(code, llrs, max_iter, trace=False):
     app = np.empty((COLUMNS, lanes), dtype=np.int16)
     for group, word in enumerate(llrs):
         app[:, group * z:(group + 1) * z] = np.clip(word, -LLR_MAX, LLR_MAX).reshape(COLUMNS, z)
-    app = app.reshape(1, COLUMNS * lanes)
+    app = app.reshape(COLUMNS * lanes, 1)
 
     index = _gather_index(layers, z, groups)
-    messages = [np.zeros((1, len(layer), lanes), dtype=np.int16) for layer in layers]
+    messages = [np.zeros((len(layer), lanes, 1), dtype=np.int16) for layer in layers]
     running = np.ones(groups, dtype=bool)
     iterations = np.full(groups, max_iter, dtype=np.int64)
     outcome = np.full(groups, FAILED, dtype=np.int64)
     history = []
 
     for iteration in range(1, max_iter + 1):
-        active = np.repeat(running, z)[None, :]
+        active = np.repeat(running, z)[:, None]
         failed = np.zeros(groups, dtype=bool)
         changed = np.zeros(groups, dtype=bool)
         for layer_index, message in zip(index, messages):
