@@ -60,7 +60,7 @@ def frame_errors(identifier, modulation, ebn0, frames, seed, kind, scale):
         bits, _, _ = layered.decode(code, llr, FIXED_ITERATIONS)
     else:
         llr = demapper.exact_llr(received, mapper.n0_of(esn0), modulation)
-        bits = float_decoder().decode_info(code, llr, FLOAT_ITERATIONS)
+        bits = float_decoder().decode(code, llr, FLOAT_ITERATIONS)[0][:, :k]
     return int(np.count_nonzero((bits != info).any(axis=1)))
 
 

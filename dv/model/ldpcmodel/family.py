@@ -28,7 +28,7 @@ def install(table):
 def code(identifier):
     if not _table:
         from . import codes
-        install(codes.load_table())
+        install(codes.read_table())
     return _table[identifier]
 
 

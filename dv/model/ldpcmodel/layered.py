@@ -18,12 +18,14 @@ FAILED = 1
 
 
 def code_parts(code):
-    """(layers, Z, mb) of a code given as an object, a dict or a tuple."""
+    """(layers, Z, mb) of a code of the table (codes.Code), or of a tuple in that form, with
+    layers a list of (column, shift) lists in processing order."""
     if isinstance(code, tuple):
         return code
-    if isinstance(code, dict):
-        return code["layers"], code["z"], code["mb"]
-    return code.layers, code.z, code.mb
+    layers = [[] for _ in range(code.layers)]
+    for edge in code.edges:
+        layers[edge.layer].append((edge.column, edge.shift))
+    return layers, code.lift, code.layers
 
 
 def run_size(z):
