@@ -82,7 +82,7 @@ def scalar_decode(layers, z, mb, llr, max_iter):
                     held = False
                 for edge, v in enumerate(variables):
                     chosen = second if edge == first else smallest
-                    magnitude = min(3 * chosen // 4, msg_max)
+                    magnitude = min(15 * chosen // 16, msg_max)
                     negative = parity ^ (q[edge] < 0)
                     message = -magnitude if negative else magnitude
                     layer_messages[position][edge] = message
