@@ -225,7 +225,7 @@ Address Name          Access Reset        Fields
 0x0010  MAX_ITER      RW     12           [4:0] maximum iterations, 1 to 31
 0x0014  SCALE_BPSK    RW     32           [11:0] demapper scale of BPSK
 0x0018  SCALE_QPSK    RW     64           [11:0] demapper scale of QPSK
-0x001C  SCALE_8PSK    RW     160          [11:0] demapper scale of 8PSK
+0x001C  SCALE_8PSK    RW     200          [11:0] demapper scale of 8PSK
 0x0020  BURSTS        RO     0            bursts that closed a command with at least one bit
 0x0024  CODEWORDS     RO     0            status beats DECODED or FAILED
 0x0028  FAILURES      RO     0            status beats FAILED
