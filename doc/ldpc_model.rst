@@ -116,3 +116,36 @@ The bench keeps the file order of each carrier's events, and may interleave carr
 register write until every earlier event has been taken and STATUS reads idle, and asserts the reset after
 every earlier event has been taken. Data beats carry the status word's carrier in ``tuser`` and ``tlast`` on
 the last beat, and are compared under ``tkeep``.
+
+Implementation loss
+-------------------
+
+``make ldpc-impl-loss`` (outside CI, two processes) measures for every code with QPSK and 8PSK the Eb/N0 at a
+frame error rate of 10^-3 of two receivers on the same frames:
+
+- the bit-exact layered decoder at 12 iterations, fed through the soft-symbol quantization and the demapper
+  at the reset scales;
+- the floating-point sum-product decoder of ``spa.py`` at 50 iterations, fed exact LLRs of the unquantized
+  symbols.
+
+A frame error is any information bit in error. A coarse walk in steps of 0.25 dB brackets the crossing with
+about 20 errors a point, and two points on a 0.05 dB grid near it are then run to at least 100 frame
+errors each. The crossing is interpolated log-linearly between the closest pair of such points that brackets
+10^-3. The loss is the difference of the two crossings, and the target closes at 0.4 dB. The figures and
+the points are written to ``build/ldpc_impl_loss.json``.
+
+The full table has not been run yet. One code has been measured with the script of the target, run for that
+code and modulation alone (``impl_loss.py --codes 2 --modulations 8psk``) with the model of commit 5248336 and
+a scale of 200:
+
+==== ========== ============== ============ ===========
+Code Modulation Bit-exact (dB) Float (dB)   Loss (dB)
+==== ========== ============== ============ ===========
+2    8PSK       4.07           3.73         0.34
+==== ========== ============== ============ ===========
+
+The bracketing points were 4.05 dB (100 errors in 89,838 frames) and 4.10 dB (100 in 111,972) for the
+bit-exact decoder, and 3.70 dB (100 in 87,490) and 3.85 dB (100 in 189,260) for the floating-point decoder.
+Rate 1/2 at Z = 96 has the steepest curves of the family, so it was measured first. With the earlier
+normalization of 3/4 the bit-exact decoder was far outside the target (see doc/ldpc_decoder.rst for the
+normalization now specified).

@@ -174,6 +174,9 @@ def measure_curve(curve, coarse_errors, max_frames, log):
         upper = snap(upper - GRID)
         run(upper, MIN_ERRORS, max_frames)
     lower = max(lower, snap(upper + GRID))
+    measured = [x for x, (e, f, _) in points.items() if x > upper and e >= MIN_ERRORS and e / f <= TARGET_FER]
+    if measured:
+        lower = min(measured)
     run(lower, MIN_ERRORS, max_frames)
     while fer(lower) > TARGET_FER:
         upper = lower
@@ -304,6 +307,9 @@ def main():
     if any(row["fixed"] is None or row["float"] is None for row in rows
            if row["verdict"] != "-"):
         print("a crossing could not be bracketed")
+        return 1
+    if any(row["verdict"] == "-" for row in rows):
+        print(f"implementation loss limit {LOSS_LIMIT} dB: not judged, both receivers were not run")
         return 1
     print(f"implementation loss limit {LOSS_LIMIT} dB: {'FAIL' if failed else 'pass'}")
     return 1 if failed else 0
