@@ -146,6 +146,3 @@ Code Modulation Bit-exact (dB) Float (dB)   Loss (dB)
 
 The bracketing points were 4.05 dB (100 errors in 89,838 frames) and 4.10 dB (100 in 111,972) for the
 bit-exact decoder, and 3.70 dB (100 in 87,490) and 3.85 dB (100 in 189,260) for the floating-point decoder.
-Rate 1/2 at Z = 96 has the steepest curves of the family, so it was measured first. With the earlier
-normalization of 3/4 the bit-exact decoder was far outside the target (see doc/ldpc_decoder.rst for the
-normalization now specified).
