@@ -42,7 +42,7 @@ def status_fields(word):
 
 
 def command_word(carrier, modulation, rate, lifting, tag, count, reserved=0):
-    return ((carrier & 0xFF) | (modulation & 3) << 8 | (rate & 3) << 10 | (lifting & 3) << 12
+    return ((carrier & 0xFF) | (modulation & 3) << 8 | (lifting & 3) << 10 | (rate & 3) << 12
             | (tag & 0xFFFF) << 16 | (count & 0x1F) << 32 | reserved)
 
 
