@@ -97,7 +97,8 @@ def read_lines(path):
 
 
 def read_soft(path):
-    """Per carrier, the bursts in stream order, each closed by its tlast beat."""
+    """Per carrier, the windows' bursts in stream order, each closed by its tlast beat, as (tag, kind,
+    beats) with kind data, abort or marker."""
     bursts, open_ = {}, {}
     for number, line in enumerate(read_lines(path), 1):
         words = line.split()
@@ -106,14 +107,22 @@ def read_soft(path):
         carrier, data, user, last = int(words[0]), int(words[1], 16), int(words[2], 16), int(words[3])
         soft_i = field_value(data, 0, 8, signed=True)
         soft_q = field_value(data, 8, 8, signed=True)
-        erasure, abort = (user >> 6) & 1, (user >> 7) & 1
-        beats = open_.setdefault(carrier, [])
-        if abort:
-            beats.append(None)
+        erasure, abort, marker = (user >> 6) & 1, (user >> 7) & 1, (user >> 8) & 1
+        tag = (user >> 9) & 0xFFFF
+        burst = open_.setdefault(carrier, {"tag": tag, "kind": "data", "beats": []})
+        if tag != burst["tag"]:
+            raise LogError(f"{path.name}:{number}: tag {tag} inside the burst of tag {burst['tag']}")
+        if marker:
+            if burst["beats"] or not last:
+                raise LogError(f"{path.name}:{number}: no-data marker inside a burst or without tlast")
+            burst["kind"] = "marker"
+        elif abort:
+            burst["kind"] = "abort"
+            burst["beats"].append(None)
         else:
-            beats.append(complex(np.nan, np.nan) if erasure else complex(soft_i, soft_q))
+            burst["beats"].append(complex(np.nan, np.nan) if erasure else complex(soft_i, soft_q))
         if last:
-            bursts.setdefault(carrier, []).append(beats)
+            bursts.setdefault(carrier, []).append((burst["tag"], burst["kind"], burst["beats"]))
             del open_[carrier]
     if open_:
         raise LogError(f"{path.name}: bursts without tlast on carriers {sorted(open_)}")
@@ -146,7 +155,12 @@ def collect(outdir, vectors, meta):
         windows[(carrier, tag)] = Window(tag, carrier, meta[tag], record,
                                          sent=sent.get((carrier, tag)))
 
-    taken = {carrier: 0 for carrier in soft}
+    closed = {}
+    for carrier, carrier_bursts in soft.items():
+        for tag, kind, beats in carrier_bursts:
+            if (carrier, tag) in closed:
+                raise LogError(f"soft.log: second tlast for carrier {carrier} tag {tag}")
+            closed[(carrier, tag)] = (kind, beats)
     for number, line in enumerate(read_lines(outdir / "desc.log"), 1):
         try:
             desc = Descriptor.parse(line.strip())
@@ -158,22 +172,20 @@ def collect(outdir, vectors, meta):
         if window.desc is not None:
             raise LogError(f"desc.log:{number}: second descriptor for tag {desc.tag}")
         window.desc = desc
+        kind, beats = closed.pop((desc.carrier, desc.tag), (None, None))
+        if kind is None:
+            raise LogError(f"desc.log:{number}: window tag {desc.tag} has no tlast on the soft stream")
         if desc.outcome == OUTCOME_FOUND:
-            position = taken.get(desc.carrier, 0)
-            beats = soft.get(desc.carrier, [])
-            if position >= len(beats):
-                raise LogError(f"desc.log:{number}: found burst tag {desc.tag} has no soft burst")
-            if any(value is None for value in beats[position]):
-                raise LogError(f"desc.log:{number}: found burst tag {desc.tag} ends in an abort beat")
-            window.soft = np.array(beats[position])
-            taken[desc.carrier] = position + 1
+            if kind != "data":
+                raise LogError(f"desc.log:{number}: found burst tag {desc.tag} ends in a {kind} beat")
+            window.soft = np.array(beats)
+        elif kind == "data":
+            raise LogError(f"desc.log:{number}: window tag {desc.tag} is not found but sent data")
     silent = [tag for (_, tag), window in windows.items() if window.desc is None]
     if silent:
         raise LogError(f"{len(silent)} windows without a descriptor (first tag {silent[0]})")
-    extra = {carrier: len(beats) - taken.get(carrier, 0) for carrier, beats in soft.items()
-             if len(beats) != taken.get(carrier, 0)}
-    if extra:
-        raise LogError(f"soft bursts without a found descriptor on carriers {sorted(extra)}")
+    if closed:
+        raise LogError(f"soft bursts without a descriptor: carrier and tag {sorted(closed)[:4]}")
     return sorted(windows.values(), key=lambda window: window.tag)
 
 
