@@ -249,15 +249,12 @@ Failing tests
      - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
        preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
        (443 bursts on 11 carriers). Before the carrier unit took the end-of-preamble tracking check, the RTL
-       ended all 13 with reason TRAINING. It now gives each the model's outcome, but the test still fails on
-       other differences at 3 dB. Thirteen bursts have soft values outside the bound, by 2 to 23 LSB. Five of
-       them follow a differing carrier lock, seed sector or training end. The other eight keep every compared
-       state of the model, two of them replayed bursts (tags 74 and 2162, both with their timing lock at
-       symbol 31). In the model each of the eight has a visit in which a symbol strobe and the midpoint after
-       it fall in one input sample (see Loop update after two strobes in one sample). Of every third found
-       burst of the case, 29 have such a visit and 117 do not, and none of the 117 leaves the bound. The
-       model with the RTL's roundings stays within 0.05 LSB of the float model on four of the eight. Further, 21 arrivals lie outside the truth tolerance where the model's lie as far from
-       the truth, and in one burst 13 of the 14 decisions after an explained difference agree with the model.
+       ended all 13 with reason TRAINING. It now gives each the model's outcome. With the timing NCO's update
+       after two strobes in one sample, no soft value lies outside the bound, where 13 bursts did before.
+       The test still fails on 20 arrivals that lie 17 to 33/256 symbol from the truth against the bench's
+       tolerance of 16, where the model's lie as far from the truth and the RTL's within 4/256 of the
+       model's. The scoreboard counts 22 failures. The two beyond the arrivals fall in the two bursts with an
+       explained difference and were not traced.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
