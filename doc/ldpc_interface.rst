@@ -73,7 +73,9 @@ tlast      tlast        last beat of the window
 
 The beats of one window form a burst: its data and erasure beats in symbol order, ended by the beat with
 ``tlast``. A window that delivered no data consists of one no-data marker. A beat whose carrier is at or above
-NUM_CARRIERS is dropped, and its bits are counted in DROPPED_BITS.
+NUM_CARRIERS is dropped, and its bits are counted in DROPPED_BITS. A dropped data or erasure beat counts the
+bits per symbol of the modulation of the command it belongs to, and one bit where no command gives it a
+modulation (an orphan burst, a carrier out of range, or a rejected command with a modulation of 3).
 
 Decode commands
 ---------------
@@ -122,7 +124,8 @@ queue is empty                            change. Its beats are dropped and thei
 
 A tag that changes without a tlast closes the open burst before the new beat is taken: the head's burst as if
 its tlast had come (truncated when bits are missing), or an orphan burst with its ORPHAN status. This covers a
-reset of the demodulator alone in mid-burst.
+reset of the demodulator alone in mid-burst. An open burst, the head's or an orphan, is continued by every beat
+with its tag, so an orphan burst stays an orphan to its end even if a command with its tag is queued meanwhile.
 
 Closing a command with C codewords of N bits each:
 
@@ -222,7 +225,7 @@ Address Name          Access Reset        Fields
 0x0010  MAX_ITER      RW     12           [4:0] maximum iterations, 1 to 31
 0x0014  SCALE_BPSK    RW     32           [11:0] demapper scale of BPSK
 0x0018  SCALE_QPSK    RW     64           [11:0] demapper scale of QPSK
-0x001C  SCALE_8PSK    RW     160          [11:0] demapper scale of 8PSK
+0x001C  SCALE_8PSK    RW     200          [11:0] demapper scale of 8PSK
 0x0020  BURSTS        RO     0            bursts that closed a command with at least one bit
 0x0024  CODEWORDS     RO     0            status beats DECODED or FAILED
 0x0028  FAILURES      RO     0            status beats FAILED

@@ -21,3 +21,12 @@ ldpc-code-family:
 LDPC_DESIGN_CODES ?= 0 4 8 12
 ldpc-code-designs:
 	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/code_designs.py --processes 2 --codes $(LDPC_DESIGN_CODES)
+
+.PHONY: test-ldpc-model ldpc-impl-loss
+
+test-ldpc-model:
+	$(PYTHON) $(LDPC_MEASURE)/check_model.py
+
+# outside CI: a few hours on two processes
+ldpc-impl-loss:
+	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/impl_loss.py --jobs 2 --out $(BUILD)/ldpc_impl_loss.json
