@@ -37,6 +37,10 @@ SYNTH_PARAMS_cnr_eq := NUM_CARRIERS=32 FF_TAPS=8
 SYNTH_PARAMS_cnr_carrier := NUM_CARRIERS=32
 SYNTH_PARAMS_cnr_output := NUM_CARRIERS=32 QUEUE_DEPTH=16
 
+# units of the decoder bank, from their own file lists
+SYNTH_PARAMS_cnr_ldpc_engine := NUM_CARRIERS=32
+SYNTH_FILE_LIST_cnr_ldpc_engine := cnr_ldpc_engine.f
+
 .PHONY: synth synth-units
 synth:
 	@test -n "$(SYNTH_CELL_LIBS)" || { echo "synth: no $(SYNTH_VT) SS cell libraries in $(SYNTH_LIB_DIR)"; exit 1; }
@@ -56,4 +60,5 @@ synth:
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNIT_MODULES))
 
 synth-unit-%:
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_OUT=$(SYNTH_BUILD)/$* SYNTH_PARAMS="$(SYNTH_PARAMS_$*)"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_OUT=$(SYNTH_BUILD)/$* SYNTH_PARAMS="$(SYNTH_PARAMS_$*)" \
+	  $(if $(SYNTH_FILE_LIST_$*),SYNTH_FILE_LIST=$(SYNTH_FILE_LIST_$*))
