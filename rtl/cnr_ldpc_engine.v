@@ -1,5 +1,10 @@
 `include "cnr_ldpc_defs.vh"
 
+// the bench can read another table in place of the generated one
+`ifndef CNR_LDPC_CODES_FILE
+`define CNR_LDPC_CODES_FILE "cnr_ldpc_codes.vh"
+`endif
+
 module cnr_ldpc_engine #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer POOL_ADDR_W  = $clog2(2 * NUM_CARRIERS * 48)
@@ -39,7 +44,7 @@ module cnr_ldpc_engine #(
     input  wire                          res_done
 );
 
-`include "cnr_ldpc_codes.vh"
+`include `CNR_LDPC_CODES_FILE
 
   localparam integer SLOT_W = $clog2(2 * NUM_CARRIERS);
   localparam integer LANES = `CNR_LDPC_LANES;

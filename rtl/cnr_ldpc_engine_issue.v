@@ -151,8 +151,7 @@ module cnr_ldpc_engine_issue #(
   assign head_bypass = (head_pending == PENDING_ONE) && wr_valid &&
       (wr_column == head[E_WORD+`CNR_LDPC_SHIFT_W+:`CNR_LDPC_COL_W]);
   assign column_free = (head_pending == {PENDING_W{1'b0}}) || head_bypass;
-  assign room = (queue_used_reg != QUEUE_FULL) &&
-      ((head[E_POSITION+:`CNR_LDPC_COL_W] != {`CNR_LDPC_COL_W{1'b0}}) || (layers_reg != LAYERS_FULL));
+  assign room = (queue_used_reg != QUEUE_FULL) && (!head[E_WORD+`CNR_LDPC_EDGE_LAST] || (layers_reg != LAYERS_FULL));
   assign issue = head_valid && column_free && room;
 
   always @(posedge clk) begin
@@ -173,8 +172,7 @@ module cnr_ldpc_engine_issue #(
       if (issue) begin
         queue_slot_reg <= queue_slot_reg + 1'b1;
       end
-      layers_reg <= layers_reg + {2'd0, issue && (rd_position == {`CNR_LDPC_COL_W{1'b0}})} -
-          {2'd0, layer_done};
+      layers_reg <= layers_reg + {2'd0, issue && rd_layer_last} - {2'd0, layer_done};
     end
   end
 

@@ -22,7 +22,7 @@ module cnr_ldpc_engine_loader #(
     input  wire [          239:0] pool_rd_data,
 
     // every word read
-    output reg load_done,
+    output wire load_done,
     output reg loaded,
 
     // quarter writes into the column store
@@ -45,12 +45,14 @@ module cnr_ldpc_engine_loader #(
   reg  [4*SLOT_W-1:0] slots_reg;
   reg  [ INDEX_W-1:0] index_reg;
   reg  [ INDEX_W-1:0] last_reg;
-  reg                 requested_reg;
   reg                 gap_reg;
   reg  [ LATENCY-1:0] flight_reg;
   reg  [ INDEX_W-1:0] flight_index_reg[0:LATENCY-1];
   reg                 held_reg;
   wire                request;
+  wire                absent;
+  reg                 four_reg;
+  reg                 load_done_reg;
   wire [         1:0] group;
   wire [  WORD_W-1:0] word;
   wire [  SLOT_W-1:0] slot;
@@ -59,10 +61,12 @@ module cnr_ldpc_engine_loader #(
   assign group = index_reg[1:0] & ((group_bits_reg == 2'd2) ? 2'd3 : (group_bits_reg == 2'd1) ? 2'd1 : 2'd0);
   assign word = index_reg >> group_bits_reg;
   assign slot = slots_reg[group*SLOT_W+:SLOT_W];
-  assign pool_rd_valid = active_reg && !requested_reg && !gap_reg;
+  assign absent = (group_bits_reg == 2'd2) && (index_reg[1:0] == 2'd3) && !four_reg;
+  assign pool_rd_valid = active_reg && !absent && !gap_reg && rst_n;
   assign pool_rd_addr = ({{(POOL_ADDR_W - SLOT_W) {1'b0}}, slot} << 5) +
       ({{(POOL_ADDR_W - SLOT_W) {1'b0}}, slot} << 4) + {{(POOL_ADDR_W - WORD_W) {1'b0}}, word};
   assign request = pool_rd_valid && pool_rd_ready;
+  assign load_done = load_done_reg && rst_n;
   assign busy = active_reg || (flight_reg != {LATENCY{1'b0}}) || held_reg;
 
   // One codeword at Z = 24 writes both halves of a word into one quarter, so its requests go out every other
@@ -70,8 +74,8 @@ module cnr_ldpc_engine_loader #(
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg     <= 1'b0;
-      requested_reg  <= 1'b0;
       gap_reg        <= 1'b0;
+      four_reg       <= 1'b0;
       index_reg      <= {INDEX_W{1'b0}};
       last_reg       <= {INDEX_W{1'b0}};
       lift_reg       <= 2'd0;
@@ -79,20 +83,22 @@ module cnr_ldpc_engine_loader #(
       slots_reg      <= {4 * SLOT_W{1'b0}};
     end else if (start) begin
       active_reg     <= 1'b1;
-      requested_reg  <= 1'b0;
       gap_reg        <= 1'b0;
       index_reg      <= {INDEX_W{1'b0}};
       lift_reg       <= lift;
-      group_bits_reg <= (count == 3'd4) ? 2'd2 : (count == 3'd2) ? 2'd1 : 2'd0;
+      group_bits_reg <= (count[2] || (count == 3'd3)) ? 2'd2 : (count == 3'd2) ? 2'd1 : 2'd0;
+      four_reg       <= (count == 3'd4);
       slots_reg      <= slots;
       last_reg       <= (((lift == `CNR_LDPC_LIFT_96) ? 6'd48 : (lift == `CNR_LDPC_LIFT_48) ? 6'd24 : 6'd12) <<
-          ((count == 3'd4) ? 2 : (count == 3'd2) ? 1 : 0)) - 6'd1;
+          ((count[2] || (count == 3'd3)) ? 2 : (count == 3'd2) ? 1 : 0)) - ((count == 3'd3) ? 6'd2 : 6'd1);
     end else begin
       gap_reg <= request && (lift_reg == `CNR_LDPC_LIFT_24) && (group_bits_reg == 2'd0);
       if (request) begin
         if (index_reg == last_reg) begin
           active_reg <= 1'b0;
         end
+        index_reg <= index_reg + 1'b1;
+      end else if (active_reg && absent) begin
         index_reg <= index_reg + 1'b1;
       end
     end
@@ -163,12 +169,12 @@ module cnr_ldpc_engine_loader #(
     if (!rst_n) begin
       wr_en     <= 4'h0;
       held_reg  <= 1'b0;
-      load_done <= 1'b0;
+      load_done_reg <= 1'b0;
       loaded    <= 1'b0;
     end else begin
       wr_en     <= wr_en_next;
       held_reg  <= arrive && (lift_reg == `CNR_LDPC_LIFT_24);
-      load_done <= arrive && (arrive_index == last_reg);
+      load_done_reg <= arrive && (arrive_index == last_reg);
       loaded    <= (arrive && (arrive_index == last_reg) && (lift_reg != `CNR_LDPC_LIFT_24)) ||
           (held_reg && !active_reg && (flight_reg == {LATENCY{1'b0}}));
     end

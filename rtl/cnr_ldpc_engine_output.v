@@ -197,7 +197,7 @@ module cnr_ldpc_engine_output (
     end
   end
 
-  assign res_valid = full_reg[drain_reg];
+  assign res_valid = full_reg[drain_reg] && rst_n;
   assign res_count = count_reg[drain_reg];
   assign res_iter = iter_reg[drain_reg];
   assign res_decoded = decoded_reg[drain_reg];

@@ -112,7 +112,7 @@ module cnr_ldpc_engine_update #(
   assign desc_valid = (desc_count_reg != 3'd0) || layer_ready;
   assign desc_from_queue = (desc_count_reg != 3'd0);
   assign desc_head = desc_from_queue ? desc_mem[desc_rd_reg] : desc_in;
-  assign desc_take = desc_valid && (!seq_active_reg || seq_end) && run_reg && !finish_flush_reg;
+  assign desc_take = desc_valid && !seq_active_reg && run_reg && !finish_flush_reg;
 
   always @(posedge clk) begin
     if (layer_ready) begin
@@ -136,19 +136,28 @@ module cnr_ldpc_engine_update #(
     end
   end
 
-  // one edge of the layer a cycle, in read order
-  assign seq_issue = seq_active_reg;
-  assign seq_end = seq_active_reg && (seq_position_reg == seq_last_reg);
+  // The first edge of a layer goes out in the cycle the layer is taken, the others one a cycle after it.
+  wire [`CNR_LDPC_COL_W-1:0] take_last = desc_head[ITER_W+1+:`CNR_LDPC_COL_W];
+  wire [QUEUE_W-1:0] take_slot = desc_head[DESC_W-1-:QUEUE_W] -
+      {{(QUEUE_W - `CNR_LDPC_COL_W) {1'b0}}, take_last};
+  wire [`CNR_LDPC_EDGE_IDX_W-1:0] take_edge = desc_head[ITER_W+1+`CNR_LDPC_COL_W+:`CNR_LDPC_EDGE_IDX_W] -
+      {{(`CNR_LDPC_EDGE_IDX_W - `CNR_LDPC_COL_W) {1'b0}}, take_last};
+  wire [QUEUE_W-1:0] issue_slot = desc_take ? take_slot : seq_slot_reg;
+  wire [`CNR_LDPC_EDGE_IDX_W-1:0] issue_edge = desc_take ? take_edge : seq_edge_reg;
+  wire [`CNR_LDPC_COL_W-1:0] issue_position = desc_take ? {`CNR_LDPC_COL_W{1'b0}} : seq_position_reg;
+  wire issue_iter_last = desc_take ? desc_head[ITER_W] : seq_iter_last_reg;
+  wire [ITER_W-1:0] issue_iter = desc_take ? desc_head[ITER_W-1:0] : seq_iter_reg;
+
+  assign seq_issue = desc_take || seq_active_reg;
+  assign seq_end = desc_take ? (take_last == {`CNR_LDPC_COL_W{1'b0}}) : (seq_active_reg && (seq_position_reg == seq_last_reg));
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       seq_active_reg <= 1'b0;
       seq_layer_reg  <= {LAYER_SLOT_W{1'b0}};
     end else begin
-      if (desc_take) begin
-        seq_active_reg <= 1'b1;
-      end else if (seq_end) begin
-        seq_active_reg <= 1'b0;
+      if (seq_issue) begin
+        seq_active_reg <= !seq_end;
       end
       if (seq_end) begin
         seq_layer_reg <= seq_layer_reg + 1'b1;
@@ -157,24 +166,20 @@ module cnr_ldpc_engine_update #(
   end
 
   always @(posedge clk) begin
+    if (seq_issue) begin
+      seq_slot_reg     <= issue_slot + 1'b1;
+      seq_edge_reg     <= issue_edge + 1'b1;
+      seq_position_reg <= issue_position + 1'b1;
+    end
     if (desc_take) begin
-      seq_slot_reg      <= desc_head[DESC_W-1-:QUEUE_W] -
-          {{(QUEUE_W - `CNR_LDPC_COL_W) {1'b0}}, desc_head[ITER_W+1+:`CNR_LDPC_COL_W]};
-      seq_edge_reg      <= desc_head[ITER_W+1+`CNR_LDPC_COL_W+:`CNR_LDPC_EDGE_IDX_W] -
-          {{(`CNR_LDPC_EDGE_IDX_W - `CNR_LDPC_COL_W) {1'b0}}, desc_head[ITER_W+1+:`CNR_LDPC_COL_W]};
-      seq_position_reg  <= {`CNR_LDPC_COL_W{1'b0}};
-      seq_last_reg      <= desc_head[ITER_W+1+:`CNR_LDPC_COL_W];
+      seq_last_reg      <= take_last;
       seq_iter_last_reg <= desc_head[ITER_W];
       seq_iter_reg      <= desc_head[ITER_W-1:0];
-    end else if (seq_issue) begin
-      seq_slot_reg     <= seq_slot_reg + 1'b1;
-      seq_edge_reg     <= seq_edge_reg + 1'b1;
-      seq_position_reg <= seq_position_reg + 1'b1;
     end
   end
 
   assign queue_rd_en = seq_issue;
-  assign queue_rd_addr = seq_slot_reg;
+  assign queue_rd_addr = issue_slot;
   assign queue_pop = seq_issue;
   assign layer_done = seq_end;
 
@@ -194,10 +199,10 @@ module cnr_ldpc_engine_update #(
       w1_valid_reg <= seq_issue;
     end
     w1_layer_last_reg <= seq_end;
-    w1_iter_last_reg  <= seq_iter_last_reg;
-    w1_iter_reg       <= seq_iter_reg;
-    w1_position_reg   <= seq_position_reg;
-    w1_edge_reg       <= seq_edge_reg;
+    w1_iter_last_reg  <= issue_iter_last;
+    w1_iter_reg       <= issue_iter;
+    w1_position_reg   <= issue_position;
+    w1_edge_reg       <= issue_edge;
     w1_layer_reg      <= seq_layer_reg;
   end
 
@@ -239,7 +244,7 @@ module cnr_ldpc_engine_update #(
     reg [RESULT_W-1:0] lane_result;
     reg [APP_W-1:0] q;
     reg [MAG_W-1:0] smallest;
-    reg [MAG_W+1:0] triple;
+    reg [MAG_W+3:0] scaled_full;
     reg [MAG_W-1:0] scaled;
     reg [MSG_W-1:0] magnitude;
     reg sign;
@@ -249,9 +254,9 @@ module cnr_ldpc_engine_update #(
       q = queue_rd_data[lane*ENTRY_W+:APP_W];
       smallest = (lane_result[2*MAG_W+:`CNR_LDPC_COL_W] == w1_position_reg) ?
           lane_result[MAG_W+:MAG_W] : lane_result[0+:MAG_W];
-      triple = {1'b0, smallest, 1'b0} + {2'b00, smallest};
-      scaled = triple[MAG_W+1:2];
-      unused_low = ^triple[1:0];
+      scaled_full = {smallest, 4'b0000} - {4'b0000, smallest};
+      scaled = scaled_full[MAG_W+3:4];
+      unused_low = ^scaled_full[3:0];
       magnitude = (scaled > {{(MAG_W - MSG_W + 1) {1'b0}}, MSG_MAX[MSG_W-2:0]}) ?
           MSG_MAX : scaled[MSG_W-1:0];
       sign = lane_result[RESULT_W-1] ^ q[APP_W-1];
@@ -419,7 +424,7 @@ module cnr_ldpc_engine_update #(
       finish_decoded   <= 4'h0;
     end else if (start) begin
       run_reg          <= 1'b1;
-      stopped_reg      <= (count == 3'd4) ? 4'h0 : (count == 3'd2) ? 4'hC : 4'hE;
+      stopped_reg      <= (count == 3'd4) ? 4'h0 : (count == 3'd3) ? 4'h8 : (count == 3'd2) ? 4'hC : 4'hE;
       changed_acc_reg  <= 4'h0;
       parity_acc_reg   <= 4'h0;
       finish           <= 1'b0;
