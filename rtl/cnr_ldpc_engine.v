@@ -54,8 +54,8 @@ module cnr_ldpc_engine #(
   localparam integer QUARTER_W = LANES / 4 * APP_W;
   localparam integer QUEUE_DEPTH = 64;
   localparam integer QUEUE_W = 6;
-  localparam integer LAYER_DEPTH = 4;
-  localparam integer LAYER_SLOT_W = 2;
+  localparam integer LAYER_DEPTH = 2;
+  localparam integer LAYER_SLOT_W = 1;
   localparam integer MAG_W = APP_W - 1;
   localparam integer RESULT_W = 2 * MAG_W + `CNR_LDPC_COL_W + 1;
   localparam integer ENTRY_W = APP_W + 1;

@@ -2,7 +2,8 @@
 
 module cnr_ldpc_engine_sva #(
     parameter integer SLOT_W = 6,
-    parameter integer POOL_ADDR_W = 12
+    parameter integer POOL_ADDR_W = 12,
+    parameter integer LAYER_DEPTH = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -163,7 +164,7 @@ module cnr_ldpc_engine_sva #(
   else $error("layer queue holds %0d words", queue_used);
 
   a_layer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) layers <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(layers) <= LAYER_DEPTH)
   else $error("%0d layers in flight", layers);
 
   // the update reads a layer's first queue word while the last is written, so a layer has two edges or more
@@ -181,7 +182,8 @@ endmodule
 
 bind cnr_ldpc_engine cnr_ldpc_engine_sva #(
     .SLOT_W     (SLOT_W),
-    .POOL_ADDR_W(POOL_ADDR_W)
+    .POOL_ADDR_W(POOL_ADDR_W),
+    .LAYER_DEPTH(LAYER_DEPTH)
 ) u_engine_sva (
     .clk               (clk),
     .rst_n             (rst_n),
