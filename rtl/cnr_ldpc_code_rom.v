@@ -12,7 +12,7 @@ module cnr_ldpc_code_rom (
     output wire [   `CNR_LDPC_LAYER_W-1:0] layers
 );
 
-`include `CNR_LDPC_CODES_FILE
+  `include `CNR_LDPC_CODES_FILE
 
   assign edge_word = cnr_ldpc_edge(code_id, edge_index);
   assign edges = cnr_ldpc_code_edges(code_id);

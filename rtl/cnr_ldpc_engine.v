@@ -13,11 +13,11 @@ module cnr_ldpc_engine #(
     input wire rst_n,
 
     // run dispatch
-    input  wire                                      run_valid,
-    output wire                                      run_ready,
-    input  wire [                  `CNR_LDPC_CODE_W-1:0] run_code,
-    input  wire [                                   2:0] run_count,
-    input  wire [                  `CNR_LDPC_ITER_W-1:0] run_max_iter,
+    input  wire                                run_valid,
+    output wire                                run_ready,
+    input  wire [        `CNR_LDPC_CODE_W-1:0] run_code,
+    input  wire [                         2:0] run_count,
+    input  wire [        `CNR_LDPC_ITER_W-1:0] run_max_iter,
     input  wire [4*$clog2(2*NUM_CARRIERS)-1:0] run_slots,
 
     // pool reads
@@ -30,7 +30,7 @@ module cnr_ldpc_engine #(
     // slot release
     output wire                                load_done,
     output wire [4*$clog2(2*NUM_CARRIERS)-1:0] load_slots,
-    output wire [                           2:0] load_count,
+    output wire [                         2:0] load_count,
 
     // results
     output wire                          res_valid,
@@ -44,7 +44,7 @@ module cnr_ldpc_engine #(
     input  wire                          res_done
 );
 
-`include `CNR_LDPC_CODES_FILE
+  `include `CNR_LDPC_CODES_FILE
 
   localparam integer SLOT_W = $clog2(2 * NUM_CARRIERS);
   localparam integer LANES = `CNR_LDPC_LANES;
@@ -77,7 +77,7 @@ module cnr_ldpc_engine #(
     end
   endfunction
 
-  localparam integer MSG_DEPTH = max_edges(0);
+  localparam integer MSG_DEPTH = 1 << $clog2(max_edges(0));
 
   // column store halves
   localparam [1:0] HALF_FREE = 2'd0;
@@ -85,27 +85,27 @@ module cnr_ldpc_engine #(
   localparam [1:0] HALF_LOADED = 2'd2;
   localparam [1:0] HALF_BUSY = 2'd3;
 
-  reg  [                 1:0] half_state_reg   [0:1];
-  reg  [`CNR_LDPC_CODE_W-1:0] half_code_reg    [0:1];
-  reg  [                 2:0] half_count_reg   [0:1];
-  reg  [          ITER_W-1:0] half_iter_reg    [0:1];
-  reg                         load_half_reg;
-  reg                         loader_half_reg;
-  reg                         decode_half_reg;
-  reg                         core_half_reg;
-  reg                         core_busy_reg;
-  reg  [4*SLOT_W-1:0]         load_slots_reg;
-  reg  [                 2:0] load_count_reg;
-  wire                        run_take;
-  wire                        loader_busy;
-  wire                        loaded;
-  wire                        core_start;
-  wire                        app_free;
-  wire                        out_half;
-  integer                     half;
+  reg     [                 1:0] half_state_reg  [0:1];
+  reg     [`CNR_LDPC_CODE_W-1:0] half_code_reg   [0:1];
+  reg     [                 2:0] half_count_reg  [0:1];
+  reg     [          ITER_W-1:0] half_iter_reg   [0:1];
+  reg                            load_half_reg;
+  reg                            loader_half_reg;
+  reg                            decode_half_reg;
+  reg                            core_half_reg;
+  reg                            core_busy_reg;
+  reg     [        4*SLOT_W-1:0] load_slots_reg;
+  reg     [                 2:0] load_count_reg;
+  wire                           run_take;
+  wire                           loader_busy;
+  wire                           loaded;
+  wire                           core_start;
+  wire                           app_free;
+  wire                           out_half;
+  integer                        half;
 
   assign run_ready = rst_n && (half_state_reg[load_half_reg] == HALF_FREE) && !loader_busy;
-  assign run_take = run_valid && run_ready;
+  assign run_take  = run_valid && run_ready;
 
   // finished run, held until the output unit takes it
   reg                         hold_valid_reg;
@@ -179,7 +179,7 @@ module cnr_ldpc_engine #(
   // loader
   wire [                  3:0] loader_wr_en;
   wire [4*`CNR_LDPC_COL_W-1:0] loader_wr_addr;
-  wire [        4*QUARTER_W-1:0] loader_wr_data;
+  wire [      4*QUARTER_W-1:0] loader_wr_data;
 
   cnr_ldpc_engine_loader #(
       .SLOT_W     (SLOT_W),
@@ -217,17 +217,17 @@ module cnr_ldpc_engine #(
   cnr_ldpc_code_rom u_rom (
       .code_id   (rom_code),
       .edge_index(rom_index),
-      .edge_word(rom_edge),
-      .edges    (rom_edges),
-      .layers   (rom_layers)
+      .edge_word (rom_edge),
+      .edges     (rom_edges),
+      .layers    (rom_layers)
   );
 
   // decoder pipeline
-  wire [`CNR_LDPC_CODE_W-1:0] core_code = half_code_reg[decode_half_reg];
-  wire [                 1:0] core_lift = half_code_reg[core_half_reg][`CNR_LDPC_CODE_LIFT];
-  wire                        flush;
-  wire                        rd_valid;
-  wire                        rd_bypass;
+  wire [    `CNR_LDPC_CODE_W-1:0] core_code = half_code_reg[decode_half_reg];
+  wire [                     1:0] core_lift = half_code_reg[core_half_reg][`CNR_LDPC_CODE_LIFT];
+  wire                            flush;
+  wire                            rd_valid;
+  wire                            rd_bypass;
   wire [     `CNR_LDPC_COL_W-1:0] rd_column;
   wire [   `CNR_LDPC_SHIFT_W-1:0] rd_shift;
   wire [`CNR_LDPC_EDGE_IDX_W-1:0] rd_edge;
@@ -277,29 +277,29 @@ module cnr_ldpc_engine #(
       .rd_slot      (rd_slot)
   );
 
-  wire                                  msg_rd_en;
-  wire [      `CNR_LDPC_EDGE_IDX_W-1:0] msg_rd_addr;
-  wire [               LANES*MSG_W-1:0] msg_rd_data;
-  wire                                  msg_wr_en;
-  wire [      `CNR_LDPC_EDGE_IDX_W-1:0] msg_wr_addr;
-  wire [               LANES*MSG_W-1:0] msg_wr_data;
-  wire                                  queue_wr_en;
-  wire [                   QUEUE_W-1:0] queue_wr_addr;
-  wire [              QUEUE_DATA_W-1:0] queue_wr_data;
-  wire                                  queue_rd_en;
-  wire [                   QUEUE_W-1:0] queue_rd_addr;
-  wire [              QUEUE_DATA_W-1:0] queue_rd_data;
-  wire                                  layer_ready;
-  wire [                   QUEUE_W-1:0] layer_slot;
-  wire [      `CNR_LDPC_EDGE_IDX_W-1:0] layer_edge;
-  wire [           `CNR_LDPC_COL_W-1:0] layer_position;
-  wire                                  layer_iter_last;
-  wire [                    ITER_W-1:0] layer_iter;
-  wire [              LAYER_SLOT_W-1:0] result_slot;
-  wire [            LANES*RESULT_W-1:0] result_data;
-  wire                                  parity_valid;
-  wire [              LAYER_SLOT_W-1:0] parity_slot;
-  wire [                           3:0] parity_fail;
+  wire                            msg_rd_en;
+  wire [`CNR_LDPC_EDGE_IDX_W-1:0] msg_rd_addr;
+  wire [         LANES*MSG_W-1:0] msg_rd_data;
+  wire                            msg_wr_en;
+  wire [`CNR_LDPC_EDGE_IDX_W-1:0] msg_wr_addr;
+  wire [         LANES*MSG_W-1:0] msg_wr_data;
+  wire                            queue_wr_en;
+  wire [             QUEUE_W-1:0] queue_wr_addr;
+  wire [        QUEUE_DATA_W-1:0] queue_wr_data;
+  wire                            queue_rd_en;
+  wire [             QUEUE_W-1:0] queue_rd_addr;
+  wire [        QUEUE_DATA_W-1:0] queue_rd_data;
+  wire                            layer_ready;
+  wire [             QUEUE_W-1:0] layer_slot;
+  wire [`CNR_LDPC_EDGE_IDX_W-1:0] layer_edge;
+  wire [     `CNR_LDPC_COL_W-1:0] layer_position;
+  wire                            layer_iter_last;
+  wire [              ITER_W-1:0] layer_iter;
+  wire [        LAYER_SLOT_W-1:0] result_slot;
+  wire [      LANES*RESULT_W-1:0] result_data;
+  wire                            parity_valid;
+  wire [        LAYER_SLOT_W-1:0] parity_slot;
+  wire [                     3:0] parity_fail;
 
   cnr_ldpc_engine_minsum #(
       .QUEUE_W     (QUEUE_W),
@@ -456,8 +456,8 @@ module cnr_ldpc_engine #(
       wire load_here = (loader_half_reg == store_half);
 
       for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
-        wire                       write_load = load_here && loader_wr_en[quarter];
-        wire                       write_decode = decode_here && wr_quarter[quarter];
+        wire write_load = load_here && loader_wr_en[quarter];
+        wire write_decode = decode_here && wr_quarter[quarter];
         wire [`CNR_LDPC_COL_W-1:0] write_addr = write_load ?
             loader_wr_addr[quarter*`CNR_LDPC_COL_W+:`CNR_LDPC_COL_W] : wr_column;
         wire [      QUARTER_W-1:0] write_data = write_load ?
@@ -465,7 +465,7 @@ module cnr_ldpc_engine #(
 
         cnr_ram_1r1w #(
             .WIDTH(QUARTER_W),
-            .DEPTH(`CNR_LDPC_COLUMNS)
+            .DEPTH(1 << `CNR_LDPC_COL_W)
         ) u_app (
             .clk    (clk),
             .rd_en  ((decode_here && rd_valid) || unload_here),

@@ -10,9 +10,9 @@ module cnr_ldpc_engine_issue #(
     input wire rst_n,
 
     // run control
-    input wire                         start,
-    input wire                         flush,
-    input wire [ `CNR_LDPC_CODE_W-1:0] code,
+    input wire                        start,
+    input wire                        flush,
+    input wire [`CNR_LDPC_CODE_W-1:0] code,
     input wire [`CNR_LDPC_ITER_W-1:0] max_iter,
 
     // code table
@@ -22,10 +22,10 @@ module cnr_ldpc_engine_issue #(
     input  wire [`CNR_LDPC_EDGE_IDX_W-1:0] rom_edges,
 
     // writes of the update stage
-    input wire                        wr_valid,
+    input wire                       wr_valid,
     input wire [`CNR_LDPC_COL_W-1:0] wr_column,
-    input wire                        queue_pop,
-    input wire                        layer_done,
+    input wire                       queue_pop,
+    input wire                       layer_done,
 
     // column reads
     output wire                            rd_valid,
@@ -42,6 +42,8 @@ module cnr_ldpc_engine_issue #(
 );
 
   localparam integer PREFETCH = 4;
+  // one counter for every column address, so that no read passes the end of the array
+  localparam integer COLUMN_SLOTS = 1 << `CNR_LDPC_COL_W;
   localparam integer ENTRY_W = `CNR_LDPC_EDGE_W + `CNR_LDPC_EDGE_IDX_W + `CNR_LDPC_COL_W + 2 + `CNR_LDPC_ITER_W;
   localparam integer E_ITER = 0;
   localparam integer E_FIRST = E_ITER + `CNR_LDPC_ITER_W;
@@ -56,34 +58,34 @@ module cnr_ldpc_engine_issue #(
   localparam [`CNR_LDPC_ITER_W-1:0] FIRST_ITER = 1;
 
   // edge generator
-  reg  [    `CNR_LDPC_CODE_W-1:0] code_reg;
-  reg  [    `CNR_LDPC_ITER_W-1:0] max_iter_reg;
-  reg                             gen_active_reg;
-  reg  [`CNR_LDPC_EDGE_IDX_W-1:0] gen_index_reg;
-  reg  [     `CNR_LDPC_COL_W-1:0] gen_position_reg;
-  reg  [    `CNR_LDPC_ITER_W-1:0] gen_iter_reg;
-  wire                            gen_push;
-  wire                            gen_iter_last;
+  reg     [    `CNR_LDPC_CODE_W-1:0] code_reg;
+  reg     [    `CNR_LDPC_ITER_W-1:0] max_iter_reg;
+  reg                                gen_active_reg;
+  reg     [`CNR_LDPC_EDGE_IDX_W-1:0] gen_index_reg;
+  reg     [     `CNR_LDPC_COL_W-1:0] gen_position_reg;
+  reg     [    `CNR_LDPC_ITER_W-1:0] gen_iter_reg;
+  wire                               gen_push;
+  wire                               gen_iter_last;
 
   // prefetch queue
-  reg  [             ENTRY_W-1:0] prefetch_mem           [0:PREFETCH-1];
-  reg  [                     1:0] prefetch_wr_reg;
-  reg  [                     1:0] prefetch_rd_reg;
-  reg  [                     2:0] prefetch_count_reg;
-  wire [             ENTRY_W-1:0] head;
-  wire                            head_valid;
+  reg     [             ENTRY_W-1:0] prefetch_mem       [    0:PREFETCH-1];
+  reg     [                     1:0] prefetch_wr_reg;
+  reg     [                     1:0] prefetch_rd_reg;
+  reg     [                     2:0] prefetch_count_reg;
+  wire    [             ENTRY_W-1:0] head;
+  wire                               head_valid;
 
   // scoreboard and credits
-  reg  [           PENDING_W-1:0] pending_reg            [0:`CNR_LDPC_COLUMNS-1];
-  reg  [               QUEUE_W:0] queue_used_reg;
-  reg  [             QUEUE_W-1:0] queue_slot_reg;
-  reg  [                     2:0] layers_reg;
-  wire [           PENDING_W-1:0] head_pending;
-  wire                            head_bypass;
-  wire                            column_free;
-  wire                            room;
-  wire                            issue;
-  integer                         column;
+  reg     [           PENDING_W-1:0] pending_reg        [0:COLUMN_SLOTS-1];
+  reg     [               QUEUE_W:0] queue_used_reg;
+  reg     [             QUEUE_W-1:0] queue_slot_reg;
+  reg     [                     2:0] layers_reg;
+  wire    [           PENDING_W-1:0] head_pending;
+  wire                               head_bypass;
+  wire                               column_free;
+  wire                               room;
+  wire                               issue;
+  integer                            column;
 
   assign rom_code = code_reg;
   assign rom_index = gen_index_reg;
@@ -106,7 +108,7 @@ module cnr_ldpc_engine_issue #(
       code_reg         <= code;
       max_iter_reg     <= max_iter;
     end else if (gen_push) begin
-      gen_index_reg    <= gen_iter_last ? {`CNR_LDPC_EDGE_IDX_W{1'b0}} : gen_index_reg + 1'b1;
+      gen_index_reg <= gen_iter_last ? {`CNR_LDPC_EDGE_IDX_W{1'b0}} : gen_index_reg + 1'b1;
       gen_position_reg <= rom_edge[`CNR_LDPC_EDGE_LAST] ? {`CNR_LDPC_COL_W{1'b0}} : gen_position_reg + 1'b1;
       if (gen_iter_last) begin
         gen_iter_reg <= gen_iter_reg + 1'b1;
@@ -121,7 +123,12 @@ module cnr_ldpc_engine_issue #(
   always @(posedge clk) begin
     if (gen_push) begin
       prefetch_mem[prefetch_wr_reg] <= {
-        rom_edge, gen_index_reg, gen_position_reg, gen_iter_last, gen_iter_reg == FIRST_ITER, gen_iter_reg
+        rom_edge,
+        gen_index_reg,
+        gen_position_reg,
+        gen_iter_last,
+        gen_iter_reg == FIRST_ITER,
+        gen_iter_reg
       };
     end
   end
@@ -156,14 +163,14 @@ module cnr_ldpc_engine_issue #(
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      for (column = 0; column < `CNR_LDPC_COLUMNS; column = column + 1) begin
+      for (column = 0; column < COLUMN_SLOTS; column = column + 1) begin
         pending_reg[column] <= {PENDING_W{1'b0}};
       end
       queue_used_reg <= {(QUEUE_W + 1) {1'b0}};
       queue_slot_reg <= {QUEUE_W{1'b0}};
       layers_reg     <= 3'd0;
     end else begin
-      for (column = 0; column < `CNR_LDPC_COLUMNS; column = column + 1) begin
+      for (column = 0; column < COLUMN_SLOTS; column = column + 1) begin
         pending_reg[column] <= pending_reg[column] +
             {{(PENDING_W - 1) {1'b0}}, issue && (rd_column == column[`CNR_LDPC_COL_W-1:0])} -
             {{(PENDING_W - 1) {1'b0}}, wr_valid && (wr_column == column[`CNR_LDPC_COL_W-1:0])};

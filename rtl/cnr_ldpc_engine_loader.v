@@ -8,10 +8,10 @@ module cnr_ldpc_engine_loader #(
     input wire rst_n,
 
     // run to load
-    input  wire                  start,
-    output wire                  busy,
-    input  wire [           1:0] lift,
-    input  wire [           2:0] count,
+    input  wire                start,
+    output wire                busy,
+    input  wire [         1:0] lift,
+    input  wire [         2:0] count,
     input  wire [4*SLOT_W-1:0] slots,
 
     // pool reads
@@ -23,11 +23,11 @@ module cnr_ldpc_engine_loader #(
 
     // every word read
     output wire load_done,
-    output reg loaded,
+    output reg  loaded,
 
     // quarter writes into the column store
-    output reg  [                                  3:0] wr_en,
-    output wire [              4*`CNR_LDPC_COL_W-1:0] wr_addr,
+    output reg  [                                    3:0] wr_en,
+    output wire [                  4*`CNR_LDPC_COL_W-1:0] wr_addr,
     output wire [4*`CNR_LDPC_LANES/4*`CNR_LDPC_APP_W-1:0] wr_data
 );
 
@@ -82,13 +82,13 @@ module cnr_ldpc_engine_loader #(
       group_bits_reg <= 2'd0;
       slots_reg      <= {4 * SLOT_W{1'b0}};
     end else if (start) begin
-      active_reg     <= 1'b1;
-      gap_reg        <= 1'b0;
-      index_reg      <= {INDEX_W{1'b0}};
-      lift_reg       <= lift;
+      active_reg <= 1'b1;
+      gap_reg <= 1'b0;
+      index_reg <= {INDEX_W{1'b0}};
+      lift_reg <= lift;
       group_bits_reg <= (count[2] || (count == 3'd3)) ? 2'd2 : (count == 3'd2) ? 2'd1 : 2'd0;
-      four_reg       <= (count == 3'd4);
-      slots_reg      <= slots;
+      four_reg <= (count == 3'd4);
+      slots_reg <= slots;
       last_reg       <= (((lift == `CNR_LDPC_LIFT_96) ? 6'd48 : (lift == `CNR_LDPC_LIFT_48) ? 6'd24 : 6'd12) <<
           ((count[2] || (count == 3'd3)) ? 2 : (count == 3'd2) ? 1 : 0)) - ((count == 3'd3) ? 6'd2 : 6'd1);
     end else begin
@@ -119,16 +119,16 @@ module cnr_ldpc_engine_loader #(
     end
   end
 
-  wire                arrive = flight_reg[LATENCY-1];
+  wire arrive = flight_reg[LATENCY-1];
   wire [INDEX_W-1:0] arrive_index = flight_index_reg[LATENCY-1];
   wire [        1:0] arrive_group = arrive_index[1:0] &
       ((group_bits_reg == 2'd2) ? 2'd3 : (group_bits_reg == 2'd1) ? 2'd1 : 2'd0);
-  wire [ WORD_W-1:0] arrive_word = arrive_index >> group_bits_reg;
+  wire [WORD_W-1:0] arrive_word = arrive_index >> group_bits_reg;
 
   // LLRs sign-extended to APP words, low and high half of the pool word
-  reg  [QUARTER_W-1:0] low_half;
-  reg  [QUARTER_W-1:0] high_half;
-  integer              llr;
+  reg [QUARTER_W-1:0] low_half;
+  reg [QUARTER_W-1:0] high_half;
+  integer llr;
 
   always @(*) begin
     for (llr = 0; llr < QUARTER; llr = llr + 1) begin
@@ -143,13 +143,13 @@ module cnr_ldpc_engine_loader #(
   end
 
   // quarter writes
-  reg [`CNR_LDPC_COL_W-1:0] addr_reg  [0:3];
-  reg [      QUARTER_W-1:0] data_reg  [0:3];
-  reg [      QUARTER_W-1:0] held_data_reg;
-  reg [`CNR_LDPC_COL_W-1:0] held_addr_reg;
-  reg [                1:0] held_quarter_reg;
-  reg [                3:0] wr_en_next;
-  integer                   quarter;
+  reg     [`CNR_LDPC_COL_W-1:0] addr_reg         [0:3];
+  reg     [      QUARTER_W-1:0] data_reg         [0:3];
+  reg     [      QUARTER_W-1:0] held_data_reg;
+  reg     [`CNR_LDPC_COL_W-1:0] held_addr_reg;
+  reg     [                1:0] held_quarter_reg;
+  reg     [                3:0] wr_en_next;
+  integer                       quarter;
 
   always @(*) begin
     wr_en_next = 4'h0;
@@ -167,13 +167,13 @@ module cnr_ldpc_engine_loader #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_en     <= 4'h0;
-      held_reg  <= 1'b0;
+      wr_en         <= 4'h0;
+      held_reg      <= 1'b0;
       load_done_reg <= 1'b0;
-      loaded    <= 1'b0;
+      loaded        <= 1'b0;
     end else begin
-      wr_en     <= wr_en_next;
-      held_reg  <= arrive && (lift_reg == `CNR_LDPC_LIFT_24);
+      wr_en <= wr_en_next;
+      held_reg <= arrive && (lift_reg == `CNR_LDPC_LIFT_24);
       load_done_reg <= arrive && (arrive_index == last_reg);
       loaded    <= (arrive && (arrive_index == last_reg) && (lift_reg != `CNR_LDPC_LIFT_24)) ||
           (held_reg && !active_reg && (flight_reg == {LATENCY{1'b0}}));

@@ -28,12 +28,12 @@ module cnr_ldpc_engine_minsum #(
 
     // column store read data and the write of the same cycle
     input wire [`CNR_LDPC_LANES*`CNR_LDPC_APP_W-1:0] app_data,
-    input wire [                               3:0] wr_quarter,
+    input wire [                                3:0] wr_quarter,
     input wire [`CNR_LDPC_LANES*`CNR_LDPC_APP_W-1:0] wr_data,
 
     // old check messages
-    output wire                                      msg_rd_en,
-    output wire [          `CNR_LDPC_EDGE_IDX_W-1:0] msg_rd_addr,
+    output wire                                       msg_rd_en,
+    output wire [           `CNR_LDPC_EDGE_IDX_W-1:0] msg_rd_addr,
     input  wire [`CNR_LDPC_LANES*`CNR_LDPC_MSG_W-1:0] msg_rd_data,
 
     // layer queue of Q words
@@ -42,17 +42,17 @@ module cnr_ldpc_engine_minsum #(
     output wire [QUEUE_DATA_W-1:0] queue_wr_data,
 
     // layer results, ready when the layer's last edge is in the minimum stage
-    output wire                                  layer_ready,
-    output wire [                   QUEUE_W-1:0] layer_slot,
-    output wire [      `CNR_LDPC_EDGE_IDX_W-1:0] layer_edge,
-    output wire [           `CNR_LDPC_COL_W-1:0] layer_position,
-    output wire                                  layer_iter_last,
-    output wire [          `CNR_LDPC_ITER_W-1:0] layer_iter,
-    output wire [              LAYER_SLOT_W-1:0] result_slot,
+    output wire                                layer_ready,
+    output wire [                 QUEUE_W-1:0] layer_slot,
+    output wire [    `CNR_LDPC_EDGE_IDX_W-1:0] layer_edge,
+    output wire [         `CNR_LDPC_COL_W-1:0] layer_position,
+    output wire                                layer_iter_last,
+    output wire [        `CNR_LDPC_ITER_W-1:0] layer_iter,
+    output wire [            LAYER_SLOT_W-1:0] result_slot,
     output wire [`CNR_LDPC_LANES*RESULT_W-1:0] result_data,
-    output reg                                   parity_valid,
-    output reg  [              LAYER_SLOT_W-1:0] parity_slot,
-    output reg  [                           3:0] parity_fail
+    output reg                                 parity_valid,
+    output reg  [            LAYER_SLOT_W-1:0] parity_slot,
+    output reg  [                         3:0] parity_fail
 );
 
   localparam integer LANES = `CNR_LDPC_LANES;
@@ -77,15 +77,15 @@ module cnr_ldpc_engine_minsum #(
   localparam integer C_COLUMN = C_SHIFT + `CNR_LDPC_SHIFT_W;
   localparam integer C_VALID = C_COLUMN + `CNR_LDPC_COL_W;
 
-  reg  [            CTRL_W-1:0] ctrl_reg          [1:STAGES];
-  reg                           bypass_reg;
-  reg  [                   3:0] bypass_quarter_reg;
-  reg  [       LANES*APP_W-1:0] bypass_data_reg;
-  reg  [       LANES*APP_W-1:0] read_reg;
-  wire [       LANES*APP_W-1:0] shifted;
-  wire [                   1:0] lift_shift;
-  integer                       stage;
-  integer                       lane;
+  reg     [     CTRL_W-1:0] ctrl_reg           [1:STAGES];
+  reg                       bypass_reg;
+  reg     [            3:0] bypass_quarter_reg;
+  reg     [LANES*APP_W-1:0] bypass_data_reg;
+  reg     [LANES*APP_W-1:0] read_reg;
+  wire    [LANES*APP_W-1:0] shifted;
+  wire    [            1:0] lift_shift;
+  integer                   stage;
+  integer                   lane;
 
   // pipeline control
   always @(posedge clk) begin
@@ -158,7 +158,7 @@ module cnr_ldpc_engine_minsum #(
   reg [      LANES-1:0] decision_reg;
 
   always @(posedge clk) begin : q_stage
-    reg signed [APP_W:0] difference;
+    reg signed [  APP_W:0] difference;
     reg signed [APP_W-1:0] app;
     reg signed [MSG_W-1:0] message;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -177,7 +177,7 @@ module cnr_ldpc_engine_minsum #(
   end
 
   // the layer's Q words wait in the queue for the update
-  assign queue_wr_en = ctrl_reg[5][C_VALID];
+  assign queue_wr_en   = ctrl_reg[5][C_VALID];
   assign queue_wr_addr = ctrl_reg[5][C_SLOT+:QUEUE_W];
 
   genvar entry_lane;
@@ -193,19 +193,19 @@ module cnr_ldpc_engine_minsum #(
   };
 
   // two smallest magnitudes, index of the smallest, sign product and parity per lane
-  reg  [     LANES*MAG_W-1:0] min1_reg;
-  reg  [     LANES*MAG_W-1:0] min2_reg;
-  reg  [LANES*`CNR_LDPC_COL_W-1:0] index_reg;
-  reg  [           LANES-1:0] sign_reg;
-  reg  [           LANES-1:0] parity_reg;
-  reg  [     LANES*MAG_W-1:0] min1_next;
-  reg  [     LANES*MAG_W-1:0] min2_next;
-  reg  [LANES*`CNR_LDPC_COL_W-1:0] index_next;
-  reg  [           LANES-1:0] sign_next;
-  reg  [           LANES-1:0] parity_next;
-  wire                        edge_valid = ctrl_reg[5][C_VALID];
-  wire                        edge_first = (ctrl_reg[5][C_POSITION+:`CNR_LDPC_COL_W] == {`CNR_LDPC_COL_W{1'b0}});
-  wire [ `CNR_LDPC_COL_W-1:0] position = ctrl_reg[5][C_POSITION+:`CNR_LDPC_COL_W];
+  reg [LANES*MAG_W-1:0] min1_reg;
+  reg [LANES*MAG_W-1:0] min2_reg;
+  reg [LANES*`CNR_LDPC_COL_W-1:0] index_reg;
+  reg [LANES-1:0] sign_reg;
+  reg [LANES-1:0] parity_reg;
+  reg [LANES*MAG_W-1:0] min1_next;
+  reg [LANES*MAG_W-1:0] min2_next;
+  reg [LANES*`CNR_LDPC_COL_W-1:0] index_next;
+  reg [LANES-1:0] sign_next;
+  reg [LANES-1:0] parity_next;
+  wire edge_valid = ctrl_reg[5][C_VALID];
+  wire edge_first = (ctrl_reg[5][C_POSITION+:`CNR_LDPC_COL_W] == {`CNR_LDPC_COL_W{1'b0}});
+  wire [`CNR_LDPC_COL_W-1:0] position = ctrl_reg[5][C_POSITION+:`CNR_LDPC_COL_W];
 
   always @(*) begin : min_track
     reg [APP_W-1:0] q;
@@ -231,7 +231,7 @@ module cnr_ldpc_engine_minsum #(
           index_next[lane*`CNR_LDPC_COL_W+:`CNR_LDPC_COL_W] =
               index_reg[lane*`CNR_LDPC_COL_W+:`CNR_LDPC_COL_W];
         end
-        sign_next[lane] = sign_reg[lane] ^ q[APP_W-1];
+        sign_next[lane]   = sign_reg[lane] ^ q[APP_W-1];
         parity_next[lane] = parity_reg[lane] ^ decision_reg[lane];
       end
     end
@@ -248,8 +248,8 @@ module cnr_ldpc_engine_minsum #(
   end
 
   // result of a layer, written into its slot as the last edge passes
-  reg [LAYER_SLOT_W-1:0] result_slot_reg;
-  wire                   layer_end = edge_valid && ctrl_reg[5][C_LAYER_LAST];
+  reg  [LAYER_SLOT_W-1:0] result_slot_reg;
+  wire                    layer_end = edge_valid && ctrl_reg[5][C_LAYER_LAST];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -280,13 +280,13 @@ module cnr_ldpc_engine_minsum #(
   assign result_slot = result_slot_reg;
 
   // parity over the lanes of every codeword, in two stages
-  reg                    check_valid_reg;
-  reg [LAYER_SLOT_W-1:0] check_slot_reg;
-  reg [       LANES-1:0] check_reg;
-  reg                    quarter_valid_reg;
-  reg [LAYER_SLOT_W-1:0] quarter_slot_reg;
-  reg [             3:0] quarter_reg;
-  integer                quarter;
+  reg                        check_valid_reg;
+  reg     [LAYER_SLOT_W-1:0] check_slot_reg;
+  reg     [       LANES-1:0] check_reg;
+  reg                        quarter_valid_reg;
+  reg     [LAYER_SLOT_W-1:0] quarter_slot_reg;
+  reg     [             3:0] quarter_reg;
+  integer                    quarter;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -310,7 +310,8 @@ module cnr_ldpc_engine_minsum #(
     end
     case (lift)
       `CNR_LDPC_LIFT_24: parity_fail <= quarter_reg;
-      `CNR_LDPC_LIFT_48: parity_fail <= {2'b00, quarter_reg[3] | quarter_reg[2], quarter_reg[1] | quarter_reg[0]};
+      `CNR_LDPC_LIFT_48:
+      parity_fail <= {2'b00, quarter_reg[3] | quarter_reg[2], quarter_reg[1] | quarter_reg[0]};
       default: parity_fail <= {3'b000, |quarter_reg};
     endcase
   end

@@ -5,13 +5,13 @@ module cnr_ldpc_engine_output (
     input wire rst_n,
 
     // finished run
-    input  wire                            finish_valid,
-    output wire                            finish_ready,
-    input  wire                            finish_half,
-    input  wire [    `CNR_LDPC_CODE_W-1:0] finish_code,
-    input  wire [                     2:0] finish_count,
+    input  wire                          finish_valid,
+    output wire                          finish_ready,
+    input  wire                          finish_half,
+    input  wire [  `CNR_LDPC_CODE_W-1:0] finish_code,
+    input  wire [                   2:0] finish_count,
     input  wire [4*`CNR_LDPC_ITER_W-1:0] finish_iter,
-    input  wire [                     3:0] finish_decoded,
+    input  wire [                   3:0] finish_decoded,
 
     // hard decisions from the column store
     output wire                                       app_rd_en,
@@ -21,15 +21,15 @@ module cnr_ldpc_engine_output (
     output reg                                        app_free,
 
     // results
-    output wire                            res_valid,
-    output wire [                     2:0] res_count,
+    output wire                          res_valid,
+    output wire [                   2:0] res_count,
     output wire [4*`CNR_LDPC_ITER_W-1:0] res_iter,
-    output wire [                     3:0] res_decoded,
-    input  wire                            res_rd_en,
-    input  wire [                     1:0] res_rd_cw,
-    input  wire [                     4:0] res_rd_beat,
-    output reg  [    `CNR_LDPC_DATA_W-1:0] res_rd_data,
-    input  wire                            res_done
+    output wire [                   3:0] res_decoded,
+    input  wire                          res_rd_en,
+    input  wire [                   1:0] res_rd_cw,
+    input  wire [                   4:0] res_rd_beat,
+    output reg  [  `CNR_LDPC_DATA_W-1:0] res_rd_data,
+    input  wire                          res_done
 );
 
   localparam integer LANES = `CNR_LDPC_LANES;
@@ -39,31 +39,31 @@ module cnr_ldpc_engine_output (
   localparam integer ITER_W = `CNR_LDPC_ITER_W;
 
   // unload of the information columns
-  reg                        unload_reg;
-  reg                        unload_half_reg;
-  reg [`CNR_LDPC_COL_W-1:0] unload_column_reg;
-  reg [`CNR_LDPC_COL_W-1:0] unload_last_reg;
-  reg [                1:0] unload_lift_reg;
-  reg                        clear_reg;
-  reg                        arrive_reg;
-  reg                        arrive_last_reg;
-  reg [`CNR_LDPC_COL_W-1:0] arrive_column_reg;
-  reg                        write_reg;
-  reg                        write_last_reg;
-  reg [`CNR_LDPC_COL_W-1:0] write_column_reg;
-  reg [          LANES-1:0] decision_reg;
+  reg                           unload_reg;
+  reg                           unload_half_reg;
+  reg     [`CNR_LDPC_COL_W-1:0] unload_column_reg;
+  reg     [`CNR_LDPC_COL_W-1:0] unload_last_reg;
+  reg     [                1:0] unload_lift_reg;
+  reg                           clear_reg;
+  reg                           arrive_reg;
+  reg                           arrive_last_reg;
+  reg     [`CNR_LDPC_COL_W-1:0] arrive_column_reg;
+  reg                           write_reg;
+  reg                           write_last_reg;
+  reg     [`CNR_LDPC_COL_W-1:0] write_column_reg;
+  reg     [          LANES-1:0] decision_reg;
 
   // output halves
-  reg  [     HALF_BITS-1:0] bits_reg           [0:1];
-  reg  [               1:0] full_reg;
-  reg                        fill_reg;
-  reg                        drain_reg;
-  reg  [               2:0] count_reg          [0:1];
-  reg  [      4*ITER_W-1:0] iter_reg           [0:1];
-  reg  [               3:0] decoded_reg        [0:1];
-  reg  [               1:0] half_lift_reg      [0:1];
-  wire                       accept;
-  integer                    lane;
+  reg     [      HALF_BITS-1:0] bits_reg          [0:1];
+  reg     [                1:0] full_reg;
+  reg                           fill_reg;
+  reg                           drain_reg;
+  reg     [                2:0] count_reg         [0:1];
+  reg     [       4*ITER_W-1:0] iter_reg          [0:1];
+  reg     [                3:0] decoded_reg       [0:1];
+  reg     [                1:0] half_lift_reg     [0:1];
+  wire                          accept;
+  integer                       lane;
 
   assign finish_ready = !unload_reg && !write_reg && !arrive_reg && !full_reg[fill_reg] && rst_n;
   assign accept = finish_valid && finish_ready;
@@ -74,13 +74,13 @@ module cnr_ldpc_engine_output (
   always @(posedge clk) begin
     if (!rst_n) begin
       unload_reg <= 1'b0;
-      clear_reg <= 1'b0;
+      clear_reg  <= 1'b0;
       arrive_reg <= 1'b0;
-      write_reg <= 1'b0;
-      app_free <= 1'b0;
-      full_reg <= 2'b00;
-      fill_reg <= 1'b0;
-      drain_reg <= 1'b0;
+      write_reg  <= 1'b0;
+      app_free   <= 1'b0;
+      full_reg   <= 2'b00;
+      fill_reg   <= 1'b0;
+      drain_reg  <= 1'b0;
     end else begin
       clear_reg  <= accept;
       arrive_reg <= unload_reg;
@@ -104,9 +104,9 @@ module cnr_ldpc_engine_output (
 
   always @(posedge clk) begin
     if (accept) begin
-      unload_half_reg <= finish_half;
+      unload_half_reg   <= finish_half;
       unload_column_reg <= {`CNR_LDPC_COL_W{1'b0}};
-      unload_lift_reg <= finish_code[`CNR_LDPC_CODE_LIFT];
+      unload_lift_reg   <= finish_code[`CNR_LDPC_CODE_LIFT];
       case (finish_code[`CNR_LDPC_CODE_RATE])
         2'd0: unload_last_reg <= 5'd11;
         2'd1: unload_last_reg <= 5'd15;
@@ -140,6 +140,9 @@ module cnr_ldpc_engine_output (
     end
   end
 
+  wire [HALF_BITS-1:0] write_mask;
+  wire [HALF_BITS-1:0] write_value;
+
   genvar position;
   generate
     for (position = 0; position < HALF_BITS; position = position + 1) begin : g_bit
@@ -151,35 +154,21 @@ module cnr_ldpc_engine_output (
       localparam integer LANE_24 = (position / REGION_24) * 24 + (position % REGION_24) % 24;
       localparam integer LANE_48 = (position / REGION_48) * 48 + (position % REGION_48) % 48;
       localparam integer LANE_96 = position % 96;
-      reg write;
-      reg value;
 
-      always @(*) begin
-        case (unload_lift_reg)
-          `CNR_LDPC_LIFT_24: begin
-            write = (COLUMN_24 < 24) ? column_hot[COLUMN_24%24] : 1'b0;
-            value = decision_reg[LANE_24];
-          end
-          `CNR_LDPC_LIFT_48: begin
-            write = (COLUMN_48 < 24) ? column_hot[COLUMN_48%24] : 1'b0;
-            value = decision_reg[LANE_48];
-          end
-          default: begin
-            write = (COLUMN_96 < 24) ? column_hot[COLUMN_96%24] : 1'b0;
-            value = decision_reg[LANE_96];
-          end
-        endcase
-      end
-
-      always @(posedge clk) begin
-        if (clear_reg) begin
-          bits_reg[fill_reg][position] <= 1'b0;
-        end else if (write) begin
-          bits_reg[fill_reg][position] <= value;
-        end
-      end
+      assign write_mask[position] = (unload_lift_reg == `CNR_LDPC_LIFT_24) ? column_hot[COLUMN_24] :
+          (unload_lift_reg == `CNR_LDPC_LIFT_48) ? column_hot[COLUMN_48] : column_hot[COLUMN_96];
+      assign write_value[position] = (unload_lift_reg == `CNR_LDPC_LIFT_24) ? decision_reg[LANE_24] :
+          (unload_lift_reg == `CNR_LDPC_LIFT_48) ? decision_reg[LANE_48] : decision_reg[LANE_96];
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (clear_reg) begin
+      bits_reg[fill_reg] <= {HALF_BITS{1'b0}};
+    end else if (write_reg) begin
+      bits_reg[fill_reg] <= (bits_reg[fill_reg] & ~write_mask) | (write_value & write_mask);
+    end
+  end
 
   // beat reads from the half that drains
   wire [1:0] drain_lift = half_lift_reg[drain_reg];

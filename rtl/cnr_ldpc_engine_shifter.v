@@ -4,11 +4,11 @@ module cnr_ldpc_engine_shifter #(
     parameter integer LANE_W = `CNR_LDPC_APP_W,
     parameter integer LANES  = `CNR_LDPC_LANES
 ) (
-    input  wire                        clk,
-    input  wire [LANES*LANE_W-1:0]     in_data,
+    input  wire                         clk,
+    input  wire [     LANES*LANE_W-1:0] in_data,
     input  wire [`CNR_LDPC_SHIFT_W-1:0] shift,
-    input  wire [                 1:0] lift,
-    output reg  [LANES*LANE_W-1:0]     out_data
+    input  wire [                  1:0] lift,
+    output reg  [     LANES*LANE_W-1:0] out_data
 );
 
   // The rotation by s is done as rotations by the powers of two set in s, all modulo Z. Rotations modulo Z
@@ -30,8 +30,8 @@ module cnr_ldpc_engine_shifter #(
   reg  [LANES*LANE_W-1:0] first_reg;
   reg  [             2:0] high_reg;
   reg  [             1:0] lift_reg;
-  wire [LANES*LANE_W-1:0] first_step   [0:FIRST_BITS];
-  wire [LANES*LANE_W-1:0] second_step  [FIRST_BITS:`CNR_LDPC_SHIFT_W];
+  wire [LANES*LANE_W-1:0] first_step [                0:FIRST_BITS];
+  wire [LANES*LANE_W-1:0] second_step[FIRST_BITS:`CNR_LDPC_SHIFT_W];
 
   assign first_step[0] = in_data;
   assign second_step[FIRST_BITS] = first_reg;

@@ -23,17 +23,17 @@ module cnr_ldpc_engine_update #(
     output reg  [                   3:0] finish_decoded,
 
     // layers from the minimum stage
-    input wire                                  layer_ready,
-    input wire [                   QUEUE_W-1:0] layer_slot,
-    input wire [      `CNR_LDPC_EDGE_IDX_W-1:0] layer_edge,
-    input wire [           `CNR_LDPC_COL_W-1:0] layer_position,
-    input wire                                  layer_iter_last,
-    input wire [          `CNR_LDPC_ITER_W-1:0] layer_iter,
-    input wire [              LAYER_SLOT_W-1:0] result_slot,
+    input wire                                layer_ready,
+    input wire [                 QUEUE_W-1:0] layer_slot,
+    input wire [    `CNR_LDPC_EDGE_IDX_W-1:0] layer_edge,
+    input wire [         `CNR_LDPC_COL_W-1:0] layer_position,
+    input wire                                layer_iter_last,
+    input wire [        `CNR_LDPC_ITER_W-1:0] layer_iter,
+    input wire [            LAYER_SLOT_W-1:0] result_slot,
     input wire [`CNR_LDPC_LANES*RESULT_W-1:0] result_data,
-    input wire                                  parity_valid,
-    input wire [              LAYER_SLOT_W-1:0] parity_slot,
-    input wire [                           3:0] parity_fail,
+    input wire                                parity_valid,
+    input wire [            LAYER_SLOT_W-1:0] parity_slot,
+    input wire [                         3:0] parity_fail,
 
     // layer queue of Q words
     output wire                    queue_rd_en,
@@ -43,8 +43,8 @@ module cnr_ldpc_engine_update #(
     output wire                    layer_done,
 
     // new check messages
-    output wire                                      msg_wr_en,
-    output wire [          `CNR_LDPC_EDGE_IDX_W-1:0] msg_wr_addr,
+    output wire                                       msg_wr_en,
+    output wire [           `CNR_LDPC_EDGE_IDX_W-1:0] msg_wr_addr,
     output wire [`CNR_LDPC_LANES*`CNR_LDPC_MSG_W-1:0] msg_wr_data,
 
     // column writes
@@ -64,10 +64,10 @@ module cnr_ldpc_engine_update #(
   localparam integer DESC_W = QUEUE_W + `CNR_LDPC_EDGE_IDX_W + `CNR_LDPC_COL_W + 1 + ITER_W;
 
   // ready layers in order
-  reg  [DESC_W-1:0] desc_mem      [0:LAYER_DEPTH-1];
-  reg  [LAYER_SLOT_W-1:0] desc_wr_reg;
-  reg  [LAYER_SLOT_W-1:0] desc_rd_reg;
-  reg  [2:0] desc_count_reg;
+  reg [DESC_W-1:0] desc_mem[0:LAYER_DEPTH-1];
+  reg [LAYER_SLOT_W-1:0] desc_wr_reg;
+  reg [LAYER_SLOT_W-1:0] desc_rd_reg;
+  reg [2:0] desc_count_reg;
   wire [DESC_W-1:0] desc_in = {layer_slot, layer_edge, layer_position, layer_iter_last, layer_iter};
   wire [DESC_W-1:0] desc_head;
   wire desc_valid;
@@ -91,7 +91,7 @@ module cnr_ldpc_engine_update #(
   reg [3:0] stopped_reg;
   reg [3:0] changed_acc_reg;
   reg [3:0] parity_acc_reg;
-  reg [3:0] parity_mem [0:LAYER_DEPTH-1];
+  reg [3:0] parity_mem[0:LAYER_DEPTH-1];
   reg finish_flush_reg;
 
   assign flush = finish_flush_reg;
@@ -231,11 +231,11 @@ module cnr_ldpc_engine_update #(
       w2_valid_reg <= w1_valid_reg;
     end
     w2_layer_last_reg <= w1_layer_last_reg;
-    w2_iter_last_reg  <= w1_iter_last_reg;
-    w2_iter_reg       <= w1_iter_reg;
-    w2_layer_reg      <= w1_layer_reg;
-    w2_edge_reg       <= w1_edge_reg;
-    w2_column_reg     <= w1_column;
+    w2_iter_last_reg <= w1_iter_last_reg;
+    w2_iter_reg <= w1_iter_reg;
+    w2_layer_reg <= w1_layer_reg;
+    w2_edge_reg <= w1_edge_reg;
+    w2_column_reg <= w1_column;
     w2_shift_reg      <= (w1_shift == {`CNR_LDPC_SHIFT_W{1'b0}}) ? {`CNR_LDPC_SHIFT_W{1'b0}} :
         lift_size - w1_shift;
   end
@@ -369,7 +369,9 @@ module cnr_ldpc_engine_update #(
     case (lift)
       `CNR_LDPC_LIFT_24: w5_changed_reg <= w4_changed_reg;
       `CNR_LDPC_LIFT_48:
-      w5_changed_reg <= {2'b00, w4_changed_reg[3] | w4_changed_reg[2], w4_changed_reg[1] | w4_changed_reg[0]};
+      w5_changed_reg <= {
+        2'b00, w4_changed_reg[3] | w4_changed_reg[2], w4_changed_reg[1] | w4_changed_reg[0]
+      };
       default: w5_changed_reg <= {3'b000, |w4_changed_reg};
     endcase
   end
@@ -380,7 +382,8 @@ module cnr_ldpc_engine_update #(
   always @(*) begin
     case (lift)
       `CNR_LDPC_LIFT_24: frozen_quarter = stopped_reg;
-      `CNR_LDPC_LIFT_48: frozen_quarter = {stopped_reg[1], stopped_reg[1], stopped_reg[0], stopped_reg[0]};
+      `CNR_LDPC_LIFT_48:
+      frozen_quarter = {stopped_reg[1], stopped_reg[1], stopped_reg[0], stopped_reg[0]};
       default: frozen_quarter = {4{stopped_reg[0]}};
     endcase
   end
@@ -423,14 +426,14 @@ module cnr_ldpc_engine_update #(
       finish_iter      <= {4 * ITER_W{1'b0}};
       finish_decoded   <= 4'h0;
     end else if (start) begin
-      run_reg          <= 1'b1;
+      run_reg <= 1'b1;
       stopped_reg      <= (count == 3'd4) ? 4'h0 : (count == 3'd3) ? 4'h8 : (count == 3'd2) ? 4'hC : 4'hE;
-      changed_acc_reg  <= 4'h0;
-      parity_acc_reg   <= 4'h0;
-      finish           <= 1'b0;
+      changed_acc_reg <= 4'h0;
+      parity_acc_reg <= 4'h0;
+      finish <= 1'b0;
       finish_flush_reg <= 1'b0;
-      finish_iter      <= {4 * ITER_W{1'b0}};
-      finish_decoded   <= 4'h0;
+      finish_iter <= {4 * ITER_W{1'b0}};
+      finish_decoded <= 4'h0;
     end else begin
       finish           <= 1'b0;
       finish_flush_reg <= 1'b0;

@@ -9,44 +9,44 @@ module cnr_ldpc_engine_sva #(
     input wire rst_n,
 
     // ports
-    input wire                            run_valid,
-    input wire                            run_ready,
-    input wire [                     2:0] run_count,
-    input wire                            pool_rd_valid,
-    input wire                            pool_rd_ready,
-    input wire [         POOL_ADDR_W-1:0] pool_rd_addr,
-    input wire                            pool_rd_data_valid,
-    input wire                            load_done,
-    input wire                            res_valid,
-    input wire                            res_done,
-    input wire                            res_rd_en,
+    input wire                   run_valid,
+    input wire                   run_ready,
+    input wire [            2:0] run_count,
+    input wire                   pool_rd_valid,
+    input wire                   pool_rd_ready,
+    input wire [POOL_ADDR_W-1:0] pool_rd_addr,
+    input wire                   pool_rd_data_valid,
+    input wire                   load_done,
+    input wire                   res_valid,
+    input wire                   res_done,
+    input wire                   res_rd_en,
 
     // column store
-    input wire                            core_busy,
-    input wire                            core_half,
-    input wire                            loader_half,
-    input wire [                     3:0] loader_wr_en,
-    input wire                            out_rd_en,
-    input wire                            out_half,
-    input wire [                     1:0] half_state_0,
-    input wire [                     1:0] half_state_1,
+    input wire       core_busy,
+    input wire       core_half,
+    input wire       loader_half,
+    input wire [3:0] loader_wr_en,
+    input wire       out_rd_en,
+    input wire       out_half,
+    input wire [1:0] half_state_0,
+    input wire [1:0] half_state_1,
 
     // reads and writes of the decoder
-    input wire                            rd_valid,
-    input wire [     `CNR_LDPC_COL_W-1:0] rd_column,
-    input wire                            rd_bypass,
-    input wire                            wr_valid,
-    input wire [                     3:0] wr_quarter,
-    input wire [     `CNR_LDPC_COL_W-1:0] wr_column,
-    input wire [                     3:0] stopped,
-    input wire [                     1:0] lift,
-    input wire                            start,
-    input wire                            flush,
-    input wire [                     6:0] queue_used,
-    input wire [                     2:0] layers,
-    input wire                            layer_ready,
-    input wire [     `CNR_LDPC_COL_W-1:0] layer_position,
-    input wire                            loader_arrive
+    input wire                       rd_valid,
+    input wire [`CNR_LDPC_COL_W-1:0] rd_column,
+    input wire                       rd_bypass,
+    input wire                       wr_valid,
+    input wire [                3:0] wr_quarter,
+    input wire [`CNR_LDPC_COL_W-1:0] wr_column,
+    input wire [                3:0] stopped,
+    input wire [                1:0] lift,
+    input wire                       start,
+    input wire                       flush,
+    input wire [                6:0] queue_used,
+    input wire [                2:0] layers,
+    input wire                       layer_ready,
+    input wire [`CNR_LDPC_COL_W-1:0] layer_position,
+    input wire                       loader_arrive
 );
 
   localparam [1:0] HALF_LOADING = 2'd1;
@@ -126,7 +126,9 @@ module cnr_ldpc_engine_sva #(
 
   a_pool_hold :
   assert property (@(posedge clk) disable iff (!rst_n) pool_rd_valid && !pool_rd_ready |=>
-      pool_rd_valid && $stable(pool_rd_addr))
+      pool_rd_valid && $stable(
+      pool_rd_addr
+  ))
   else $error("pool request withdrawn or changed before it was taken");
 
   a_pool_return :

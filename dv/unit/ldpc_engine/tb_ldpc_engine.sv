@@ -16,29 +16,29 @@ module tb_ldpc_engine;
   always #0.833 clk = !clk;
 
   // engine ports
-  reg                               run_valid = 1'b0;
-  wire                              run_ready;
-  reg  [    `CNR_LDPC_CODE_W-1:0] run_code = '0;
-  reg  [                     2:0] run_count = '0;
+  reg                         run_valid = 1'b0;
+  wire                        run_ready;
+  reg  [`CNR_LDPC_CODE_W-1:0] run_code = '0;
+  reg  [                 2:0] run_count = '0;
   reg  [          ITER_W-1:0] run_max_iter = '0;
-  reg  [            4*SLOT_W-1:0] run_slots = '0;
-  wire                              pool_rd_valid;
-  reg                               pool_rd_ready = 1'b0;
-  wire [         POOL_ADDR_W-1:0] pool_rd_addr;
-  reg                               pool_rd_data_valid = 1'b0;
-  reg  [                   239:0] pool_rd_data = '0;
-  wire                              load_done;
-  wire [            4*SLOT_W-1:0] load_slots;
-  wire [                     2:0] load_count;
-  wire                              res_valid;
-  wire [                     2:0] res_count;
-  wire [            4*ITER_W-1:0] res_iter;
-  wire [                     3:0] res_decoded;
-  reg                               res_rd_en = 1'b0;
-  reg  [                     1:0] res_rd_cw = '0;
-  reg  [                     4:0] res_rd_beat = '0;
-  wire [    `CNR_LDPC_DATA_W-1:0] res_rd_data;
-  reg                               res_done = 1'b0;
+  reg  [        4*SLOT_W-1:0] run_slots = '0;
+  wire                        pool_rd_valid;
+  reg                         pool_rd_ready = 1'b0;
+  wire [     POOL_ADDR_W-1:0] pool_rd_addr;
+  reg                         pool_rd_data_valid = 1'b0;
+  reg  [               239:0] pool_rd_data = '0;
+  wire                        load_done;
+  wire [        4*SLOT_W-1:0] load_slots;
+  wire [                 2:0] load_count;
+  wire                        res_valid;
+  wire [                 2:0] res_count;
+  wire [        4*ITER_W-1:0] res_iter;
+  wire [                 3:0] res_decoded;
+  reg                         res_rd_en = 1'b0;
+  reg  [                 1:0] res_rd_cw = '0;
+  reg  [                 4:0] res_rd_beat = '0;
+  wire [`CNR_LDPC_DATA_W-1:0] res_rd_data;
+  reg                         res_done = 1'b0;
 
   cnr_ldpc_engine #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -115,10 +115,10 @@ module tb_ldpc_engine;
     status = $fscanf(stimulus, "%h", total);
     for (int r = 0; r < total; r++) begin
       run_t run;
-      int lift;
-      int kb;
-      int n;
-      int beats;
+      int   lift;
+      int   kb;
+      int   n;
+      int   beats;
       status = $fscanf(stimulus, "%h %h %h", run.code, run.count, run.max_iter);
       if (status != 3) begin
         $display("FAIL vectors: run %0d unreadable", r);
@@ -134,7 +134,7 @@ module tb_ldpc_engine;
       end
       for (int g = 0; g < run.count; g++) begin
         logic [239:0] word;
-        logic [4:0] llr;
+        logic [  4:0] llr;
         for (int bit_index = 0; bit_index < n; bit_index++) begin
           status = $fscanf(stimulus, "%h", llr);
           word[(bit_index%48)*5+:5] = llr;
@@ -194,9 +194,9 @@ module tb_ldpc_engine;
   task automatic dispatch();
     while (dispatched < runs.size()) begin
       run_t run;
-      int slot_list[4];
-      int found;
-      run = runs[dispatched];
+      int   slot_list[4];
+      int   found;
+      run   = runs[dispatched];
       found = 0;
       while (found < run.count) begin
         found = 0;
@@ -239,7 +239,7 @@ module tb_ldpc_engine;
   task automatic check_results();
     forever begin
       run_t run;
-      int stall;
+      int   stall;
       @(posedge clk);
       if (!(res_valid && rst_n) || in_reset) continue;
       if (expected.size() == 0) begin
@@ -255,9 +255,11 @@ module tb_ldpc_engine;
       end
       for (int g = 0; g < run.count; g++) begin
         if (int'(res_iter[g*ITER_W+:ITER_W]) != run.iters[g] || res_decoded[g] != (run.failed[g] == 0)) begin
-          $display("FAIL codeword %0d (code %0d, lane group %0d of %0d): %0d iterations %s, expected %0d %s",
-                   run.id[g], run.code, g, run.count, res_iter[g*ITER_W+:ITER_W],
-                   res_decoded[g] ? "decoded" : "failed", run.iters[g], (run.failed[g] != 0) ? "failed" : "decoded");
+          $display(
+              "FAIL codeword %0d (code %0d, lane group %0d of %0d): %0d iterations %s, expected %0d %s",
+              run.id[g], run.code, g, run.count, res_iter[g*ITER_W+:ITER_W],
+              res_decoded[g] ? "decoded" : "failed", run.iters[g],
+              (run.failed[g] != 0) ? "failed" : "decoded");
           errors++;
         end
       end
@@ -270,16 +272,17 @@ module tb_ldpc_engine;
       for (int g = 0; g < run.count && !in_reset; g++) begin
         for (int b = 0; b < run.beats[g].size() && !in_reset; b++) begin
           @(negedge clk);
-          res_rd_en = 1'b1;
-          res_rd_cw = g[1:0];
+          res_rd_en   = 1'b1;
+          res_rd_cw   = g[1:0];
           res_rd_beat = b[4:0];
           @(posedge clk);
           @(negedge clk);
           res_rd_en = 1'b0;
           if (in_reset) break;
           if (res_rd_data !== run.beats[g][b]) begin
-            $display("FAIL codeword %0d (code %0d, lane group %0d of %0d) beat %0d: %h, expected %h", run.id[g],
-                     run.code, g, run.count, b, res_rd_data, run.beats[g][b]);
+            $display(
+                "FAIL codeword %0d (code %0d, lane group %0d of %0d) beat %0d: %h, expected %h",
+                run.id[g], run.code, g, run.count, b, res_rd_data, run.beats[g][b]);
             errors++;
           end
         end
@@ -306,15 +309,16 @@ module tb_ldpc_engine;
   always @(posedge clk) begin
     if (rst_n && dut.core_start) begin
       decode_code = int'(dut.core_code);
-      last_iter = 0;
+      last_iter   = 0;
     end
     if (rst_n && dut.u_issue.rd_valid && dut.u_issue.rd_edge == 0) begin
       if (dut.u_issue.rd_iter > 1 && last_iter == int'(dut.u_issue.rd_iter) - 1) begin
-        if (cycle - last_start > longint'(cpi_worst[decode_code])) cpi_worst[decode_code] = int'(cycle - last_start);
+        if (cycle - last_start > longint'(cpi_worst[decode_code]))
+          cpi_worst[decode_code] = int'(cycle - last_start);
         cpi_runs[decode_code]++;
       end
       last_start = cycle;
-      last_iter = int'(dut.u_issue.rd_iter);
+      last_iter  = int'(dut.u_issue.rd_iter);
     end
   end
 
@@ -325,11 +329,12 @@ module tb_ldpc_engine;
     $display("code rate Z   cycles/iteration budget");
     for (int code = 0; code < 16; code++) begin
       if ((code & 3) == 3 || cpi_runs[code] == 0) continue;
-      $display("%4d %4s %3d %8d %6d %s", code, rates[code>>2], 24 << (code & 3), cpi_worst[code], budget,
-               (budget > 0 && cpi_worst[code] > budget) ? "over" : "");
+      $display("%4d %4s %3d %8d %6d %s", code, rates[code>>2], 24 << (code & 3), cpi_worst[code],
+               budget, (budget > 0 && cpi_worst[code] > budget) ? "over" : "");
       if (fd != 0) $fdisplay(fd, "%0d %0d %0d", code, cpi_worst[code], budget);
       if (budget > 0 && cpi_worst[code] > budget) begin
-        $display("FAIL code %0d takes %0d cycles an iteration, budget %0d", code, cpi_worst[code], budget);
+        $display("FAIL code %0d takes %0d cycles an iteration, budget %0d", code, cpi_worst[code],
+                 budget);
         errors++;
       end
     end
@@ -400,8 +405,8 @@ module tb_ldpc_engine;
       errors++;
     end
     report_table();
-    $display("%0d runs, %0d codewords checked, %0d runs lost in %0d resets", checked_runs, checked_codewords,
-             lost_runs, resets);
+    $display("%0d runs, %0d codewords checked, %0d runs lost in %0d resets", checked_runs,
+             checked_codewords, lost_runs, resets);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
