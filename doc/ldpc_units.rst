@@ -1,0 +1,244 @@
+LDPC decoder units
+==================
+
+Decoder engine
+--------------
+
+``cnr_ldpc_engine`` decodes one run at a time: 1 to 4 codewords of one code side by side in 96 lanes, codeword g
+in lanes g Z to g Z + Z - 1. It holds two runs in its column store. While one run decodes, the loader copies the
+next run from the codeword pool into the other half, and the output unit drains the hard decisions of the run
+before into the output buffer. The arithmetic is that of doc/ldpc_decoder.rst, bit for bit.
+
+======================== ================================================================================
+Module                   Content
+======================== ================================================================================
+``cnr_ldpc_engine``      run dispatch, the two halves of the column store, check message and layer queue
+                         RAMs, the code table
+``cnr_ldpc_engine_loader`` pool reads and the column store writes of a run
+``cnr_ldpc_engine_issue`` edge sequence from the code table, scoreboard of pending writes, column reads
+``cnr_ldpc_engine_minsum`` rotation into check order, Q, the two smallest magnitudes, sign product and parity
+``cnr_ldpc_engine_update`` new messages, APP update, rotation back, column writes, early stop
+``cnr_ldpc_engine_shifter`` segmented cyclic shifter, two stages, used on the read and on the write side
+``cnr_ldpc_engine_output`` hard decisions of the information columns, output buffer of two halves
+``cnr_ldpc_code_rom``    the generated code table (``rtl/cnr_ldpc_codes.vh``) as a module
+======================== ================================================================================
+
+Ports
+~~~~~
+
+``SLOT_W`` is clog2(2 NUM_CARRIERS) and ``POOL_ADDR_W`` is clog2(96 NUM_CARRIERS). Pool slot s holds words s 48
+to s 48 + 47, and word w of a codeword holds its code bits 48 w to 48 w + 47, LLR j of the word in bits
+[5 j +: 5] as a 5-bit two's complement value.
+
+===================== ===== ============== ====================================================================
+Port                  Dir   Width          Description
+===================== ===== ============== ====================================================================
+clk                   in    1              clock
+rst_n                 in    1              synchronous reset, active low
+run_valid             in    1              a run is offered
+run_ready             out   1              the run is taken; low while both halves are in use and in reset
+run_code              in    4              code id
+run_count             in    3              codewords in the run, 1 to G (G = 96 / Z)
+run_max_iter          in    5              maximum iterations of the run, 1 to 31, sampled when taken
+run_slots             in    4 SLOT_W       pool slot of codeword g at [g SLOT_W +: SLOT_W]
+pool_rd_valid         out   1              pool read request, held with its address until taken
+pool_rd_ready         in    1              the arbiter takes the request
+pool_rd_addr          out   POOL_ADDR_W    word address, slot 48 + word
+pool_rd_data_valid    in    1              read data, exactly 2 cycles after the taken request
+pool_rd_data          in    240            48 LLRs of the word
+load_done             out   1              one-cycle pulse when every word of the run has been read
+load_slots            out   4 SLOT_W       slots of that run, in ``run_slots`` form
+load_count            out   3              codewords of that run
+res_valid             out   1              a finished run waits in the output buffer
+res_count             out   3              codewords of the run
+res_iter              out   20             iterations of codeword g at [g 5 +: 5]
+res_decoded           out   4              bit g: codeword g DECODED, else FAILED
+res_rd_en             in    1              read one beat of the run's information bits
+res_rd_cw             in    2              codeword of the beat
+res_rd_beat           in    5              beat b, information bits 64 b to 64 b + 63, zero past K
+res_rd_data           out   64             the beat, the cycle after ``res_rd_en``
+res_done              in    1              one-cycle pulse: the run has been read, its half is free
+===================== ===== ============== ====================================================================
+
+Runs leave in the order in which they were taken. When both output halves are full, the engine holds the end of
+its next run until ``res_done`` frees one. The code id names N, K and Z, which are all the scheduler needs. The
+interface allows runs of 1, 2 or 4 codewords, and the engine also takes 3 at Z = 24.
+
+Loader
+~~~~~~
+
+The loader reads the words of a run in the order in which they fill the column store: for every word index, the
+word of each codeword of the run. A request is held until the arbiter takes it. A word at Z = 96 fills half a
+column (two quarters of 24 lanes), a word at Z = 48 one codeword's two quarters, and a word at Z = 24 one
+quarter of two columns. The column store has one RAM per quarter, so the quarters of a column are written
+independently. At Z = 24 the second column of a word is written a cycle later, and with one codeword in the run
+the loader leaves a cycle between requests to avoid two writes to one quarter in a cycle. An LLR is
+sign-extended to the APP width.
+
+Decoding pipeline
+~~~~~~~~~~~~~~~~~
+
+The issue stage reads one block column a cycle in table order, across layers and iterations, from a prefetch
+queue of four edges that the code table fills. A read of column c waits while a write to c from any layer
+still in the pipeline is pending. The scoreboard keeps a count of pending writes per column, raised by every
+read and lowered by every write. A read may go ahead when the count is zero, or when it is one and that write
+is made in the read cycle, in which case the written word replaces the stale RAM word through the bypass. A
+read also waits while the layer queue is full, or, for a layer's last edge, while two layers wait for their
+update.
+
+================ ==========================================================================================
+Cycle            Read side (t is the read)
+================ ==========================================================================================
+t                scoreboard check, column read from the decoding half, layer queue entry allocated
+t + 1            column word, or the bypass of the write made at t
+t + 2, t + 3     rotation by the edge's shift within every Z lanes (shift bits 0 to 3, then 4 to 6);
+                 old message read at t + 3
+t + 4            Q = sat_A(A - R), R zero in the first iteration; hard decision of A
+t + 5            minimum tracking (one compare and select a lane), sign product and parity; Q and the hard
+                 decision written to the layer queue; at the layer's last edge the result is kept
+t + 6, t + 7     parity reduction over the lanes of every codeword
+================ ==========================================================================================
+
+A layer's update starts in the cycle its last edge is in the minimum stage (t + 5 of its last read), or in the
+cycle after the previous layer's last update, whichever is later, and takes one edge a cycle in read order.
+
+================ ==========================================================================================
+Cycle            Update side (u is the update's queue read)
+================ ==========================================================================================
+u                layer queue read
+u + 1            new message: min2 for the edge of the smallest magnitude, min1 otherwise, magnitude
+                 sat_R(floor(15 M / 16)), sign S XOR n
+u + 2            message written; APP = sat_A(Q + R), changed decision
+u + 3, u + 4     rotation back to column order; changed decisions reduced per codeword
+u + 5            column write, scoreboard count lowered, early stop
+================ ==========================================================================================
+
+The read-to-write latency LAT is therefore 10 cycles: the first write of a layer is made at the later of its
+last read plus 10 and the previous layer's last write plus one, which is the stall model of
+doc/ldpc_decoder.rst.
+
+Early stop and freeze
+~~~~~~~~~~~~~~~~~~~~~
+
+Every layer's result carries a parity flag per codeword, and every write a changed-decision flag per codeword.
+The update gathers both over an iteration. At the last write of the iteration a codeword whose checks all held
+and whose decisions did not change stops, with that iteration as its count. A stopped codeword's quarters are
+no longer written, although reads of the next iteration may already be in the pipeline. The run ends when
+every codeword has stopped or the last write of iteration MAX_ITER is made. The pipeline is then flushed,
+because the writes still in it belong to stopped codewords only. Codewords that did not stop end FAILED with
+MAX_ITER iterations. Lanes of codewords that a run does not hold are stopped from the start.
+
+Output buffer
+~~~~~~~~~~~~~
+
+When a run ends, the output unit reads its information columns (12, 16, 18 or 20) from the half it decoded in,
+one a cycle, and scatters the sign bits into one half of the output buffer in codeword order. Codeword g of a
+run starts at beat g 32 / G, and the half is cleared first, so bits past K read as zero. The column store half
+is free when the last column has been read. Each output half also holds the run's count, iterations and
+outcomes, which ``res_*`` show for the oldest full half.
+
+Memories
+~~~~~~~~
+
+================== =========================================== ============ ==========================
+Memory             Organisation                                Bits         Kind
+================== =========================================== ============ ==========================
+column store       2 halves x 4 quarters, 32 x 192 bits, 1R1W  49,152       RAM, 8 arrays
+check messages     one word per edge, 128 x 576 bits, 1R1W     73,728       RAM
+layer queue        64 x 876 bits (Q, decision, column, shift)  56,064       RAM
+layer results      2 x 96 x 20 bits (min1, min2, index, S)     3,840        flip-flops
+output buffer      2 x 2,048 bits                              4,096        flip-flops
+================== =========================================== ============ ==========================
+
+The check message RAM is as deep as the largest edge count of the code table (85), rounded up to a power of
+two, and a column store array holds 24 columns in 32 words. Both round-ups cost no macro. The layer queue holds
+two layers of the widest rows and the pipeline.
+
+Testbench
+~~~~~~~~~
+
+``make test-ldpc-engine`` builds the bench (``dv/unit/ldpc_engine/tb_ldpc_engine.sv``) twice, with the code
+table and with the hazard-ordered table, and runs the cases below. ``make_vectors.py`` writes each case's runs
+and expected results with the bit-exact model (``ldpcmodel``) into the build folder at test time. The bench
+writes every run's codewords into free slots of a pool model, offers the run, and frees the slots on
+``load_done``. The pool model refuses requests at random and returns data two cycles after a taken request.
+For every finished run the bench compares the count, iterations and outcomes with the model, waits a random
+number of cycles, reads every beat of every codeword, and then pulses ``res_done``. Every run is checked, and
+the bound checker ``rtl/sva/cnr_ldpc_engine_sva.sv`` runs in every case.
+
+======== ======================================================================= ======= ===========
+Case     Runs                                                                    Refused Output wait
+======== ======================================================================= ======= ===========
+codes    every code: the model's six engine runs (clean codewords, LLRs of       20 %    0 to 40
+         zero, random groupings in the rate's Eb/N0 range), runs of 1, G / 2
+         and G codewords at Eb/N0 0.5, 2 and 4 dB (QPSK), and a full run of
+         random LLRs that never stops; MAX_ITER 12
+alone    at Z = 24 and 48, a full run of codewords that stop at different        50 %    0 to 200
+         iterations (one never does), then each of them alone
+limits   every code at MAX_ITER 1 (clean and noisy codewords) and 31 (random     0       0
+         LLRs)
+reset    the codes runs with a reset at cycle 3,000, in mid-run; the runs in     10 %    0 to 20
+         the engine are lost and every later run is checked, the first
+         offered in the first cycle after the reset
+hazard   the codes runs on ``dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh``,    20 %    0 to 40
+         whose order puts reads of a column that a layer two ahead still writes
+======== ======================================================================= ======= ===========
+
+The same codeword decoded alone and packed is compared with the same model result, so the two agree whenever
+the case passes.
+
+Cycles per iteration
+~~~~~~~~~~~~~~~~~~~~
+
+The bench records the read of every run's edge 0 and takes the largest distance between two consecutive
+iterations of a run. A code over the budget of 186 cycles fails the codes case. The figures below are from
+``make test-ldpc-engine`` (codes case, ``build/unit/ldpc_engine/cycles.txt``) on commit b741460. They equal
+the generator's figures at a latency of 10 for every code.
+
+==== ===== ==== ==================== ======
+Code Rate  Z    Cycles per iteration Budget
+==== ===== ==== ==================== ======
+0    1/2   24   114                  186
+1    1/2   48   114                  186
+2    1/2   96   114                  186
+4    2/3   24   151                  186
+5    2/3   48   151                  186
+6    2/3   96   151                  186
+8    3/4   24   110                  186
+9    3/4   48   110                  186
+10   3/4   96   110                  186
+12   5/6   24   122                  186
+13   5/6   48   122                  186
+14   5/6   96   122                  186
+==== ===== ==== ==================== ======
+
+Every code is within the budget, so the bank keeps two engines. On the hazard-ordered table the same
+measurement gives 139, 160, 145 and 123 cycles for the four rates, which the case reports without a budget.
+
+Synthesis
+~~~~~~~~~
+
+``make synth-unit-cnr_ldpc_engine SYNTH_THREADS=2`` synthesizes the engine alone at 32 carriers for ASAP7 at
+the slow corner against the 600 MHz clock, with the constraints and rules of doc/synthesis.rst. The run on the
+RTL of commit b741460 gave:
+
+================ ===========================================================================================
+Item             Value
+================ ===========================================================================================
+cells            99,137 (63 of them macros)
+registers        19,586
+area             22,789 um2, macros included
+worst slack      +13 ps (met) by the layout estimate, from ``u_update.w1_layer_reg`` through the layer
+                 result select, the normalization and the sign of a new message to ``w2_message_reg[76]``
+================ ===========================================================================================
+
+================== ===== ==================================================================================
+Macro              Count Arrays
+================== ===== ==================================================================================
+fakeregfile_32x46  40    column store, 8 arrays of 32 x 192 bits, 5 macros each
+fakeregfile_64x64  14    layer queue, 64 x 876 bits
+fakeregfile_128x64 9     check messages, 128 x 576 bits
+================== ===== ==================================================================================
+
+The output buffer (2 x 2,048 bits) and the layer results (2 x 1,920 bits) stay flip-flops. The layout of the
+engine has not been run.
