@@ -175,8 +175,9 @@ codes    every code: the model's six engine runs (clean codewords, LLRs of      
          random LLRs that never stops; MAX_ITER 12
 alone    at Z = 24 and 48, a full run of codewords that stop at different        50 %    0 to 200
          iterations (one never does), then each of them alone
-limits   every code at MAX_ITER 1 (clean and noisy codewords) and 31 (random     0       0
-         LLRs)
+limits   every code at MAX_ITER 1 (clean and noisy codewords) and 31 (random     0       0 to 1,500
+         LLRs); the short runs fill both output halves, and the case fails
+         unless a finished run has waited for a free half
 reset    the codes runs with a reset at cycle 3,000, in mid-run; the runs in     10 %    0 to 20
          the engine are lost and every later run is checked, the first
          offered in the first cycle after the reset

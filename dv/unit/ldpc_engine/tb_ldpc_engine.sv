@@ -298,6 +298,14 @@ module tb_ldpc_engine;
     end
   endtask
 
+  // cycles in which a finished run waits because both output halves are full
+  int held_cycles = 0;
+  int expect_held;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.hold_valid_reg && dut.u_output.full_reg == 2'b11) held_cycles++;
+  end
+
   // cycles per iteration from the reads of edge 0
   longint iteration_start[$];
   int cpi_worst[16];
@@ -379,6 +387,7 @@ module tb_ldpc_engine;
     if (!$value$plusargs("reset=%d", reset_cycle)) reset_cycle = 0;
     if (!$value$plusargs("budget=%d", budget)) budget = 186;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("held=%d", expect_held)) expect_held = 0;
     void'($urandom(seed));
     for (int s = 0; s < SLOTS; s++) slot_busy[s] = 1'b0;
     read_vectors();
@@ -405,6 +414,11 @@ module tb_ldpc_engine;
       errors++;
     end
     report_table();
+    $display("%0d cycles with a finished run held by a full output buffer", held_cycles);
+    if (expect_held > 0 && held_cycles == 0) begin
+      $display("FAIL the output buffer never held a finished run");
+      errors++;
+    end
     $display("%0d runs, %0d codewords checked, %0d runs lost in %0d resets", checked_runs,
              checked_codewords, lost_runs, resets);
     if (errors == 0) $display("PASS");
