@@ -188,6 +188,18 @@ hazard   the codes runs on ``dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh``,    
 The same codeword decoded alone and packed is compared with the same model result, so the two agree whenever
 the case passes.
 
+Shifter proof
+~~~~~~~~~~~~~
+
+``make formal-ldpc-shifter`` proves with SymbiYosys that the shifter's output equals the rotation of its input
+two cycles before: for every lifting size and every shift below it, lane i of a group of Z lanes takes lane
+i + s of the group, less Z past its end. The data of all 96 lanes (8 bits each), the shift and the lifting size
+are free inputs in every cycle. The check is a bounded run of depth 3 from an unknown state of the shifter.
+Its output depends only on the inputs of two cycles before, so the check at the last step already takes every
+input, and the bound covers every cycle of any longer run. A k-induction of the same property did not finish
+in 10 minutes and is not part of the target. A cover task reaches the largest shift of every lifting size. The same property is asserted by ``rtl/sva/cnr_ldpc_engine_shifter_sva.sv``
+on both shifters of the engine in every bench case.
+
 Cycles per iteration
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -12,6 +12,7 @@ module cnr_ldpc_engine_sva #(
     input wire                   run_valid,
     input wire                   run_ready,
     input wire [            2:0] run_count,
+    input wire [            1:0] run_lift,
     input wire                   pool_rd_valid,
     input wire                   pool_rd_ready,
     input wire [POOL_ADDR_W-1:0] pool_rd_addr,
@@ -137,7 +138,8 @@ module cnr_ldpc_engine_sva #(
 
   a_run_count :
   assert property (@(posedge clk) disable iff (!rst_n) run_valid && run_ready |->
-      run_count >= 3'd1 && run_count <= 3'd4)
+      run_count >= 3'd1 && run_count <= ((run_lift == `CNR_LDPC_LIFT_96) ? 3'd1 :
+      (run_lift == `CNR_LDPC_LIFT_48) ? 3'd2 : 3'd4) && run_lift != 2'd3)
   else $error("run of %0d codewords", run_count);
 
   a_res_done :
@@ -192,6 +194,7 @@ bind cnr_ldpc_engine cnr_ldpc_engine_sva #(
     .run_valid         (run_valid),
     .run_ready         (run_ready),
     .run_count         (run_count),
+    .run_lift          (run_code[`CNR_LDPC_CODE_LIFT]),
     .pool_rd_valid     (pool_rd_valid),
     .pool_rd_ready     (pool_rd_ready),
     .pool_rd_addr      (pool_rd_addr),

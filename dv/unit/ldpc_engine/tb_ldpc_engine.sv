@@ -376,6 +376,12 @@ module tb_ldpc_engine;
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
+    @(posedge clk);
+    if (run_valid && !run_ready) begin
+      $display("FAIL the run on offer was not taken in the first cycle after the reset");
+      errors++;
+    end
+    if (run_valid) $display("run taken in the first cycle after the reset");
   endtask
 
   initial begin

@@ -3,7 +3,7 @@ LDPC_ENGINE_BUILD := $(BUILD)/unit/ldpc_engine
 LDPC_ENGINE_RTL := $(addprefix $(RTL_DIR)/,cnr_ram_1r1w.v cnr_ldpc_code_rom.v cnr_ldpc_engine_shifter.v \
   cnr_ldpc_engine_issue.v cnr_ldpc_engine_minsum.v cnr_ldpc_engine_update.v cnr_ldpc_engine_loader.v \
   cnr_ldpc_engine_output.v cnr_ldpc_engine.v)
-LDPC_ENGINE_SVA := $(RTL_DIR)/sva/cnr_ldpc_engine_sva.sv
+LDPC_ENGINE_SVA := $(RTL_DIR)/sva/cnr_ldpc_engine_sva.sv $(RTL_DIR)/sva/cnr_ldpc_engine_shifter_sva.sv
 LDPC_ENGINE_SOURCES := $(LDPC_ENGINE_RTL) $(LDPC_ENGINE_SVA) $(LDPC_ENGINE_UNIT)/tb_ldpc_engine.sv
 LDPC_ENGINE_FLAGS := --binary --timing --assert -Wall -Wno-fatal --build-jobs 2 -CFLAGS -O0 -I$(RTL_DIR) \
   --top-module tb_ldpc_engine -o tb_ldpc_engine
@@ -36,3 +36,12 @@ test-ldpc-engine:
 	    echo "FAIL ldpc engine $$name"; status=1; fi; \
 	done; exit $$status
 
+# the shifter against the reference rotation at every lifting size and shift
+LDPC_SHIFTER_FORMAL := $(abspath $(BUILD))/formal/ldpc_shifter
+
+.PHONY: formal-ldpc-shifter
+formal-ldpc-shifter:
+	@mkdir -p $(LDPC_SHIFTER_FORMAL)
+	@status=0; for task in bmc cover; do \
+	  (cd dv/formal/ldpc_shifter && TMPDIR=/tmp $(SBY) -f -d $(LDPC_SHIFTER_FORMAL)/$$task ldpc_shifter.sby $$task) || status=1; \
+	done; exit $$status
