@@ -9,19 +9,21 @@ in lanes g Z to g Z + Z - 1. It holds two runs in its column store. While one ru
 next run from the codeword pool into the other half, and the output unit drains the hard decisions of the run
 before into the output buffer. The arithmetic is that of doc/ldpc_decoder.rst, bit for bit.
 
-======================== ================================================================================
-Module                   Content
-======================== ================================================================================
-``cnr_ldpc_engine``      run dispatch, the two halves of the column store, check message and layer queue
-                         RAMs, the code table
-``cnr_ldpc_engine_loader`` pool reads and the column store writes of a run
-``cnr_ldpc_engine_issue`` edge sequence from the code table, scoreboard of pending writes, column reads
-``cnr_ldpc_engine_minsum`` rotation into check order, Q, the two smallest magnitudes, sign product and parity
-``cnr_ldpc_engine_update`` new messages, APP update, rotation back, column writes, early stop
-``cnr_ldpc_engine_shifter`` segmented cyclic shifter, two stages, used on the read and on the write side
-``cnr_ldpc_engine_output`` hard decisions of the information columns, output buffer of two halves
-``cnr_ldpc_code_rom``    the generated code table (``rtl/cnr_ldpc_codes.vh``) as a module
-======================== ================================================================================
+============================== ================================================================================
+Module                         Content
+============================== ================================================================================
+``cnr_ldpc_engine``            run dispatch, the two halves of the column store, check message and layer queue
+                               RAMs, the code table
+``cnr_ldpc_engine_loader``     pool reads and the column store writes of a run
+``cnr_ldpc_engine_issue``      edge sequence from the code table, scoreboard of pending writes, column reads
+``cnr_ldpc_engine_minsum``     rotation into check order, Q, the two smallest magnitudes, sign product and
+                               parity
+``cnr_ldpc_engine_update``     new messages, APP update, rotation back, column writes, early stop
+``cnr_ldpc_engine_shifter``    segmented cyclic shifter of two stages, one on the read and one on the write
+                               side
+``cnr_ldpc_engine_output``     hard decisions of the information columns, output buffer of two halves
+``cnr_ldpc_code_rom``          the generated code table (``rtl/cnr_ldpc_codes.vh``) as a module
+============================== ================================================================================
 
 Ports
 ~~~~~
@@ -181,8 +183,8 @@ limits   every code at MAX_ITER 1 (clean and noisy codewords) and 31 (random    
 reset    the codes runs with a reset at cycle 3,000, in mid-run; the runs in     10 %    0 to 20
          the engine are lost and every later run is checked, the first
          offered in the first cycle after the reset
-hazard   the codes runs on ``dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh``,    20 %    0 to 40
-         whose order puts reads of a column that a layer two ahead still writes
+hazard   the codes runs on ``dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh``,     20 %    0 to 40
+         whose order makes reads wait for a write of the layer two before
 ======== ======================================================================= ======= ===========
 
 The same codeword decoded alone and packed is compared with the same model result, so the two agree whenever
