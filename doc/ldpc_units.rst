@@ -184,11 +184,41 @@ reset    the codes runs with a reset at cycle 3,000, in mid-run; the runs in    
          the engine are lost and every later run is checked, the first
          offered in the first cycle after the reset
 hazard   the codes runs on ``dv/unit/ldpc_engine/cnr_ldpc_codes_hazard.vh``,     20 %    0 to 40
-         whose order makes reads wait for a write of the layer two before
+         whose order makes reads wait for a write of the layer two before;
+         the case fails unless such a wait occurs
 ======== ======================================================================= ======= ===========
 
 The same codeword decoded alone and packed is compared with the same model result, so the two agree whenever
 the case passes.
+
+Bound checker
+~~~~~~~~~~~~~
+
+``rtl/sva/cnr_ldpc_engine_sva.sv`` is bound to ``cnr_ldpc_engine`` and counts pending writes per column from the
+reads and writes itself.
+
+============================= ===============================================================================
+Property                      Rule
+============================= ===============================================================================
+a_no_stale_read               a column is read with no write pending, or with one write made in the read
+                              cycle and taken through the bypass
+a_write_pending               every column write follows a read of that column
+a_freeze                      no write reaches the quarters of a stopped codeword
+a_stopped_stays               a stopped codeword stays stopped until the next run starts
+a_load_half                   the loader writes only a half that is loading
+a_decode_half                 the decoder reads and writes only the half it owns
+a_load_not_decode             the loader and the decoder never work on one half
+a_unload_half                 the output unit reads only a half that the decoder has finished
+a_reset_quiet                 ``run_ready``, ``pool_rd_valid``, ``res_valid`` and ``load_done`` are low in
+                              reset
+a_pool_hold                   a refused pool request stays, with its address, until it is taken
+a_pool_return                 pool data arrive two cycles after every taken request, and at no other time
+a_run_count                   a run holds 1 to G codewords of a valid code
+a_res_done, a_res_read        results are read and released only while a run waits in the output buffer
+a_load_once                   one ``load_done`` for every run taken
+a_queue_bound, a_layer_bound  the layer queue and the layer results never overflow
+a_layer_weight                every layer has two edges or more
+============================= ===============================================================================
 
 Shifter proof
 ~~~~~~~~~~~~~

@@ -306,6 +306,27 @@ module tb_ldpc_engine;
     if (rst_n && dut.hold_valid_reg && dut.u_output.full_reg == 2'b11) held_cycles++;
   end
 
+  // reads that wait for the write of a layer two or more before their own
+  int deep_waits = 0;
+  int expect_deep;
+  int layer_number = 0;
+  int writer[32];
+
+  always @(posedge clk) begin
+    if (!rst_n || dut.core_start) begin
+      layer_number = 0;
+    end else begin
+      if (dut.u_issue.head_valid && !dut.u_issue.column_free &&
+          layer_number - writer[dut.u_issue.rd_column] >= 2) begin
+        deep_waits++;
+      end
+      if (dut.u_issue.rd_valid) begin
+        writer[dut.u_issue.rd_column] = layer_number;
+        if (dut.u_issue.rd_layer_last) layer_number++;
+      end
+    end
+  end
+
   // cycles per iteration from the reads of edge 0
   longint iteration_start[$];
   int cpi_worst[16];
@@ -394,6 +415,7 @@ module tb_ldpc_engine;
     if (!$value$plusargs("budget=%d", budget)) budget = 186;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("held=%d", expect_held)) expect_held = 0;
+    if (!$value$plusargs("deep=%d", expect_deep)) expect_deep = 0;
     void'($urandom(seed));
     for (int s = 0; s < SLOTS; s++) slot_busy[s] = 1'b0;
     read_vectors();
@@ -421,6 +443,11 @@ module tb_ldpc_engine;
     end
     report_table();
     $display("%0d cycles with a finished run held by a full output buffer", held_cycles);
+    $display("%0d cycles with a read waiting for a write two or more layers before", deep_waits);
+    if (expect_deep > 0 && deep_waits == 0) begin
+      $display("FAIL no read waited for a write two layers before");
+      errors++;
+    end
     if (expect_held > 0 && held_cycles == 0) begin
       $display("FAIL the output buffer never held a finished run");
       errors++;

@@ -12,7 +12,7 @@ LDPC_ENGINE_VECTORS := $(PYTHON) $(LDPC_ENGINE_UNIT)/make_vectors.py
 # test: vector case, bench options
 LDPC_ENGINE_TESTS := codes:+refuse=20+stall=40+table=$(LDPC_ENGINE_BUILD)/cycles.txt \
   alone:+refuse=50+stall=200 limits:+refuse=0+stall=1500+held=1 reset:+refuse=10+stall=20+reset=3000
-LDPC_ENGINE_HAZARD_TESTS := hazard:+refuse=20+stall=40+budget=0
+LDPC_ENGINE_HAZARD_TESTS := hazard:+refuse=20+stall=40+budget=0+deep=1
 
 .PHONY: test-ldpc-engine
 test-ldpc-engine:
