@@ -237,7 +237,7 @@ Cycles per iteration
 
 The bench records the read of every run's edge 0 and takes the largest distance between two consecutive
 iterations of a run. A code over the budget of 186 cycles fails the codes case. The figures below are from
-``make test-ldpc-engine`` (codes case, ``build/unit/ldpc_engine/cycles.txt``) on commit b741460. They equal
+``make test-ldpc-engine`` (codes case, ``build/unit/ldpc_engine/cycles.txt``) on commit 4520202. They equal
 the generator's figures at a latency of 10 for every code.
 
 ==== ===== ==== ==================== ======
@@ -263,9 +263,9 @@ measurement gives 139, 160, 145 and 123 cycles for the four rates, which the cas
 Synthesis
 ~~~~~~~~~
 
-``make synth-unit-cnr_ldpc_engine SYNTH_THREADS=2`` synthesizes the engine alone at 32 carriers for ASAP7 at
+``make synth-unit-cnr_ldpc_engine`` synthesizes the engine alone at 32 carriers for ASAP7 at
 the slow corner against the 600 MHz clock, with the constraints and rules of doc/synthesis.rst. The run on the
-RTL of commit b741460 gave:
+RTL of commit b741460 (``SYNTH_THREADS=1``) gave:
 
 ================ ===========================================================================================
 Item             Value
