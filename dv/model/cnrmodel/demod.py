@@ -98,6 +98,15 @@ REASON_AMBIGUITY = 6
 
 TAP_FRAC = 14
 
+# range of a sample word, to which the Gardner difference and error saturate
+SAMPLE_MAX = (2 ** 15 - 1) / params.UNIT
+SAMPLE_MIN = -2 ** 15 / params.UNIT
+
+# limits of the timing loop's step deviation and integrator, in samples per interpolant
+STEP_LIMIT = 2.0 ** -2
+OMEGA_LIMIT = 2.0 ** -5
+NCO_LSB = 2.0 ** -28
+
 
 def to_sample(value):
     """Round to a sample word (UNIT per unit radius)."""
@@ -115,6 +124,13 @@ def _gather(y, base, count):
     index = base[:, None] + np.arange(count)[None, :]
     index = np.clip(index, 0, y.shape[1] - 1)
     return y[rows, index]
+
+
+def saturate_sample(value):
+    if np.iscomplexobj(value):
+        return (np.clip(value.real, SAMPLE_MIN, SAMPLE_MAX)
+                + 1j * np.clip(value.imag, SAMPLE_MIN, SAMPLE_MAX))
+    return np.clip(value, SAMPLE_MIN, SAMPLE_MAX)
 
 
 def interpolate(y, t):
@@ -242,7 +258,6 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     next_step = np.ones(batch)
     switch = -1
     omega = np.zeros(batch)
-    clock_estimate = np.zeros(batch)
     lock_at = np.full(batch, -1)
     span = settings.timing_lock_span
     for i in range(count):
@@ -273,18 +288,18 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             if settings.fixed_point:
                 slope = to_sample(slope)
             slope_sum += known[:, k] * slope
-        error = np.real(np.conj(values[:, i - 1]) * (values[:, i - 2] - values[:, i]))
+        difference = saturate_sample(values[:, i - 2] - values[:, i])
+        error = saturate_sample(np.real(np.conj(values[:, i - 1]) * difference))
         gardner[:, k] = error
         # symbol 0's error is formed but the loop starts at symbol 1
         if k >= 1:
             tracking = (lock_at >= 0) & (lock_at < k)
             kp = np.where(tracking, settings.timing_kp_trk, settings.timing_kp_acq) / 2
             ki = np.where(tracking, settings.timing_ki_trk, settings.timing_ki_acq) / 2
-            omega = omega + ki * error
-            next_step = 1.0 + omega + kp * error
+            integrated = omega + ki * error
+            omega = np.clip(integrated, -OMEGA_LIMIT, OMEGA_LIMIT - NCO_LSB)
+            next_step = 1.0 + np.clip(integrated + kp * error, -STEP_LIMIT, STEP_LIMIT - NCO_LSB)
             switch = i + 2
-        if k == preamble - 1:
-            clock_estimate = omega.copy()
         if k < preamble and k % span == span - 1:
             index = pre + 2 * np.arange(k - span + 1, k + 1)
             block = known[:, k - span + 1:k + 1]
@@ -306,13 +321,13 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     on_time = values[:, pre:pre + 2 * nsym:2]
     strobe = position[:, pre:pre + 2 * nsym:2]
 
-    # arrival: the preamble strobes referred back to symbol 0 at the loop's
-    # spacing of 2 (1 + omega) samples, corrected by the data-aided estimate
+    # arrival: the preamble strobes referred back to symbol 0 at the nominal
+    # spacing of 2 samples, corrected by the data-aided estimate
     with np.errstate(divide="ignore", invalid="ignore"):
         offset = (np.real(np.conj(coherent) * slope_sum)
                   / np.maximum(np.abs(coherent) ** 2, 1e-30) / np.abs(kappa))
     mean_strobe = np.mean(strobe[:, :preamble] - params.SPS * np.arange(preamble), axis=-1)
-    arrival = mean_strobe - (preamble - 1) * clock_estimate + offset
+    arrival = mean_strobe + offset
     tracked = nsym - 1 - preamble
     clock_at_end = ((strobe[:, -1] - strobe[:, preamble]) / tracked if tracked > 0
                     else np.full(batch, float(params.SPS)))

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demod, generator, params, receiver, tdm
+from . import demod, generator, params, receiver, stream as soft_stream, tdm
 from .generator import BurstSpec
 from .pulses import rolloff_code
 
@@ -397,9 +397,10 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
         expected.detail["truth_ppm"] = truth.spec.ppm
         expected.detail["truth_echo_db"] = truth.spec.echo_db
         expected.truth_symbols = truth.layout.symbols[truth.layout.kinds == generator.KIND_DATA]
-    expected.detail["peak_s"] = float(result.search.peak_s[0])
-    expected.detail["runner_s"] = float(result.search.runner_s[0])
-    expected.detail["threshold"] = float(result.search.threshold[0])
+    metric_max = float((1 << params.METRIC_W) - 1)
+    expected.detail["peak_s"] = min(float(result.search.peak_s[0]), metric_max)
+    expected.detail["runner_s"] = min(float(result.search.runner_s[0]), metric_max)
+    expected.detail["threshold"] = min(float(result.search.threshold[0]), metric_max)
     if result.search.found[0]:
         expected.detail["coarse_freq"] = float(result.search.freq[0])
         expected.detail["coarse_frac"] = float(result.search.frac[0])
@@ -478,6 +479,11 @@ def export(path, outdir, **parameters):
             handle.write(f"burst {item.command.carrier} {item.command.tag} {len(item.soft)}\n")
             for z in item.soft:
                 handle.write(f"{32 * z.real:.4f} {32 * z.imag:.4f}\n")
+
+    with open(os.path.join(outdir, "expected_stream.txt"), "w") as handle:
+        handle.write("# per window in command order: carrier tag kind beats\n")
+        for window in soft_stream.windows(results, scenario.num_carriers):
+            handle.write(f"{window.carrier} {window.tag} {window.kind} {window.beats}\n")
 
     with open(os.path.join(outdir, "expected_states.txt"), "w") as handle:
         handle.write("# per window in command order: window tag carrier launched timing_lock "
