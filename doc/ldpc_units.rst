@@ -237,7 +237,7 @@ Cycles per iteration
 
 The bench records the read of every run's edge 0 and takes the largest distance between two consecutive
 iterations of a run. A code over the budget of 186 cycles fails the codes case. The figures below are from
-``make test-ldpc-engine`` (codes case, ``build/unit/ldpc_engine/cycles.txt``) on commit 4520202. They equal
+``make test-ldpc-engine`` (codes case, ``build/unit/ldpc_engine/cycles.txt``) on commit ee389f0. They equal
 the generator's figures at a latency of 10 for every code.
 
 ==== ===== ==== ==================== ======
@@ -258,7 +258,7 @@ Code Rate  Z    Cycles per iteration Budget
 ==== ===== ==== ==================== ======
 
 Every code is within the budget, so the bank keeps two engines. On the hazard-ordered table the same
-measurement gives 139, 160, 145 and 123 cycles for the four rates, which the case reports without a budget.
+measurement gives 133, 156, 145 and 121 cycles for the four rates, which the case reports without a budget.
 
 Synthesis
 ~~~~~~~~~
