@@ -11,12 +11,13 @@ import shutil
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
-# reference model runs and the code table check simulate no RTL, and the target runs on the RTL are
+# reference model runs, the code table check and the decoder model checks simulate no RTL, and the target runs on the RTL are
 # not coverage runs
-NOT_BENCHES = ("test-model-", "test-targets-", "test-ldpc-codes")
+NOT_BENCHES = ("test-model-", "test-targets-", "test-ldpc-codes", "test-ldpc-model")
 
 # what the data of a bench depends on
-SOURCES = ["rtl", "dv/tb", "dv/unit", "dv/tests", "dv/model/cnrmodel", "dv/coverage/cnr_rx_cover.sv",
+SOURCES = ["rtl", "dv/tb", "dv/tb_ldpc", "dv/unit", "dv/tests", "dv/model/cnrmodel", "dv/model/ldpcmodel",
+           "dv/coverage/cnr_rx_cover.sv",
            "dv/coverage/verilate.py", "dv/coverage/coverage.mk", "Makefile"]
 
 
