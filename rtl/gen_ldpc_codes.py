@@ -1,21 +1,8 @@
 #!/usr/bin/env python3
 """Write rtl/cnr_ldpc_codes.vh, the code table of the LDPC decoder bank.
 
-The family holds 12 quasi-cyclic codes, base matrices of mb rows and 24 block
-columns for the rates 1/2, 2/3, 3/4 and 5/6 (mb = 12, 8, 6, 4), each lifted by
-Z = 24, 48 and 96. Information columns come first, then the dual-diagonal
-parity part. The base matrix of a rate is placed from its degree profile and
-kept from a few candidates by its protograph EXIT threshold. Shifts are chosen
-per code, edge by edge, against 4-cycles first and 6-cycles second. Layers and
-the columns inside each layer are then ordered against the engine's read stalls,
-and the table lists the edges in that order.
-
-With --hazard the same codes are written in an order that makes a layer read,
-early, a column that the layer two ahead of it still writes, for the engine's
-testbench.
-
-The report gives every code's girth, its cycle counts from the lifted graph and
-its cycles per iteration at the read-to-write latencies 8, 10 and 12.
+Twelve quasi-cyclic codes, rates 1/2 to 5/6 each lifted by 24, 48 and 96, listed
+block by block in the order that the decoder engine reads them.
 """
 
 import argparse
@@ -35,11 +22,14 @@ BUDGET = 186
 
 # information column degrees, largest first
 PROFILES = {
-    12: (8, 8, 8, 3, 3, 3, 3, 3, 3, 3, 3, 3),
+    12: (6, 6, 6, 6, 6, 6, 3, 3, 3, 3, 3, 3),
     8: (8, 6, 6, 6, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3),
-    6: (6, 6, 4, 4, 4, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3),
-    4: (4, 4, 4, 4, 4, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3),
+    6: (4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 3, 3, 3, 3, 3, 3),
+    4: (4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 3, 3, 3, 3),
 }
+
+# design number of the codes whose first shifts were replaced, by code id
+DESIGNS = {}
 
 # shift of the weight-3 parity column in its first and last rows
 PARITY_SHIFT = 1
@@ -47,6 +37,7 @@ PARITY_SHIFT = 1
 PLACEMENT_CANDIDATES = 8
 ORDER_MOVES = 20000
 SHIFT_PASSES = 4
+SHIFT_ROUNDS = 40
 REPORT_LATENCIES = (8, 10, 12)
 
 
@@ -228,18 +219,35 @@ def choose_shifts(layers, placed, lift, rng):
         cost = forbidden(edge, (1000, 1))
         lowest = min(cost)
         shift[edge] = rng.choice([s for s in range(lift) if cost[s] == lowest])
-    for _ in range(SHIFT_PASSES):
-        changed = False
-        rng.shuffle(order)
-        for edge in order:
-            cost = forbidden(edge, (1000, 1))
-            lowest = min(cost)
-            if cost[shift[edge]] > lowest:
-                shift[edge] = rng.choice([s for s in range(lift) if cost[s] == lowest])
-                changed = True
-        if not changed:
-            break
-    return shift
+    for _ in range(SHIFT_ROUNDS):
+        for _ in range(SHIFT_PASSES):
+            changed = False
+            rng.shuffle(order)
+            for edge in order:
+                cost = forbidden(edge, (1000, 1))
+                lowest = min(cost)
+                if cost[shift[edge]] > lowest:
+                    shift[edge] = rng.choice([s for s in range(lift) if cost[s] == lowest])
+                    changed = True
+            if not changed:
+                break
+
+        # edges left on a 4-cycle are drawn again, to leave the local minimum
+        stuck = [edge for edge in order if forbidden(edge, (1, 0))[shift[edge]] > 0]
+        if not stuck:
+            return shift
+        for edge in stuck:
+            shift[edge] = rng.randrange(lift)
+    raise RuntimeError(f"no shifts without 4-cycles found at Z {lift}")
+
+
+def code_shifts(seed, rate_index, lift_index, placed, design=None):
+    """Shifts of one code from its own random stream, the code's design number selecting the stream."""
+    code = code_id(rate_index, lift_index)
+    if design is None:
+        design = DESIGNS.get(code, 0)
+    rng = random.Random(f"{seed} shifts {code} {design}")
+    return choose_shifts(LAYERS[rate_index], placed, LIFTS[lift_index], rng)
 
 
 # lifted graph
@@ -440,21 +448,20 @@ def edge_list(order, rows, shift):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-o", "--output", default="cnr_ldpc_codes.vh")
+    parser.add_argument("--hazard", metavar="FILE",
+                        help="also write the codes here, ordered to provoke hazards two layers apart")
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--latency", type=int, default=10,
                         help="cycles from a layer's last read to its first write")
-    parser.add_argument("--hazard", action="store_true",
-                        help="order the layers to provoke hazards two layers apart")
     parser.add_argument("--report", help="write the report here instead of to standard output")
     args = parser.parse_args()
 
-    rng = random.Random(args.seed)
-    script_line = "rtl/gen_ldpc_codes.py --seed %d --latency %d%s" % (
-        args.seed, args.latency, " --hazard" if args.hazard else "")
-    report = [f"{script_line}", ""]
-    codes = []
+    script_line = f"rtl/gen_ldpc_codes.py --seed {args.seed} --latency {args.latency}"
+    report = [script_line, ""]
+    codes = {False: [], True: []}
+    hazard_report = []
     for rate_index, (rate, layers) in enumerate(zip(RATES, LAYERS)):
-        placed, threshold = design_base(layers, rng)
+        placed, threshold = design_base(layers, random.Random(f"{args.seed} base {rate}"))
         mask = base_mask(layers, placed)
         rows = [list(np.flatnonzero(mask[r])) for r in range(layers)]
         column_degrees = mask.sum(axis=0)
@@ -464,39 +471,51 @@ def main():
                       f"row degrees {' '.join(str(d) for d in row_degrees)}, "
                       f"EXIT threshold {threshold:.2f} dB")
 
+        def stalls(order):
+            return cycles_per_iteration(order, args.latency, iterations=4)
+
+        def hazards(order):
+            return -two_apart_hazards(order, args.latency)
+
+        orders = {False: order_layers(rows, stalls, random.Random(f"{args.seed} order {rate}"))}
         if args.hazard:
-            def cost(order):
-                return -two_apart_hazards(order, args.latency)
-        else:
-            def cost(order):
-                return cycles_per_iteration(order, args.latency, iterations=4)
-        order = order_layers(rows, cost, random.Random(f"{args.seed} order {rate}"))
-        base_rows = []
-        for columns in order:
-            row = next(r for r in range(layers) if rows[r] == sorted(columns) and r not in base_rows)
-            base_rows.append(row)
-        per_latency = {latency: cycles_per_iteration(order, latency) for latency in REPORT_LATENCIES}
-        report.append("  layer order (base rows) " + " ".join(str(r) for r in base_rows) +
-                      ", cycles per iteration " +
-                      ", ".join(f"{per_latency[latency]} at latency {latency}" for latency in REPORT_LATENCIES) +
-                      f" (budget {BUDGET}), two-apart hazards per iteration "
-                      f"{two_apart_hazards(order, args.latency, iterations=3) // 3}")
+            orders[True] = order_layers(rows, hazards, random.Random(f"{args.seed} hazard {rate}"))
+        steady = {latency: cycles_per_iteration(orders[False], latency) for latency in REPORT_LATENCIES}
+        base_rows = {}
+        for hazard, order in orders.items():
+            base_rows[hazard] = []
+            for columns in order:
+                base_rows[hazard].append(next(r for r in range(layers) if rows[r] == sorted(columns)))
+            per_latency = {latency: cycles_per_iteration(order, latency) for latency in REPORT_LATENCIES}
+            (hazard_report if hazard else report).append(
+                f"  rate {rate} layer order (base rows) " + " ".join(str(r) for r in base_rows[hazard]) +
+                ", cycles per iteration " +
+                ", ".join(f"{per_latency[latency]} at latency {latency}" for latency in REPORT_LATENCIES) +
+                f" (budget {BUDGET}), two-apart hazards per iteration at latency {args.latency} "
+                f"{two_apart_hazards(order, args.latency, iterations=3) // 3}")
 
         for lift_index, lift in enumerate(LIFTS):
-            shift = choose_shifts(layers, placed, lift, rng)
+            shift = code_shifts(args.seed, rate_index, lift_index, placed)
             counts = cycle_counts(layers, shift, lift)
             report.append(f"  code {code_id(rate_index, lift_index)} Z {lift}: girth {girth(counts)}, cycles " +
-                          ", ".join(f"{counts[length]} of length {length}" for length in sorted(counts)))
-            codes.append({
-                "id": code_id(rate_index, lift_index),
-                "rate": rate,
-                "lift": lift,
-                "layers": layers,
-                "edges": edge_list(order, base_rows, shift),
-            })
+                          ", ".join(f"{counts[length]} of length {length}" for length in sorted(counts)) +
+                          ", cycles per iteration " + " ".join(str(steady[latency]) for latency in REPORT_LATENCIES) +
+                          " at latency " + " ".join(str(latency) for latency in REPORT_LATENCIES))
+            for hazard, order in orders.items():
+                codes[hazard].append({
+                    "id": code_id(rate_index, lift_index),
+                    "rate": rate,
+                    "lift": lift,
+                    "layers": layers,
+                    "edges": edge_list(order, base_rows[hazard], shift),
+                })
 
     with open(args.output, "w", encoding="ascii") as out:
-        out.write("\n".join(table_lines(codes, script_line)) + "\n")
+        out.write("\n".join(table_lines(codes[False], script_line)) + "\n")
+    if args.hazard:
+        with open(args.hazard, "w", encoding="ascii") as out:
+            out.write("\n".join(table_lines(codes[True], script_line + " --hazard")) + "\n")
+        report += ["", "hazard order"] + hazard_report
     text = "\n".join(report) + "\n"
     if args.report:
         with open(args.report, "w", encoding="ascii") as out:
