@@ -1,0 +1,16 @@
++incdir+.
+-GNUM_ENGINES=4
+cnr_ram_1r1w.v
+cnr_ram_sp.v
+cnr_context_ram.v
+cnr_fifo.v
+cnr_ldpc_regs.v
+cnr_ldpc_demap.v
+cnr_ldpc_intake_cmd.v
+cnr_ldpc_intake_pack.v
+cnr_ldpc_intake.v
+cnr_ldpc_pool.v
+cnr_ldpc_sched.v
+cnr_ldpc_engine.v
+cnr_ldpc_output.v
+cnr_ldpc.v
