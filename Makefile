@@ -14,6 +14,8 @@ endif
 # shipped builds and the parameter sets that are tested besides them
 SHIPPED := 32 16 64
 LINT_VARIANTS := -GMAX_PREAMBLE=64 -GMAX_PREAMBLE=256 -GFF_TAPS=4
+LDPC_SHIPPED := 32 16 64 32_e1 32_e4
+LDPC_LINT_VARIANTS := -GCMD_DEPTH=32
 
 .PHONY: all lint test elab formal signoff mutants clean
 all: lint test elab signoff
@@ -27,6 +29,15 @@ lint:
 	@set -e; for g in $(LINT_VARIANTS); do \
 	  echo "lint: $(RTL_DIR)/cnr_rx_32.f $$g"; \
 	  $(VERILATOR) --lint-only -Wall $(RTL_DIR)/lint_waivers.vlt -F $(RTL_DIR)/cnr_rx_32.f --top-module cnr_rx $$g; \
+	done
+	@set -e; for n in $(LDPC_SHIPPED); do \
+	  echo "lint: $(RTL_DIR)/cnr_ldpc_$$n.f"; \
+	  $(VERILATOR) --lint-only -Wall $(RTL_DIR)/lint_waivers.vlt -F $(RTL_DIR)/cnr_ldpc_$$n.f --top-module cnr_ldpc; \
+	  $(SLANG) -q --error-limit=20 -F $(RTL_DIR)/cnr_ldpc_$$n.f --top cnr_ldpc; \
+	done
+	@set -e; for g in $(LDPC_LINT_VARIANTS); do \
+	  echo "lint: $(RTL_DIR)/cnr_ldpc_32.f $$g"; \
+	  $(VERILATOR) --lint-only -Wall $(RTL_DIR)/lint_waivers.vlt -F $(RTL_DIR)/cnr_ldpc_32.f --top-module cnr_ldpc $$g; \
 	done
 
 # the benches build with coverage, and make coverage reports their data
