@@ -12,6 +12,13 @@ elab:
 	  cat $(BUILD)/elab_$$n.log; \
 	  if grep -q "SV-276" $(BUILD)/elab_$$n.log; then echo "elab: read past the end of an array"; exit 1; fi; \
 	done
+	@set -e; mkdir -p $(BUILD); for n in $(LDPC_SHIPPED); do \
+	  echo "elab: $(RTL_DIR)/cnr_ldpc_$$n.f"; \
+	  $(GATESYN) lint --top cnr_ldpc --rules chip --no-latches --check-all -F $(RTL_DIR)/cnr_ldpc_$$n.f \
+	    > $(BUILD)/elab_ldpc_$$n.log 2>&1 || { cat $(BUILD)/elab_ldpc_$$n.log; exit 1; }; \
+	  cat $(BUILD)/elab_ldpc_$$n.log; \
+	  if grep -q "SV-276" $(BUILD)/elab_ldpc_$$n.log; then echo "elab: read past the end of an array"; exit 1; fi; \
+	done
 
 # top-level tests in the simulator, from a random two-state start of the design
 SIM_TOP_CMD = $(POPPY) sim -f {flist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
