@@ -25,6 +25,11 @@ SYNTH_UNITS := u_regs u_ingest u_mf u_acq u_burst_ctrl u_replay u_timing u_eq u_
 SYNTH_UNIT_MODULES := $(patsubst u_%,cnr_%,$(SYNTH_UNITS))
 SYNTH_TOP ?= cnr_rx
 
+# the decoder bank, whose units and engines stay modules like the demodulator's
+SYNTH_UNITS_cnr_ldpc := u_regs u_intake u_pool u_sched u_output
+SYNTH_UNIT_MODULES_cnr_ldpc := cnr_ldpc_regs cnr_ldpc_intake cnr_ldpc_pool cnr_ldpc_sched cnr_ldpc_output \
+  cnr_ldpc_engine
+
 # each unit alone, with the parameters that the 32-carrier top gives it
 SYNTH_PARAMS_cnr_regs := NUM_CARRIERS=32 MAX_PREAMBLE=128 ETA_ENTRIES=17 QUEUE_DEPTH=16 FF_TAPS=8
 SYNTH_PARAMS_cnr_ingest := NUM_CARRIERS=32
@@ -37,13 +42,13 @@ SYNTH_PARAMS_cnr_eq := NUM_CARRIERS=32 FF_TAPS=8
 SYNTH_PARAMS_cnr_carrier := NUM_CARRIERS=32
 SYNTH_PARAMS_cnr_output := NUM_CARRIERS=32 QUEUE_DEPTH=16
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units synth-ldpc
 synth:
 	@test -n "$(SYNTH_CELL_LIBS)" || { echo "synth: no $(SYNTH_VT) SS cell libraries in $(SYNTH_LIB_DIR)"; exit 1; }
 	@mkdir -p $(SYNTH_OUT)
 	SYNTH_OUT=$(abspath $(SYNTH_OUT)) SYNTH_RTL_DIR=$(RTL_DIR) SYNTH_TOP=$(SYNTH_TOP) \
-	SYNTH_FILE_LIST=$(SYNTH_FILE_LIST) SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_UNITS="$(if $(filter cnr_rx,$(SYNTH_TOP)),$(SYNTH_UNITS))" \
-	SYNTH_UNIT_MODULES="$(if $(filter cnr_rx,$(SYNTH_TOP)),$(SYNTH_UNIT_MODULES))" \
+	SYNTH_FILE_LIST=$(SYNTH_FILE_LIST) SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_UNITS="$(if $(filter cnr_rx,$(SYNTH_TOP)),$(SYNTH_UNITS),$(SYNTH_UNITS_$(SYNTH_TOP)))" \
+	SYNTH_UNIT_MODULES="$(if $(filter cnr_rx,$(SYNTH_TOP)),$(SYNTH_UNIT_MODULES),$(SYNTH_UNIT_MODULES_$(SYNTH_TOP)))" \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	SYNTH_SDC_DIR=syn SYNTH_SDC=syn/cnr_rx_preplace.sdc \
@@ -52,6 +57,10 @@ synth:
 	@! grep "SDC-002" $(SYNTH_OUT)/synth.log || { echo "synth: a constraint was not applied"; exit 1; }
 	@grep -E "FLOW-04[012]|PROOF-001" $(SYNTH_OUT)/synth.log
 	@cat $(SYNTH_OUT)/results.txt
+
+# the whole decoder bank at 32 carriers and 2 engines, with the demodulator's clock and port budgets
+synth-ldpc:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=cnr_ldpc SYNTH_FILE_LIST=cnr_ldpc_32.f SYNTH_OUT=$(SYNTH_BUILD)/cnr_ldpc_32
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNIT_MODULES))
 
