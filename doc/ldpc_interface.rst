@@ -73,7 +73,9 @@ tlast      tlast        last beat of the window
 
 The beats of one window form a burst: its data and erasure beats in symbol order, ended by the beat with
 ``tlast``. A window that delivered no data consists of one no-data marker. A beat whose carrier is at or above
-NUM_CARRIERS is dropped, and its bits are counted in DROPPED_BITS.
+NUM_CARRIERS is dropped, and its bits are counted in DROPPED_BITS. A dropped data or erasure beat whose
+modulation is not known (a carrier out of range, an orphan burst, or a rejected command with a modulation of
+3) counts as one bit.
 
 Decode commands
 ---------------
@@ -133,8 +135,9 @@ Closing a command with C codewords of N bits each:
 - No bits at all (a no-data marker, or a tlast beat that carries no bits): every codeword closes as
   NOT_RECEIVED.
 - Bits beyond the C N bits are dropped and counted in DROPPED_BITS.
-- An abort beat: the codeword being filled is discarded, and it and the codewords after it close as ABORTED.
-  Codewords already complete are decoded as usual.
+- A no-data marker that arrives after bits of its burst closes the burst like a tlast that carries no bits.
+- An abort beat: the codeword being filled is discarded, and it and the codewords after it close as ABORTED,
+  also when the burst has no bits. Codewords already complete are decoded as usual.
 - A command that was rejected (a field out of range) yields one REJECTED status beat when its burst closes,
   and its beats are dropped and counted.
 
@@ -143,9 +146,16 @@ the carrier continues in its other slot. Closures that produce status without de
 ABORTED, ORPHAN and REJECTED) are handed to the scheduler in the carrier's order too, so their status beats
 take their place behind the carrier's earlier codewords and the intake never waits on the output.
 
-``s_axis_soft_tready`` is high except during reset and while the offered beat would have to start filling a
-pool slot of its carrier that still waits for an engine or is being loaded. At the throughput of
-doc/ldpc_decoder.rst the second case does not occur.
+``s_axis_soft_tready`` is high except in these cases:
+
+- during reset,
+- while the offered beat is a data or erasure beat and its carrier's filling pool slot still waits for an
+  engine or is being loaded,
+- for one cycle after a beat whose tag change closes an open burst (the beat is taken in that cycle, after
+  the close, and if the close handed over a slot that still waits, the beat waits for it as above),
+- while the scheduler's ready queue has fewer than 24 free entries.
+
+At the throughput of doc/ldpc_decoder.rst the second and fourth cases do not occur.
 
 Status beats
 ------------
@@ -164,7 +174,7 @@ Bits        Field           Meaning
 [38:36]     outcome         0 DECODED, 1 FAILED, 2 NOT_RECEIVED, 3 ABORTED, 4 ORPHAN, 5 REJECTED
 [39]        truncated       the codeword was completed with LLRs of zero
 [44:40]     iterations      iterations run, 0 when nothing was decoded
-[59:48]     erasures        bits of the codeword that came from erasure beats
+[59:48]     erasures        bits of the codeword that came from erasure beats, 0 when nothing was decoded
 other       reserved        zero
 =========== =============== ====================================================================
 
