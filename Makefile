@@ -67,6 +67,7 @@ clean:
 include tools/tools.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include $(wildcard dv/tb/tb.mk)
+-include $(wildcard dv/tb_ldpc/tb_ldpc.mk)
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/model/ldpc.mk)
 -include $(wildcard dv/coverage/coverage.mk)
