@@ -14,6 +14,10 @@ PSK8 = mapper.PSK8
 BPSK = mapper.BPSK
 MODULATIONS = (BPSK, QPSK, PSK8)
 
+# codes that random bursts may use (all by default), and bursts without noise, to isolate a fault
+CODES = None
+NOISELESS = False
+
 # well below every code's waterfall, so that every codeword runs to MAX_ITER
 NOISE_EBN0 = -3.0
 
@@ -30,15 +34,26 @@ class Tags:
         return tag
 
 
+def mapped(code):
+    """code itself, or a code of CODES in its place where the codes are restricted"""
+    if CODES is None or code in CODES:
+        return code
+    return CODES[code % len(CODES)]
+
+
 def command(carrier, modulation, code, tag, count, reserved=0):
+    code = mapped(code)
     return ("command", bank.command_word(carrier, modulation, code >> 2, code & 3, tag, count, reserved))
 
 
 def burst_symbols(rng, code, modulation, count, ebn0=None):
     """Soft values of count codewords of random information bits."""
+    code = mapped(code)
     n, k, _ = family.sizes(code)
     info = rng.integers(0, 2, (count, k), dtype=np.uint8)
     bits = encoder.encode(family.code(code), info).reshape(-1)
+    if NOISELESS:
+        ebn0 = None
     return soft_symbols(bits, modulation, ebn0, family.rate(code), rng)
 
 
@@ -48,7 +63,7 @@ def noise_symbols(rng, symbols, modulation):
 
 
 def symbols_per_codeword(code, modulation):
-    return family.sizes(code)[0] // mapper.BITS[modulation]
+    return family.sizes(mapped(code))[0] // mapper.BITS[modulation]
 
 
 def noisy_ebn0(rng, code, modulation):
@@ -57,9 +72,42 @@ def noisy_ebn0(rng, code, modulation):
     return rng.uniform(low, high + 1.0) + offset if rng.random() < 0.7 else None
 
 
+def random_code(rng):
+    return mapped(family.code_id(int(rng.integers(4)), int(rng.integers(3))))
+
+
+class CodeChoice:
+    """The model's family module, with code_id drawing from CODES, for the model's own streams."""
+
+    def __getattr__(self, name):
+        return getattr(family, name)
+
+    @staticmethod
+    def code_id(rate, lifting):
+        return mapped(family.code_id(rate, lifting))
+
+
+def restrict_codes(codes):
+    global CODES
+    CODES = list(codes)
+    streams.family = CodeChoice()
+
+
+def noiseless():
+    """Bursts of the model's streams and of these without noise. Noise bursts stay."""
+    global NOISELESS
+    NOISELESS = True
+    original = streams.soft_symbols
+
+    def soft(bits, modulation, ebn0_db=None, rate=0.5, rng=None):
+        return original(bits, modulation)
+
+    streams.soft_symbols = soft
+
+
 def normal(rng, carrier, tag, code=None, modulation=None, count=None):
     """(commands, beats) of a whole burst of random code, modulation and count where not given."""
-    code = family.code_id(int(rng.integers(4)), int(rng.integers(3))) if code is None else code
+    code = random_code(rng) if code is None else code
     modulation = int(rng.integers(3)) if modulation is None else modulation
     count = int(rng.integers(1, 4)) if count is None else count
     soft_i, soft_q = burst_symbols(rng, code, modulation, count, noisy_ebn0(rng, code, modulation))
@@ -143,7 +191,7 @@ def review_l2(rng, num_carriers, cmd_depth, windows=48):
     pending = []
     for number in range(windows):
         tag = tags.next(quiet)
-        code = family.code_id(int(rng.integers(4)), int(rng.integers(3)))
+        code = random_code(rng)
         pending.append((command(quiet, int(rng.integers(3)), code, tag, int(rng.integers(1, 4))), tag))
     issued = 0
     for number in range(windows):
@@ -206,7 +254,7 @@ def review_l6(rng, num_carriers, cmd_depth):
     for number, (before, after, where) in enumerate(cases):
         carrier = (4 + 6 * number) % num_carriers
         lane = []
-        code = family.code_id(int(rng.integers(4)), int(rng.integers(2)))
+        code = random_code(rng)
         per = symbols_per_codeword(code, before)
         tag = tags.next(carrier)
         soft_i, soft_q = burst_symbols(rng, code, before, 2)
@@ -260,7 +308,7 @@ def intake_errors(rng, num_carriers, cmd_depth):
     c = next_carrier()
     lane = []
     for keep in ("middle", "boundary", "single"):
-        code = family.code_id(int(rng.integers(4)), int(rng.integers(3)))
+        code = random_code(rng)
         modulation = int(rng.integers(3))
         per = symbols_per_codeword(code, modulation)
         tag = tags.next(c)
@@ -365,6 +413,21 @@ def latency(rng, num_carriers, codes, modulations):
     return events
 
 
+def registers(rng, num_carriers, cmd_depth):
+    """Writes of every writable register, in and out of range, between short bursts."""
+    tags = Tags(rng)
+    events = []
+    writes = [(0x0010, 1), (0x0010, 31), (0x0010, 0), (0x0010, 32), (0x0010, 12), (0x0014, 0xFFF),
+              (0x0014, 0x1000), (0x0014, 32), (0x0018, 100), (0x0018, 64), (0x001C, 0), (0x001C, 200),
+              (0x0000, 5), (0x0004, 5), (0x0020, 0), (0x0040, 1), (0x0012, 3), (0x000C, 1)]
+    for address, value in writes:
+        carrier = int(rng.integers(num_carriers))
+        commands, data = normal(rng, carrier, tags.next(carrier), code=0, count=1)
+        events += commands + data + [("write", address, value)]
+    commands, data = normal(rng, 3, tags.next(3), code=0, count=1)
+    return events + commands + data
+
+
 def generate(spec, num_carriers, cmd_depth):
     rng = np.random.default_rng(spec.get("seed", 1))
     kind = spec["kind"]
@@ -381,6 +444,8 @@ def generate(spec, num_carriers, cmd_depth):
         return review_l3(rng, num_carriers, cmd_depth)
     if kind == "l6":
         return review_l6(rng, num_carriers, cmd_depth)
+    if kind == "registers":
+        return registers(rng, num_carriers, cmd_depth)
     if kind == "errors":
         return intake_errors(rng, num_carriers, cmd_depth)
     if kind == "throughput":

@@ -243,8 +243,17 @@ def main():
     parser.add_argument("--vectors-only", action="store_true", help="write the stimulus and expected files "
                         "and run nothing")
     parser.add_argument("--build-only", action="store_true")
+    parser.add_argument("--noiseless", action="store_true", help="bursts without noise, to isolate a fault")
+    parser.add_argument("--codes", help="comma-separated code ids that random bursts may use, to isolate a "
+                        "fault (the test list uses every code)")
     args = parser.parse_args()
 
+    if args.noiseless:
+        ldpc_streams.noiseless()
+        print("bursts without noise")
+    if args.codes:
+        ldpc_streams.restrict_codes(int(word, 0) for word in args.codes.split(","))
+        print(f"random bursts restricted to codes {args.codes}")
     for name in model_fixes.apply():
         print(f"model correction applied: {name}")
     build_root = pathlib.Path(args.build).resolve()

@@ -10,6 +10,7 @@ module tb_ldpc #(
   localparam int BeatCarriers = 64;
   localparam int SourceFifoSymbols = 64;
   localparam int SymbolCycles = 64;
+  localparam int RegTimeout = 1000;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
 
@@ -502,6 +503,9 @@ module tb_ldpc #(
 
     if (rst_n && m_axis_data_tvalid && m_axis_data_tready) begin
       data_beats_seen++;
+      if (fd_log != 0)
+        $fdisplay(fd_log, "%0d data %016h %02h %0d %0d", cycle, m_axis_data_tdata, m_axis_data_tkeep,
+                  m_axis_data_tuser, m_axis_data_tlast);
       last_progress = cycle;
       if (packets.size() == 0) begin
         fail($sformatf("data beat %016h (carrier %0d) without a status beat before it", m_axis_data_tdata,
@@ -524,6 +528,17 @@ module tb_ldpc #(
         if (packets[0].taken == packets[0].count || m_axis_data_tlast) void'(packets.pop_front());
       end
     end
+  end
+
+  // register port trace
+  int axil_trace = 0;
+  always @(negedge clk) begin
+    if (axil_trace != 0 && fd_log != 0 && (s_axil_arvalid || s_axil_rvalid || s_axil_awvalid || s_axil_bvalid
+                                            || s_axil_rready || s_axil_bready))
+      $fdisplay(fd_log, "%0d axil aw %0d/%0d %04h w %0d/%0d b %0d/%0d ar %0d/%0d %04h r %0d/%0d %08h %0d", cycle,
+                s_axil_awvalid, s_axil_awready, s_axil_awaddr, s_axil_wvalid, s_axil_wready, s_axil_bvalid,
+                s_axil_bready, s_axil_arvalid, s_axil_arready, s_axil_araddr, s_axil_rvalid, s_axil_rready,
+                s_axil_rdata, s_axil_rresp);
   end
 
   // port rules
@@ -567,6 +582,7 @@ module tb_ldpc #(
   task automatic reg_write(input logic [15:0] address, input logic [31:0] value, output logic [1:0] resp);
     bit aw_done;
     bit w_done;
+    int waited;
     s_axil_awvalid <= 1'b1;
     s_axil_awaddr  <= address;
     s_axil_wvalid  <= 1'b1;
@@ -575,7 +591,9 @@ module tb_ldpc #(
     s_axil_bready  <= 1'b1;
     aw_done = 1'b0;
     w_done  = 1'b0;
-    while (!(aw_done && w_done)) begin
+    waited = 0;
+    while (!(aw_done && w_done) && waited < RegTimeout) begin
+      waited++;
       @(negedge clk);
       if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
       if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
@@ -583,20 +601,38 @@ module tb_ldpc #(
       if (aw_done) s_axil_awvalid <= 1'b0;
       if (w_done) s_axil_wvalid <= 1'b0;
     end
-    do @(negedge clk); while (!s_axil_bvalid);
+    if (!(aw_done && w_done)) fail($sformatf("write of %08h to %04h not taken in %0d cycles (awready %0d wready %0d)",
+                                             value, address, RegTimeout, s_axil_awready, s_axil_wready));
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!s_axil_bvalid && waited < RegTimeout);
+    if (!s_axil_bvalid) fail($sformatf("write to %04h not answered in %0d cycles", address, RegTimeout));
     resp = s_axil_bresp;
     @(posedge clk);
     s_axil_bready <= 1'b0;
   endtask
 
   task automatic reg_read(input logic [15:0] address, output logic [31:0] value, output logic [1:0] resp);
+    int waited;
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= address;
     s_axil_rready  <= 1'b1;
-    do @(negedge clk); while (!s_axil_arready);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!s_axil_arready && waited < RegTimeout);
+    if (!s_axil_arready) fail($sformatf("read of %04h not taken in %0d cycles", address, RegTimeout));
     @(posedge clk);
     s_axil_arvalid <= 1'b0;
-    do @(negedge clk); while (!s_axil_rvalid);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!s_axil_rvalid && waited < RegTimeout);
+    if (!s_axil_rvalid) fail($sformatf("read of %04h not answered in %0d cycles", address, RegTimeout));
     value = s_axil_rdata;
     resp  = s_axil_rresp;
     @(posedge clk);
@@ -671,8 +707,8 @@ module tb_ldpc #(
     do begin
       reg_read(`CNR_LDPC_REG_STATUS, value, resp);
       polls++;
-    end while (value[0] !== 1'b1 && polls < 100_000);
-    if (value[0] !== 1'b1) fail("STATUS never read idle");
+    end while (value[0] !== 1'b1 && polls < 20_000);
+    if (value[0] !== 1'b1) fail($sformatf("STATUS not idle after %0d reads (%s)", polls, missing()));
   endtask
 
   task automatic wait_segment_taken();
@@ -707,7 +743,10 @@ module tb_ldpc #(
       if (expected[c].size() > 0)
         return $sformatf("%0d status beats missing, first on carrier %0d: %s", epoch_left, c,
                          describe(expected[c][0].status));
-    return "";
+    if (packets.size() > 0)
+      return $sformatf("%0d data packets missing, first after status %s, %0d of %0d beats taken", packets.size(),
+                       describe(packets[0].status), packets[0].taken, packets[0].count);
+    return "nothing owed";
   endfunction
 
   function automatic string port_state();
@@ -793,6 +832,7 @@ module tb_ldpc #(
     void'($value$plusargs("throughput=%d", throughput));
     void'($value$plusargs("latency_check=%d", latency_check));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("axil_trace=%d", axil_trace));
     rand_state = seed * 32'h9E37_79B9 + 32'h1234_5677;
     if (rand_state == 0) rand_state = 1;
     latency_bound = 128 + 186 * `CNR_LDPC_MAX_ITER_DEFAULT;
