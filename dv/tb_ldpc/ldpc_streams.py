@@ -428,6 +428,21 @@ def registers(rng, num_carriers, cmd_depth):
     return events + commands + data
 
 
+def exact(rng, num_carriers, code, codewords, modulation, per_burst=4):
+    """codewords of one code at the top of the model's Eb/N0 range for its rate, in bursts of per_burst
+    codewords spread over every carrier."""
+    tags = Tags(rng)
+    ebn0 = streams.EBN0_RANGE[code >> 2][1] + (streams.EBN0_8PSK if modulation == PSK8 else 0.0)
+    lists = [[] for _ in range(num_carriers)]
+    for number in range(0, codewords, per_burst):
+        carrier = (number // per_burst) % num_carriers
+        count = min(per_burst, codewords - number)
+        tag = tags.next(carrier)
+        soft_i, soft_q = burst_symbols(rng, code, modulation, count, ebn0)
+        lists[carrier] += [command(carrier, modulation, code, tag, count)] + beats(carrier, tag, soft_i, soft_q)
+    return interleave(rng, lists, chunk=32)
+
+
 def generate(spec, num_carriers, cmd_depth):
     rng = np.random.default_rng(spec.get("seed", 1))
     kind = spec["kind"]
@@ -444,6 +459,8 @@ def generate(spec, num_carriers, cmd_depth):
         return review_l3(rng, num_carriers, cmd_depth)
     if kind == "l6":
         return review_l6(rng, num_carriers, cmd_depth)
+    if kind == "exact":
+        return exact(rng, num_carriers, spec["code"], spec.get("codewords", 1000), spec.get("modulation", QPSK))
     if kind == "registers":
         return registers(rng, num_carriers, cmd_depth)
     if kind == "errors":

@@ -47,13 +47,13 @@ module tb_ldpc #(
   logic [    `CNR_LDPC_AXIL_DATA_W-1:0]   s_axil_wdata = '0;
   logic [                        3:0]     s_axil_wstrb = '0;
   logic                                   s_axil_bvalid;
-  logic                                   s_axil_bready = 1'b0;
+  logic                                   s_axil_bready = 1'b1;
   logic [                        1:0]     s_axil_bresp;
   logic                                   s_axil_arvalid = 1'b0;
   logic                                   s_axil_arready;
   logic [    `CNR_LDPC_AXIL_ADDR_W-1:0]   s_axil_araddr = '0;
   logic                                   s_axil_rvalid;
-  logic                                   s_axil_rready = 1'b0;
+  logic                                   s_axil_rready = 1'b1;
   logic [    `CNR_LDPC_AXIL_DATA_W-1:0]   s_axil_rdata;
   logic [                        1:0]     s_axil_rresp;
 
@@ -578,7 +578,9 @@ module tb_ldpc #(
     end
   end
 
-  // register port, driven after the rising edge and sampled at the falling edge
+  // register port, driven after the rising edge and sampled at the falling edge. The response readies stay
+  // high, because a ready dropped at the end of one access and raised at the start of the next in the same
+  // time step was seen to stay low in Verilator.
   task automatic reg_write(input logic [15:0] address, input logic [31:0] value, output logic [1:0] resp);
     bit aw_done;
     bit w_done;
@@ -611,7 +613,6 @@ module tb_ldpc #(
     if (!s_axil_bvalid) fail($sformatf("write to %04h not answered in %0d cycles", address, RegTimeout));
     resp = s_axil_bresp;
     @(posedge clk);
-    s_axil_bready <= 1'b0;
   endtask
 
   task automatic reg_read(input logic [15:0] address, output logic [31:0] value, output logic [1:0] resp);
@@ -636,7 +637,6 @@ module tb_ldpc #(
     value = s_axil_rdata;
     resp  = s_axil_rresp;
     @(posedge clk);
-    s_axil_rready <= 1'b0;
   endtask
 
   // reset, then a write and a read offered in the first cycle after it
@@ -687,15 +687,11 @@ module tb_ldpc #(
       if (aw_done) s_axil_awvalid <= 1'b0;
       if (w_done) s_axil_wvalid <= 1'b0;
       if (ar_done) s_axil_arvalid <= 1'b0;
-      if (write_done) s_axil_bready <= 1'b0;
-      if (read_done) s_axil_rready <= 1'b0;
       wait_cycles++;
     end
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
     s_axil_arvalid <= 1'b0;
-    s_axil_bready  <= 1'b0;
-    s_axil_rready  <= 1'b0;
     if (!(write_done && read_done)) fail("register accesses after reset not answered within 64 cycles");
   endtask
 
