@@ -64,7 +64,7 @@ module cnr_ldpc_sched #(
   // run selection
   reg [1:0] state_reg;
   reg [Q-1:0] picked_reg;
-  reg [INDEX_W-1:0] run_index_reg[0:3];
+  reg [`CNR_LDPC_ENT_W-1:0] run_entry_reg[0:3];
   reg [2:0] run_count_reg;
   reg [2:0] run_limit_reg;
   reg [`CNR_LDPC_CODE_W-1:0] run_code_reg;
@@ -96,12 +96,13 @@ module cnr_ldpc_sched #(
   reg [2:0] lift_limit;
   reg [`CNR_LDPC_CODE_W-1:0] oldest_code;
   wire unused_bits;
-  reg [`CNR_LDPC_ENT_W-1:0] oldest_entry;
+  reg [INDEX_W-1:0] pick_index;
+  reg [`CNR_LDPC_ENT_W-1:0] pick_entry;
   reg [`CNR_LDPC_ENT_W-1:0] closure_entry_sel;
-  reg [`CNR_LDPC_ENT_W-1:0] run_entry[0:3];
   reg [`CNR_LDPC_ENT_SLOT_W-1:0] slot_field;
 
   reg [NUM_CARRIERS-1:0] carrier_removed;
+  reg [NUM_CARRIERS-1:0] carrier_removed_reg;
   reg [NUM_CARRIERS-1:0] carrier_cw_in;
   reg [NUM_CARRIERS-1:0] carrier_closure_in;
   reg [AHEAD_W-1:0] pending_after[0:NUM_CARRIERS-1];
@@ -142,24 +143,17 @@ module cnr_ldpc_sched #(
     end
   endfunction
 
-  // entries at the selected positions
+  // entries at the selected positions, a codeword picked for the run is kept in its own register
   always @(*) begin
-    oldest_entry = {`CNR_LDPC_ENT_W{1'b0}};
+    pick_index = (state_reg == SEL_IDLE) ? cw_index : match_index;
+    pick_entry = {`CNR_LDPC_ENT_W{1'b0}};
     closure_entry_sel = {`CNR_LDPC_ENT_W{1'b0}};
-    for (g = 0; g < 4; g = g + 1) begin
-      run_entry[g] = {`CNR_LDPC_ENT_W{1'b0}};
-    end
     for (i = 0; i < Q; i = i + 1) begin
-      if (cw_index == i[INDEX_W-1:0]) begin
-        oldest_entry = entry_reg[i];
+      if (pick_index == i[INDEX_W-1:0]) begin
+        pick_entry = entry_reg[i];
       end
       if (closure_index == i[INDEX_W-1:0]) begin
         closure_entry_sel = entry_reg[i];
-      end
-      for (g = 0; g < 4; g = g + 1) begin
-        if (run_index_reg[g] == i[INDEX_W-1:0]) begin
-          run_entry[g] = entry_reg[i];
-        end
       end
     end
   end
@@ -191,7 +185,7 @@ module cnr_ldpc_sched #(
       engine_pick[engine_index] = 1'b1;
     end
 
-    oldest_code = oldest_entry[`CNR_LDPC_REC_CODE];
+    oldest_code = pick_entry[`CNR_LDPC_REC_CODE];
     case (oldest_code[`CNR_LDPC_CODE_LIFT])
       `CNR_LDPC_LIFT_24: lift_limit = 3'd4;
       `CNR_LDPC_LIFT_48: lift_limit = 3'd2;
@@ -206,6 +200,8 @@ module cnr_ldpc_sched #(
   end
 
   // removals, taken at the old positions before the collapse
+  // The older-entry counts of a removed entry's carrier drop one cycle later, to keep the oldest-closure
+  // search off the count update. A count that is one too high for a cycle only delays a dispatch.
   always @(*) begin
     remove = {Q{1'b0}};
     carrier_removed = {NUM_CARRIERS{1'b0}};
@@ -213,7 +209,7 @@ module cnr_ldpc_sched #(
       remove = picked_reg;
       for (g = 0; g < 4; g = g + 1) begin
         if (g < run_count_reg) begin
-          carrier_removed[run_entry[g][CAR_W-1:0]] = 1'b1;
+          carrier_removed[run_entry_reg[g][CAR_W-1:0]] = 1'b1;
         end
       end
     end
@@ -228,7 +224,7 @@ module cnr_ldpc_sched #(
       ahead_kept[i] = ahead_reg[i];
       if (valid_reg[i] && is_ordered(
               entry_reg[i][`CNR_LDPC_REC_CARRIER]
-          ) && carrier_removed[entry_reg[i][CAR_W-1:0]] && ahead_reg[i] != {AHEAD_W{1'b0}}) begin
+          ) && carrier_removed_reg[entry_reg[i][CAR_W-1:0]] && ahead_reg[i] != {AHEAD_W{1'b0}}) begin
         ahead_kept[i] = ahead_reg[i] - 1'b1;
       end
     end
@@ -255,7 +251,7 @@ module cnr_ldpc_sched #(
       carrier_closure_in[closure_carrier] = 1'b1;
     end
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
-      pending_after[c] = pending_reg[c] - {{(AHEAD_W - 1) {1'b0}}, carrier_removed[c]};
+      pending_after[c] = pending_reg[c] - {{(AHEAD_W - 1) {1'b0}}, carrier_removed_reg[c]};
     end
     cw_ahead = pending_after[cw_carrier];
     closure_ahead = pending_after[closure_carrier] +
@@ -309,15 +305,17 @@ module cnr_ldpc_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {Q{1'b0}};
-      used_reg  <= {USED_W{1'b0}};
-      room_reg  <= 1'b0;
+      carrier_removed_reg <= {NUM_CARRIERS{1'b0}};
+      used_reg <= {USED_W{1'b0}};
+      room_reg <= 1'b0;
       for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
         pending_reg[c] <= {AHEAD_W{1'b0}};
       end
     end else begin
       valid_reg <= valid_next;
-      used_reg  <= used_after + {{(USED_W - 1) {1'b0}}, cw_valid} + {{(USED_W - 1) {1'b0}}, closure_valid};
-      room_reg  <= ({1'b0, used_reg} <= ROOM_LIMIT);
+      carrier_removed_reg <= carrier_removed;
+      used_reg <= used_after + {{(USED_W - 1) {1'b0}}, cw_valid} + {{(USED_W - 1) {1'b0}}, closure_valid};
+      room_reg <= ({1'b0, used_reg} <= ROOM_LIMIT);
       for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
         pending_reg[c] <= pending_after[c] + {{(AHEAD_W - 1) {1'b0}}, carrier_cw_in[c]} +
             {{(AHEAD_W - 1) {1'b0}}, carrier_closure_in[c]};
@@ -335,7 +333,7 @@ module cnr_ldpc_sched #(
       run_code_reg <= {`CNR_LDPC_CODE_W{1'b0}};
       number_reg <= {`CNR_LDPC_NUMBER_W{1'b0}};
       for (g = 0; g < 4; g = g + 1) begin
-        run_index_reg[g] <= {INDEX_W{1'b0}};
+        run_entry_reg[g] <= {`CNR_LDPC_ENT_W{1'b0}};
       end
     end else begin
       if (take_closure || run_accept) begin
@@ -346,16 +344,16 @@ module cnr_ldpc_sched #(
           if (start_run) begin
             state_reg <= (lift_limit == 3'd1) ? SEL_DISPATCH : SEL_GATHER;
             picked_reg <= {{(Q - 1) {1'b0}}, 1'b1} << cw_index;
-            run_index_reg[0] <= cw_index;
+            run_entry_reg[0] <= pick_entry;
             run_count_reg <= 3'd1;
             run_limit_reg <= lift_limit;
-            run_code_reg <= oldest_entry[`CNR_LDPC_REC_CODE];
+            run_code_reg <= pick_entry[`CNR_LDPC_REC_CODE];
           end
         end
         SEL_GATHER: begin
           if (match_found) begin
             picked_reg[match_index] <= 1'b1;
-            run_index_reg[run_count_reg[1:0]] <= match_index;
+            run_entry_reg[run_count_reg[1:0]] <= pick_entry;
             run_count_reg <= run_count_reg + 1'b1;
           end
           if (!match_found || run_count_reg + 1'b1 == run_limit_reg) begin
@@ -379,8 +377,8 @@ module cnr_ldpc_sched #(
     slots = {4 * SLOT_W{1'b0}};
     for (g = 0; g < 4; g = g + 1) begin
       if (g < run_count_reg) begin
-        run_records[g*`CNR_LDPC_REC_W+:`CNR_LDPC_REC_W] = run_entry[g][`CNR_LDPC_ENT_REC];
-        slot_field = run_entry[g][`CNR_LDPC_ENT_SLOT];
+        run_records[g*`CNR_LDPC_REC_W+:`CNR_LDPC_REC_W] = run_entry_reg[g][`CNR_LDPC_ENT_REC];
+        slot_field = run_entry_reg[g][`CNR_LDPC_ENT_SLOT];
         slots[g*SLOT_W+:SLOT_W] = slot_field[SLOT_W-1:0];
       end
     end
@@ -408,7 +406,7 @@ module cnr_ldpc_sched #(
   assign dispatch_valid = take_closure || run_accept;
   assign dispatch_record = record;
   assign queue_room = room_reg;
-  assign unused_bits = ^{oldest_code, slot_field, oldest_entry, closure_entry_sel};
+  assign unused_bits = ^{oldest_code, slot_field, pick_entry, closure_entry_sel};
   assign idle = (valid_reg == {Q{1'b0}}) && (state_reg == SEL_IDLE);
 
 endmodule

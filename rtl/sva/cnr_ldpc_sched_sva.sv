@@ -2,7 +2,8 @@
 `include "cnr_ldpc_bank.vh"
 
 // Each entry keeps the count of older entries of its carrier. The checker counts them again over the
-// whole queue, so that an entry taken with a count of zero is its carrier's oldest.
+// whole queue, so that an entry taken with a count of zero is its carrier's oldest. A removal lowers the
+// counts of its carrier one cycle later.
 module cnr_ldpc_sched_sva #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer Q = 96,
@@ -13,8 +14,8 @@ module cnr_ldpc_sched_sva #(
     input logic clk,
     input logic rst_n,
 
-    input logic [ `CNR_LDPC_ENT_W-1:0] entry         [Q],
-    input logic [         AHEAD_W-1:0] ahead         [Q],
+    input logic [ `CNR_LDPC_ENT_W-1:0] entry           [Q],
+    input logic [         AHEAD_W-1:0] ahead           [Q],
     input logic [               Q-1:0] valid,
     input logic [          USED_W-1:0] used,
     input logic [               Q-1:0] remove,
@@ -25,7 +26,8 @@ module cnr_ldpc_sched_sva #(
     input logic                        start_run,
     input logic                        run_accept,
     input logic [`CNR_LDPC_CODE_W-1:0] run_code,
-    input logic [               Q-1:0] picked
+    input logic [               Q-1:0] picked,
+    input logic [    NUM_CARRIERS-1:0] removed_carriers
 );
 
   localparam [1:0] SEL_DISPATCH = 2'd2;
@@ -47,7 +49,10 @@ module cnr_ldpc_sched_sva #(
           older++;
         end
       end
-      if (valid[i] && 32'(entry[i][`CNR_LDPC_REC_CARRIER]) < NUM_CARRIERS && ahead[i] != AHEAD_W'(older)) begin
+      if (valid[i] && 32'(entry[i][`CNR_LDPC_REC_CARRIER]) < NUM_CARRIERS &&
+          ahead[i] != AHEAD_W'(older) + AHEAD_W'(removed_carriers[$clog2(
+              NUM_CARRIERS
+          )'(entry[i][`CNR_LDPC_REC_CARRIER])])) begin
         ahead_exact = 1'b0;
       end
       if (remove[i] && (!valid[i] || ahead[i] != '0)) begin
@@ -125,19 +130,20 @@ bind cnr_ldpc_sched cnr_ldpc_sched_sva #(
     .AHEAD_W     (AHEAD_W),
     .USED_W      (USED_W)
 ) u_sched_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .entry         (entry_reg),
-    .ahead         (ahead_reg),
-    .valid         (valid_reg),
-    .used          (used_reg),
-    .remove        (remove),
-    .state         (state_reg),
-    .cw_found      (cw_found),
-    .engine_ready  (engine_ready),
-    .dispatch_ready(dispatch_ready),
-    .start_run     (start_run),
-    .run_accept    (run_accept),
-    .run_code      (run_code_reg),
-    .picked        (picked_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .entry           (entry_reg),
+    .ahead           (ahead_reg),
+    .valid           (valid_reg),
+    .used            (used_reg),
+    .remove          (remove),
+    .state           (state_reg),
+    .cw_found        (cw_found),
+    .engine_ready    (engine_ready),
+    .dispatch_ready  (dispatch_ready),
+    .start_run       (start_run),
+    .run_accept      (run_accept),
+    .run_code        (run_code_reg),
+    .picked          (picked_reg),
+    .removed_carriers(carrier_removed_reg)
 );
