@@ -115,6 +115,7 @@ module cnr_ldpc_intake #(
   wire beat_no_data;
   wire beat_data;
   wire beat_in_range;
+  wire beat_end;
 
   wire head_valid;
   wire [CMD_ENTRY_W-1:0] head_entry;
@@ -218,6 +219,9 @@ module cnr_ldpc_intake #(
   assign beat_no_data = beat_user_reg[`CNR_LDPC_SOFT_NO_DATA];
   assign beat_data = !beat_abort && !beat_no_data;
   assign beat_in_range = {1'b0, beat_carrier_field} < CARRIER_LIMIT;
+
+  // abort beats and no-data markers end their burst even without tlast
+  assign beat_end = beat_last_reg || beat_abort || beat_no_data;
 
   // command queues
   cnr_ldpc_intake_cmd #(
@@ -324,7 +328,7 @@ module cnr_ldpc_intake #(
       end
     end else if (ctx_state == STATE_ORPHAN) begin
       next_dropped = {1'b0, beat_data};
-      if (beat_last_reg) begin
+      if (beat_end) begin
         next_closure = 1'b1;
         next_outcome = `CNR_LDPC_ORPHAN;
         next_closure_cmd = 1'b0;
@@ -343,10 +347,12 @@ module cnr_ldpc_intake #(
       end
 
       if (head_bad) begin
-        next_dropped = beat_data ? ((head_mod == 2'd3) ? 2'd1 : head_bits) : 2'd0;
-        if (beat_last_reg) begin
+        next_dropped  = beat_data ? ((head_mod == 2'd3) ? 2'd1 : head_bits) : 2'd0;
+        next_got_bits = next_got_bits || beat_data;
+        if (beat_end) begin
           next_closure = 1'b1;
           next_outcome = `CNR_LDPC_REJECTED;
+          next_burst   = next_got_bits;
           next_advance = 1'b1;
           next_state   = STATE_IDLE;
         end
@@ -400,13 +406,13 @@ module cnr_ldpc_intake #(
             end
           end
         end
-        if (beat_last_reg && !next_hold) begin
+        if (beat_end && !next_hold) begin
           close_head = 1'b1;
         end
       end
     end else begin
       next_dropped = {1'b0, beat_data};
-      if (beat_last_reg) begin
+      if (beat_end) begin
         next_closure = 1'b1;
         next_outcome = `CNR_LDPC_ORPHAN;
         next_closure_cmd = 1'b0;
@@ -425,6 +431,7 @@ module cnr_ldpc_intake #(
       if (head_bad) begin
         next_closure = 1'b1;
         next_outcome = `CNR_LDPC_REJECTED;
+        next_burst   = next_got_bits;
       end else begin
         next_burst = next_got_bits;
         next_skipped = !next_got_bits;
