@@ -84,7 +84,9 @@ closure. Up to two entries enter a cycle behind the last used position. An entry
 a hole, and one hole a cycle is closed by moving every later entry down by one, except while a run is being
 chosen. Each entry keeps the number of older entries of its own carrier, set from a per-carrier count when it
 enters and lowered when one of them leaves, so that an entry with a count of zero is its carrier's oldest.
-Closures of a carrier out of range are outside any carrier's order.
+The counts of a removed entry's carrier are lowered one cycle after the removal, which keeps the search for
+the oldest closure and the count update in separate cycles. Closures of a carrier out of range are outside
+any carrier's order.
 
 Selection. Every cycle, the oldest closure whose count is zero is dispatched if the output unit has room and no
 run is being offered. The
