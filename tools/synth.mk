@@ -45,8 +45,19 @@ SYNTH_PARAMS_cnr_output := NUM_CARRIERS=32 QUEUE_DEPTH=16
 # units of the decoder bank, from their own file lists
 SYNTH_PARAMS_cnr_ldpc_engine := NUM_CARRIERS=32
 SYNTH_FILE_LIST_cnr_ldpc_engine := cnr_ldpc_engine.f
+SYNTH_PARAMS_cnr_ldpc_intake := NUM_CARRIERS=32 CMD_DEPTH=16
+SYNTH_PARAMS_cnr_ldpc_pool := NUM_CARRIERS=32 NUM_ENGINES=2
+SYNTH_PARAMS_cnr_ldpc_sched := NUM_CARRIERS=32 NUM_ENGINES=2
+SYNTH_PARAMS_cnr_ldpc_output := NUM_ENGINES=2
+SYNTH_PARAMS_cnr_ldpc_regs := NUM_CARRIERS=32 NUM_ENGINES=2 CMD_DEPTH=16
+SYNTH_FILE_LIST_cnr_ldpc_intake := cnr_ldpc_32.f
+SYNTH_FILE_LIST_cnr_ldpc_pool := cnr_ldpc_32.f
+SYNTH_FILE_LIST_cnr_ldpc_sched := cnr_ldpc_32.f
+SYNTH_FILE_LIST_cnr_ldpc_output := cnr_ldpc_32.f
+SYNTH_FILE_LIST_cnr_ldpc_regs := cnr_ldpc_32.f
+SYNTH_LDPC_UNIT_MODULES := cnr_ldpc_intake cnr_ldpc_pool cnr_ldpc_sched cnr_ldpc_output cnr_ldpc_regs
 
-.PHONY: synth synth-units synth-ldpc
+.PHONY: synth synth-units synth-ldpc synth-ldpc-units
 synth:
 	@test -n "$(SYNTH_CELL_LIBS)" || { echo "synth: no $(SYNTH_VT) SS cell libraries in $(SYNTH_LIB_DIR)"; exit 1; }
 	@mkdir -p $(SYNTH_OUT)
@@ -65,6 +76,9 @@ synth:
 # the whole decoder bank at 32 carriers and 2 engines, with the demodulator's clock and port budgets
 synth-ldpc:
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=cnr_ldpc SYNTH_FILE_LIST=cnr_ldpc_32.f SYNTH_OUT=$(SYNTH_BUILD)/cnr_ldpc_32
+
+# the decoder's own units alone, at the parameters that the 32-carrier top gives them
+synth-ldpc-units: $(addprefix synth-unit-,$(SYNTH_LDPC_UNIT_MODULES))
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNIT_MODULES))
 
