@@ -170,3 +170,40 @@ Checker                                Properties
 ``cnr_ldpc_output_sva``                results read only from the engine that holds a finished run, data read
                                        only after the codeword's status
 ====================================== ===================================================================
+
+Synthesis
+---------
+
+The decoder is synthesized for ASAP7 at the slow corner (SS, RVT cells) against the 600 MHz clock and the
+port budgets of doc/synthesis.rst, with RAMs of more than 4,096 bits built from macros. ``make synth-ldpc``
+synthesizes the whole decoder at 32 carriers and 2 engines (``rtl/cnr_ldpc_32.f``), and
+``make synth-ldpc-units`` each unit of this page alone at the parameters that the 32-carrier top gives it.
+The slack is the estimate that synthesis makes of the layout, as in doc/synthesis.rst.
+
+Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the RTL of commit 7cf38bc:
+
+======== ======= ========= ========= ======= ===================================================================
+unit     cells   registers area um2  slack   worst path
+======== ======= ========= ========= ======= ===================================================================
+intake   16,490  3,794     3,893.4   +15 ps  demapper scale to product (``u_pack.u_demap.scale3_reg`` to
+                                             ``product_reg``), the 19 x 13 multiply
+pool     3,722   728       33,563.5  +546 ps bank select of the last read to ``rd_data`` (port)
+sched    43,815  7,512     6,179.2   +49 ps  older-entry counts through the closure search to
+                                             ``dispatch_record`` (port)
+output   7,351   2,017     1,081.9   +91 ps  dispatch FIFO read pointer to ``m_axis_status_tdata`` (port)
+regs     1,541   369       217.3     +143 ps ``stat_dropped_bits`` (port) to the DROPPED_BITS counter
+======== ======= ========= ========= ======= ===================================================================
+
+The areas include the macros: the intake's command queues (4 ``fakeregfile_128x64``) and staging words
+(6 ``fakeregfile_32x46``), and the pool's 12 ``fakeram7_256x256``.
+
+The scheduler's two longest paths were shortened in the RTL before these runs. The oldest-closure search
+fed the older-entry count update of every entry in the same cycle, and now the counts of a removed entry's
+carrier drop one cycle later. The entries of a run are kept in registers as they are picked, in place of a
+read of the queue at each of the four positions.
+
+``make synth-ldpc`` on commit 7cf38bc stops while reading the engine: the engine's result memory
+(``u_update.result_mem``, 7,680 bits) is a plain array over the 4,096-bit limit for flip-flop memories
+(WOPT-003). ``make elab`` stops on the same commit at reads that can pass the end of an array in the engine
+(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). No whole-decoder
+figure is given until those are changed in the engine.
