@@ -83,6 +83,8 @@ module cnr_ldpc_regs #(
   reg rd_ok;
   reg [31:0] rd_value;
   reg [31:0] increment[0:NUM_COUNTERS-1];
+  reg [NUM_COUNTERS-2:0] event_reg;
+  reg [1:0] dropped_reg;
 
   wire wr_accept;
   wire rd_accept;
@@ -162,18 +164,29 @@ module cnr_ldpc_regs #(
     end
   end
 
+  // events are registered first, because some come straight from a port handshake
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_reg   <= {(NUM_COUNTERS - 1) {1'b0}};
+      dropped_reg <= 2'd0;
+    end else begin
+      event_reg   <= {stat_rejected, stat_skipped, stat_orphan, stat_failure, stat_codeword, stat_burst};
+      dropped_reg <= stat_dropped_bits;
+    end
+  end
+
   // counters wrap, and an event in the apply cycle of a clear is lost
   always @(*) begin
     for (n = 0; n < NUM_COUNTERS; n = n + 1) begin
       increment[n] = 32'd0;
     end
-    increment[CNT_BURSTS] = {31'd0, stat_burst};
-    increment[CNT_CODEWORDS] = {31'd0, stat_codeword};
-    increment[CNT_FAILURES] = {31'd0, stat_failure};
-    increment[CNT_ORPHANS] = {31'd0, stat_orphan};
-    increment[CNT_SKIPPED] = {31'd0, stat_skipped};
-    increment[CNT_DROPPED] = {30'd0, stat_dropped_bits};
-    increment[CNT_REJECTED] = {31'd0, stat_rejected};
+    increment[CNT_BURSTS] = {31'd0, event_reg[0]};
+    increment[CNT_CODEWORDS] = {31'd0, event_reg[1]};
+    increment[CNT_FAILURES] = {31'd0, event_reg[2]};
+    increment[CNT_ORPHANS] = {31'd0, event_reg[3]};
+    increment[CNT_SKIPPED] = {31'd0, event_reg[4]};
+    increment[CNT_DROPPED] = {30'd0, dropped_reg};
+    increment[CNT_REJECTED] = {31'd0, event_reg[5]};
   end
 
   always @(posedge clk) begin
