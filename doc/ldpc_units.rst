@@ -89,15 +89,15 @@ the oldest closure and the count update in separate cycles. Closures of a carrie
 any carrier's order.
 
 Selection. Every cycle, the oldest closure whose count is zero is dispatched if the output unit has room and no
-run is being offered. The
-oldest codeword whose count is zero starts a run when an engine is ready. For a lifting size of 24 or 48 the
-scheduler then takes, one a cycle, further codewords of the same code whose count is zero, up to 4 or 2 in
-the run, from anywhere in the queue. The run is offered to the lowest-numbered ready engine and leaves the
-queue when that engine takes it. Runs and closures are numbered in dispatch order, and the number, the engine
-and the codeword records go to the output unit in that order. ``MAX_ITER`` is sampled at dispatch.
+run is being offered. The oldest codeword whose count is zero starts a run when an engine is ready. For a
+lifting size of 24 or 48 the scheduler compares every entry's code with the run's in the next cycle, then
+takes, one a cycle, further codewords of that code whose count is zero, up to 4 or 2 in the run, from
+anywhere in the queue. The run is offered to the lowest-numbered ready engine and leaves the queue when that
+engine takes it. Runs and closures are numbered in dispatch order, and the number, the engine and the
+codeword records go to the output unit in that order. ``MAX_ITER`` is sampled at dispatch.
 
 Dispatch bound. While the queue holds a codeword whose count is zero, an engine is ready and the output unit
-has room, a run is dispatched within 5 cycles.
+has room, a run is dispatched within 6 cycles.
 
 Intake room. The intake lowers ``s_axis_soft_tready`` while fewer than 24 entries are free, which covers the
 entries of every operation already in the intake's pipeline.

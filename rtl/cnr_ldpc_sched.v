@@ -48,6 +48,7 @@ module cnr_ldpc_sched #(
   localparam [1:0] SEL_IDLE = 2'd0;
   localparam [1:0] SEL_GATHER = 2'd1;
   localparam [1:0] SEL_DISPATCH = 2'd2;
+  localparam [1:0] SEL_MATCH = 2'd3;
 
   integer i;
   integer c;
@@ -64,6 +65,7 @@ module cnr_ldpc_sched #(
   // run selection
   reg [1:0] state_reg;
   reg [Q-1:0] picked_reg;
+  reg [Q-1:0] code_match_reg;
   reg [`CNR_LDPC_ENT_W-1:0] run_entry_reg[0:3];
   reg [2:0] run_count_reg;
   reg [2:0] run_limit_reg;
@@ -164,7 +166,7 @@ module cnr_ldpc_sched #(
       candidate[i] = valid_reg[i] && (ahead_reg[i] == {AHEAD_W{1'b0}});
       closure_candidate[i] = candidate[i] && entry_reg[i][`CNR_LDPC_ENT_CLOSURE];
       cw_candidate[i] = candidate[i] && !entry_reg[i][`CNR_LDPC_ENT_CLOSURE];
-      match[i] = cw_candidate[i] && !picked_reg[i] && (entry_reg[i][`CNR_LDPC_REC_CODE] == run_code_reg);
+      match[i] = cw_candidate[i] && !picked_reg[i] && code_match_reg[i];
       hole[i] = !valid_reg[i] && (i < used_reg);
     end
     {closure_found, closure_index} = first_set(closure_candidate);
@@ -323,6 +325,14 @@ module cnr_ldpc_sched #(
     end
   end
 
+  // entries of the run's code, compared one cycle ahead of the gather, which waits that cycle in SEL_MATCH;
+  // an entry that enters meanwhile is not yet valid here and is only left out of this run
+  always @(posedge clk) begin
+    for (i = 0; i < Q; i = i + 1) begin
+      code_match_reg[i] <= valid_reg[i] && (entry_reg[i][`CNR_LDPC_REC_CODE] == run_code_reg);
+    end
+  end
+
   // run selection, the oldest ready codeword and then more of its code, one a cycle
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,7 +352,7 @@ module cnr_ldpc_sched #(
       case (state_reg)
         SEL_IDLE: begin
           if (start_run) begin
-            state_reg <= (lift_limit == 3'd1) ? SEL_DISPATCH : SEL_GATHER;
+            state_reg <= (lift_limit == 3'd1) ? SEL_DISPATCH : SEL_MATCH;
             picked_reg <= {{(Q - 1) {1'b0}}, 1'b1} << cw_index;
             run_entry_reg[0] <= pick_entry;
             run_count_reg <= 3'd1;
@@ -350,6 +360,7 @@ module cnr_ldpc_sched #(
             run_code_reg <= pick_entry[`CNR_LDPC_REC_CODE];
           end
         end
+        SEL_MATCH: state_reg <= SEL_GATHER;
         SEL_GATHER: begin
           if (match_found) begin
             picked_reg[match_index] <= 1'b1;

@@ -9,7 +9,7 @@ module cnr_ldpc_sched_sva #(
     parameter integer Q = 96,
     parameter integer AHEAD_W = 7,
     parameter integer USED_W = 7,
-    parameter integer READY_BOUND = 5
+    parameter integer READY_BOUND = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -118,7 +118,7 @@ module cnr_ldpc_sched_sva #(
   assert property (p_ready_dispatched)
   else $error("ready codeword not dispatched within the bound");
   a_start_dispatch :
-  assert property (start_run |-> ##[1:4] state == SEL_DISPATCH)
+  assert property (start_run |-> ##[1:5] state == SEL_DISPATCH)
   else $error("run selection longer than its bound");
 `endif
 
