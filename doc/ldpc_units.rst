@@ -53,14 +53,15 @@ a waiting slot of the offered data beat's carrier and a nearly full ready queue 
 
 Pack pipeline. The operation carries the beat's soft values, the modulation and its scale, the slot, pool
 word and LLR position, and up to two ready queue entries (the handed-over slot first, then a closure). It
-passes the demapper (5 stages), reads the carrier's staging word, merges the beat's 1 to 3 LLRs at their
+passes the demapper (6 stages), reads the carrier's staging word, merges the beat's 1 to 3 LLRs at their
 position (a word that starts at position 0 begins from zeros) and writes the staging word back. A full word,
 or the partial word of a truncated codeword, is written to the pool in the next cycle, in the same cycle as
 the entries leave for the scheduler. An engine therefore never reads a slot before its last word is written.
 
 Demapper. ``cnr_ldpc_demap`` computes 256 I, 256 Q, 181 I and 181 Q, then the eight 8PSK point correlations,
-then each label bit's difference of maxima (512 I for BPSK, 362 I and 362 Q for QPSK), one 19 x 13 multiply
-by the scale, and the rounding and symmetric saturation of doc/ldpc_decoder.rst. An erasure gives zeros.
+then each label bit's difference of maxima (512 I for BPSK, 362 I and 362 Q for QPSK), then the products of
+that difference with the two 6-bit halves of the scale, then their sum, and last the rounding and symmetric
+saturation of doc/ldpc_decoder.rst. An erasure gives zeros.
 
 Codeword pool
 -------------

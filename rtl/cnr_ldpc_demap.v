@@ -38,8 +38,12 @@ module cnr_ldpc_demap (
   reg [`CNR_LDPC_SCALE_W-1:0] scale3_reg;
   reg erasure3_reg;
 
-  reg signed [PRODUCT_W-1:0] product_reg[0:2];
+  // the scale multiply in two halves of 6 bits, added in the next stage
+  reg signed [DIFF_W+6:0] high_reg[0:2];
+  reg signed [DIFF_W+6:0] low_reg[0:2];
   reg erasure4_reg;
+  reg signed [PRODUCT_W-1:0] product_reg[0:2];
+  reg erasure5_reg;
 
   reg [`CNR_LDPC_LLR_W-1:0] llr_reg[0:2];
 
@@ -90,12 +94,19 @@ module cnr_ldpc_demap (
     erasure3_reg <= erasure2_reg;
 
     for (b = 0; b < 3; b = b + 1) begin
-      product_reg[b] <= diff_reg[b] * $signed({1'b0, scale3_reg});
+      high_reg[b] <= diff_reg[b] * $signed({1'b0, scale3_reg[11:6]});
+      low_reg[b]  <= diff_reg[b] * $signed({1'b0, scale3_reg[5:0]});
     end
     erasure4_reg <= erasure3_reg;
 
     for (b = 0; b < 3; b = b + 1) begin
-      if (erasure4_reg) begin
+      product_reg[b] <= {{(PRODUCT_W - DIFF_W - 13) {high_reg[b][DIFF_W+6]}}, high_reg[b], 6'd0} +
+          {{(PRODUCT_W - DIFF_W - 7) {low_reg[b][DIFF_W+6]}}, low_reg[b]};
+    end
+    erasure5_reg <= erasure4_reg;
+
+    for (b = 0; b < 3; b = b + 1) begin
+      if (erasure5_reg) begin
         llr_reg[b] <= {`CNR_LDPC_LLR_W{1'b0}};
       end else if (rounded[b] > LLR_MAX) begin
         llr_reg[b] <= LLR_MAX[`CNR_LDPC_LLR_W-1:0];

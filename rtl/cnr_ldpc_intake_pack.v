@@ -43,7 +43,7 @@ module cnr_ldpc_intake_pack #(
     output wire busy
 );
 
-  localparam integer DEMAP_LAT = 5;
+  localparam integer DEMAP_LAT = 6;
   localparam integer SIDE_W = 1 + 2 + CAR_W + SLOT_W + 2 * `CNR_LDPC_WORD_INDEX_W + 1 + 2 + 2 * `CNR_LDPC_ENT_W;
   localparam integer LLRS = `CNR_LDPC_POOL_LLRS;
   localparam integer LLR_W = `CNR_LDPC_LLR_W;
