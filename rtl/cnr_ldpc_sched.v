@@ -38,7 +38,6 @@ module cnr_ldpc_sched #(
 );
 
   localparam integer Q = QUEUE_DEPTH;
-  localparam integer INDEX_W = $clog2(Q);
   localparam integer AHEAD_W = $clog2(Q + 1);
   localparam integer USED_W = $clog2(Q + 1);
   localparam integer ENGINE_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
@@ -81,13 +80,14 @@ module cnr_ldpc_sched #(
   reg [Q-1:0] shift;
   reg [Q-1:0] behind;
   reg closure_found;
-  reg [INDEX_W-1:0] closure_index;
+  reg [Q-1:0] closure_onehot;
   reg cw_found;
-  reg [INDEX_W-1:0] cw_index;
+  reg [Q-1:0] cw_onehot;
   reg match_found;
-  reg [INDEX_W-1:0] match_index;
+  reg [Q-1:0] match_onehot;
   reg hole_found;
-  reg [INDEX_W-1:0] hole_index;
+  reg [Q-1:0] hole_below;
+  reg [Q-1:0] pick_onehot;
   reg start_run;
   reg take_closure;
   reg run_accept;
@@ -98,7 +98,6 @@ module cnr_ldpc_sched #(
   reg [2:0] lift_limit;
   reg [`CNR_LDPC_CODE_W-1:0] oldest_code;
   wire unused_bits;
-  reg [INDEX_W-1:0] pick_index;
   reg [`CNR_LDPC_ENT_W-1:0] pick_entry;
   reg [`CNR_LDPC_ENT_W-1:0] closure_entry_sel;
   reg [`CNR_LDPC_ENT_SLOT_W-1:0] slot_field;
@@ -125,16 +124,23 @@ module cnr_ldpc_sched #(
   wire [CAR_W-1:0] cw_carrier;
   wire [CAR_W-1:0] closure_carrier;
 
-  function [INDEX_W:0] first_set;
+  // ones at and below each position, a parallel prefix of log2 Q levels
+  function [Q-1:0] prefix_or;
     input [Q-1:0] bits;
-    integer k;
+    integer step;
     begin
-      first_set = {1'b0, {INDEX_W{1'b0}}};
-      for (k = Q - 1; k >= 0; k = k - 1) begin
-        if (bits[k]) begin
-          first_set = {1'b1, k[INDEX_W-1:0]};
-        end
+      prefix_or = bits;
+      for (step = 1; step < Q; step = step * 2) begin
+        prefix_or = prefix_or | (prefix_or << step);
       end
+    end
+  endfunction
+
+  // the lowest one of a vector, as a one-hot vector
+  function [Q-1:0] first_one;
+    input [Q-1:0] bits;
+    begin
+      first_one = bits & ~(prefix_or(bits) << 1);
     end
   endfunction
 
@@ -147,16 +153,12 @@ module cnr_ldpc_sched #(
 
   // entries at the selected positions, a codeword picked for the run is kept in its own register
   always @(*) begin
-    pick_index = (state_reg == SEL_IDLE) ? cw_index : match_index;
+    pick_onehot = (state_reg == SEL_IDLE) ? cw_onehot : match_onehot;
     pick_entry = {`CNR_LDPC_ENT_W{1'b0}};
     closure_entry_sel = {`CNR_LDPC_ENT_W{1'b0}};
     for (i = 0; i < Q; i = i + 1) begin
-      if (pick_index == i[INDEX_W-1:0]) begin
-        pick_entry = entry_reg[i];
-      end
-      if (closure_index == i[INDEX_W-1:0]) begin
-        closure_entry_sel = entry_reg[i];
-      end
+      pick_entry = pick_entry | ({`CNR_LDPC_ENT_W{pick_onehot[i]}} & entry_reg[i]);
+      closure_entry_sel = closure_entry_sel | ({`CNR_LDPC_ENT_W{closure_onehot[i]}} & entry_reg[i]);
     end
   end
 
@@ -169,10 +171,14 @@ module cnr_ldpc_sched #(
       match[i] = cw_candidate[i] && !picked_reg[i] && code_match_reg[i];
       hole[i] = !valid_reg[i] && (i < used_reg);
     end
-    {closure_found, closure_index} = first_set(closure_candidate);
-    {cw_found, cw_index} = first_set(cw_candidate);
-    {match_found, match_index} = first_set(match);
-    {hole_found, hole_index} = first_set(hole);
+    closure_onehot = first_one(closure_candidate);
+    cw_onehot = first_one(cw_candidate);
+    match_onehot = first_one(match);
+    closure_found = (closure_candidate != {Q{1'b0}});
+    cw_found = (cw_candidate != {Q{1'b0}});
+    match_found = (match != {Q{1'b0}});
+    hole_found = (hole != {Q{1'b0}});
+    hole_below = prefix_or(hole);
 
     engine_pick = {NUM_ENGINES{1'b0}};
     engine_index = {ENGINE_W{1'b0}};
@@ -216,7 +222,7 @@ module cnr_ldpc_sched #(
       end
     end
     if (take_closure) begin
-      remove[closure_index] = 1'b1;
+      remove = remove | closure_onehot;
       if (is_ordered(closure_entry_sel[`CNR_LDPC_REC_CARRIER])) begin
         carrier_removed[closure_entry_sel[CAR_W-1:0]] = 1'b1;
       end
@@ -232,7 +238,7 @@ module cnr_ldpc_sched #(
     end
 
     for (i = 0; i < Q; i = i + 1) begin
-      behind[i] = collapse && (i >= hole_index);
+      behind[i] = collapse && hole_below[i];
     end
     shift = behind;
   end
@@ -353,7 +359,7 @@ module cnr_ldpc_sched #(
         SEL_IDLE: begin
           if (start_run) begin
             state_reg <= (lift_limit == 3'd1) ? SEL_DISPATCH : SEL_MATCH;
-            picked_reg <= {{(Q - 1) {1'b0}}, 1'b1} << cw_index;
+            picked_reg <= cw_onehot;
             run_entry_reg[0] <= pick_entry;
             run_count_reg <= 3'd1;
             run_limit_reg <= lift_limit;
@@ -363,7 +369,7 @@ module cnr_ldpc_sched #(
         SEL_MATCH: state_reg <= SEL_GATHER;
         SEL_GATHER: begin
           if (match_found) begin
-            picked_reg[match_index] <= 1'b1;
+            picked_reg <= picked_reg | match_onehot;
             run_entry_reg[run_count_reg[1:0]] <= pick_entry;
             run_count_reg <= run_count_reg + 1'b1;
           end
