@@ -45,6 +45,8 @@ module cnr_ldpc_output #(
   localparam integer COUNT_W = $clog2(DATA_DEPTH) + 1;
   localparam [COUNT_W:0] DATA_LIMIT = DATA_DEPTH[COUNT_W:0];
   localparam integer ENGINE_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+  localparam integer DISPATCH_W = $clog2(DISPATCH_DEPTH);
+  localparam [DISPATCH_W+1:0] DISPATCH_LIMIT = DISPATCH_DEPTH[DISPATCH_W+1:0];
   localparam integer DATA_ENTRY_W = `CNR_LDPC_DATA_W + `CNR_LDPC_KEEP_W + `CNR_LDPC_DATA_USER_W + 1;
   localparam integer REC_W = `CNR_LDPC_REC_W;
   localparam [2:0] OUT_IDLE = 3'd0;
@@ -67,10 +69,13 @@ module cnr_ldpc_output #(
   reg [`CNR_LDPC_DATA_USER_W-1:0] read_user_reg;
   reg [ENGINE_W-1:0] engine_reg;
 
+  reg record_valid_reg;
+  reg [`CNR_LDPC_DSP_W-1:0] record_reg;
+  wire record_ready_unused;
   wire head_valid;
   wire [`CNR_LDPC_DSP_W-1:0] head;
   wire head_pop;
-  wire [$clog2(DISPATCH_DEPTH):0] head_count_unused;
+  wire [$clog2(DISPATCH_DEPTH):0] dispatch_count;
   wire head_closure;
   wire [1:0] head_engine;
   wire [2:0] head_run_count;
@@ -102,19 +107,34 @@ module cnr_ldpc_output #(
   wire [DATA_ENTRY_W-1:0] data_entry;
   wire [`CNR_LDPC_COUNT_W-1:0] closure_index;
 
+  // records are registered before the FIFO, so the room counts the one in the register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_reg <= 1'b0;
+    end else begin
+      record_valid_reg <= dispatch_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    record_reg <= dispatch_record;
+  end
+
+  assign dispatch_ready = ({1'b0, dispatch_count} + {{(DISPATCH_W + 1) {1'b0}}, record_valid_reg}) < DISPATCH_LIMIT;
+
   cnr_fifo #(
       .WIDTH(`CNR_LDPC_DSP_W),
       .DEPTH(DISPATCH_DEPTH)
   ) u_dispatch (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(dispatch_valid),
-      .s_ready(dispatch_ready),
-      .s_data (dispatch_record),
+      .s_valid(record_valid_reg),
+      .s_ready(record_ready_unused),
+      .s_data (record_reg),
       .m_valid(head_valid),
       .m_ready(head_pop),
       .m_data (head),
-      .count  (head_count_unused)
+      .count  (dispatch_count)
   );
 
   assign head_closure = head[`CNR_LDPC_DSP_CLOSURE];
@@ -293,6 +313,8 @@ module cnr_ldpc_output #(
 
   assign stat_codeword = status_take && state_reg == OUT_STATUS;
   assign stat_failure = status_take && state_reg == OUT_STATUS && !cw_decoded;
-  assign idle = (state_reg == OUT_IDLE) && !head_valid && (data_count == {($clog2(DATA_DEPTH) + 1) {1'b0}});
+  assign idle = (state_reg == OUT_IDLE) && !head_valid && !record_valid_reg && (data_count == {($clog2(
+      DATA_DEPTH
+  ) + 1) {1'b0}});
 
 endmodule
