@@ -106,7 +106,8 @@ entries of every operation already in the intake's pipeline.
 Output
 ------
 
-The output unit keeps the dispatch records in an 8-entry FIFO. A closure expands into its status beats, from
+The output unit registers each dispatch record and keeps the records in an 8-entry FIFO, whose room counts
+the registered one. A closure expands into its status beats, from
 its first codeword index, with ``last`` on the final one. For a run it waits for ``res_valid`` of the run's
 engine, then for each codeword in lane order offers the status beat and, once it is taken, reads the
 codeword's ceil(K / 64) data beats from the engine into a 4-entry data FIFO, one read a cycle while the FIFO
