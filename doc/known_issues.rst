@@ -251,8 +251,9 @@ Failing tests
        decoder faults, below), which touches every command whose rate differs from its lifting. With the
        random bursts restricted to codes 0, 5 and 10, whose rate and lifting fields are equal
        (``run_ldpc.py --codes 0,5,10``), ``l1_orphan_reset``, ``l2_no_data_run``, ``l3_full_ready_queue``,
-       ``l6_cut_burst``, ``random``, ``reset`` and ``latency`` were run and pass, and the throughput tests
-       at Z = 48 and 96 with one rate keep every source FIFO at one symbol.
+       ``l6_cut_burst``, ``random``, ``reset``, ``latency`` (longest 1,881 cycles against 2,360) and the
+       one-rate throughput tests at Z = 48 and 96 (rates 2/3 and 3/4 there, every source FIFO at most one
+       symbol) were run and pass.
 
 LDPC decoder faults
 -------------------
