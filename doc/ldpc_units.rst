@@ -182,30 +182,58 @@ synthesizes the whole decoder at 32 carriers and 2 engines (``rtl/cnr_ldpc_32.f`
 ``make synth-ldpc-units`` each unit of this page alone at the parameters that the 32-carrier top gives it.
 The slack is the estimate that synthesis makes of the layout, as in doc/synthesis.rst.
 
-Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the RTL of commit 7cf38bc:
+The whole decoder, ``make synth-ldpc SYNTH_THREADS=2`` on the RTL of commit 18d741b (engine of
+commit 4307a65):
+
+==================== ==================================================================================
+item                 result
+==================== ==================================================================================
+cells                252,309
+registers            54,098
+area                 89,295.3 um2, macros included
+worst slack          +7 ps (met)
+latest path          ``u_intake/u_pack.u_demap.scale3_reg`` to ``high_reg`` (the product of a bit metric
+                     with the high half of the scale)
+macros               12 ``fakeram7_256x256`` (pool), 22 ``fakeregfile_128x64``, 86 ``fakeregfile_32x46``,
+                     28 ``fakeregfile_64x64``
+==================== ==================================================================================
+
+Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the same commit:
 
 ======== ======= ========= ========= ======= ===================================================================
-unit     cells   registers area um2  slack   worst path
+unit     cells   registers area um2  slack   latest path
 ======== ======= ========= ========= ======= ===================================================================
-intake   16,490  3,794     3,893.4   +15 ps  demapper scale to product (``u_pack.u_demap.scale3_reg`` to
-                                             ``product_reg``), the 19 x 13 multiply
+intake   16,973  4,030     3,982.5   +21 ps  context read bypass through the classify stage's hold to
+                                             ``s_axis_soft_tready`` (port)
 pool     3,722   728       33,563.5  +546 ps bank select of the last read to ``rd_data`` (port)
-sched    43,815  7,512     6,179.2   +49 ps  older-entry counts through the closure search to
+sched    46,283  7,608     6,319.1   +1 ps   older-entry counts through the closure search to
                                              ``dispatch_record`` (port)
-output   7,351   2,017     1,081.9   +91 ps  dispatch FIFO read pointer to ``m_axis_status_tdata`` (port)
-regs     1,541   369       217.3     +143 ps ``stat_dropped_bits`` (port) to the DROPPED_BITS counter
+output   5,913   2,227     1,121.0   +32 ps  codeword index to ``m_axis_status_tdata`` (port)
+regs     1,597   377       221.2     +247 ps a counter's increment
 ======== ======= ========= ========= ======= ===================================================================
 
-The areas include the macros: the intake's command queues (4 ``fakeregfile_128x64``) and staging words
-(6 ``fakeregfile_32x46``), and the pool's 12 ``fakeram7_256x256``.
+The intake's areas include its command queues (4 ``fakeregfile_128x64``) and staging words
+(6 ``fakeregfile_32x46``), and the pool's its 12 ``fakeram7_256x256``. The scheduler's latest path ends at a
+port with the budget of a fifth of the period. In the whole decoder that port faces the output unit's record
+register.
 
-The scheduler's two longest paths were shortened in the RTL before these runs. The oldest-closure search
-fed the older-entry count update of every entry in the same cycle, and now the counts of a removed entry's
-carrier drop one cycle later. The entries of a run are kept in registers as they are picked, in place of a
-read of the queue at each of the four positions.
+Failing paths
+-------------
 
-``make synth-ldpc`` on commit 7cf38bc stops while reading the engine: the engine's result memory
-(``u_update.result_mem``, 7,680 bits) is a plain array over the 4,096-bit limit for flip-flop memories
-(WOPT-003). ``make elab`` stops on the same commit at reads that can pass the end of an array in the engine
-(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). No whole-decoder
-figure is given until those are changed in the engine.
+These paths missed the clock in a whole-decoder run and were pipelined in the RTL:
+
+- The count of REJECTED commands, from ``s_axis_cmd_tdata`` through the queue room check to the counter's
+  32-bit add (-160 ps in the first run). The register block now registers every counter event.
+- The scheduler's run gather, from the run's code through a compare with every entry, the oldest match and a
+  read of the queue to the run's entry registers, and the oldest-closure search feeding the older-entry
+  count update (-48 ps). The code compare now runs a cycle ahead of the gather, the counts of a removed
+  entry's carrier drop a cycle after the removal, picks are one-hot vectors from a parallel prefix, and the
+  picked entries are kept in registers.
+- The demapper's 19 x 13 scale product (-40 ps). It is now two products with the 6-bit halves of the scale,
+  added in the next stage.
+- The closure search to the output unit's FIFO (-30 ps with the demapper fix). The output unit now registers
+  each record ahead of its FIFO.
+
+``make elab`` on commit 18d741b stops at reads that can pass the end of an array in the engine
+(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). The decoder's
+other units pass it.
