@@ -225,15 +225,15 @@ These paths missed the clock in a whole-decoder run and were pipelined in the RT
 - The count of REJECTED commands, from ``s_axis_cmd_tdata`` through the queue room check to the counter's
   32-bit add (-160 ps in the first run). The register block now registers every counter event.
 - The scheduler's run gather, from the run's code through a compare with every entry, the oldest match and a
-  read of the queue to the run's entry registers, and the oldest-closure search feeding the older-entry
-  count update (-48 ps). The code compare now runs a cycle ahead of the gather, the counts of a removed
-  entry's carrier drop a cycle after the removal, picks are one-hot vectors from a parallel prefix, and the
-  picked entries are kept in registers.
+  read of the queue to the run's entry registers (-48 ps). The code compare now runs a cycle ahead of the
+  gather, and the picked entries are kept in registers.
 - The demapper's 19 x 13 scale product (-40 ps). It is now two products with the 6-bit halves of the scale,
   added in the next stage.
-- The closure search to the output unit's FIFO (-30 ps with the demapper fix). The output unit now registers
-  each record ahead of its FIFO.
+- The older-entry counts through the oldest-codeword and oldest-closure searches to the run's entry
+  registers and to the output unit's FIFO (-30 ps). Picks are now one-hot vectors from a parallel prefix,
+  with no index to decode, and the output unit registers each record ahead of its FIFO. Earlier, the counts
+  of a removed entry's carrier were already made to drop a cycle after the removal.
 
 ``make elab`` on commit 18d741b stops at reads that can pass the end of an array in the engine
-(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). The decoder's
-other units pass it.
+(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words), at the first
+decoder file list. Every read that it names lies in the engine.
