@@ -54,6 +54,7 @@ module cnr_ldpc_intake_cmd #(
   wire [CAR_W-1:0] cmd_carrier;
   wire cmd_in_range;
   wire cmd_bad;
+  wire [`CNR_LDPC_CODE_W-1:0] cmd_code;
   wire [CMD_ENTRY_W-1:0] cmd_entry;
   wire [PTR_W:0] cmd_tail;
   wire [PTR_W:0] cmd_count;
@@ -67,18 +68,19 @@ module cnr_ldpc_intake_cmd #(
   wire [CMD_ENTRY_W-1:0] entry_at_head;
   wire [CMD_ENTRY_W-1:0] entry_after_head;
 
-  // command check
+  // command check, the lifting being the code id's low bits
+  assign cmd_code = s_axis_cmd_tdata[`CNR_LDPC_CMD_CODE];
   assign cmd_carrier_field = s_axis_cmd_tdata[`CNR_LDPC_CMD_CARRIER];
   assign cmd_carrier = cmd_carrier_field[CAR_W-1:0];
   assign cmd_in_range = {1'b0, cmd_carrier_field} < CARRIER_LIMIT;
   assign cmd_bad = (s_axis_cmd_tdata[`CNR_LDPC_CMD_MOD] == 2'd3) ||
-      (s_axis_cmd_tdata[`CNR_LDPC_CMD_LIFT] == 2'd3) ||
+      (cmd_code[`CNR_LDPC_CODE_LIFT] == 2'd3) ||
       (s_axis_cmd_tdata[`CNR_LDPC_CMD_COUNT] == {`CNR_LDPC_COUNT_W{1'b0}}) ||
       ((s_axis_cmd_tdata & `CNR_LDPC_CMD_RSVD_MASK) != {`CNR_LDPC_CMD_W{1'b0}});
   assign cmd_entry = {
     cmd_bad,
     s_axis_cmd_tdata[`CNR_LDPC_CMD_COUNT],
-    s_axis_cmd_tdata[`CNR_LDPC_CMD_CODE],
+    cmd_code,
     s_axis_cmd_tdata[`CNR_LDPC_CMD_MOD],
     s_axis_cmd_tdata[`CNR_LDPC_CMD_TAG]
   };
@@ -96,7 +98,7 @@ module cnr_ldpc_intake_cmd #(
     {`CNR_LDPC_ERASURE_W{1'b0}},
     1'b0,
     s_axis_cmd_tdata[`CNR_LDPC_CMD_MOD],
-    s_axis_cmd_tdata[`CNR_LDPC_CMD_CODE],
+    cmd_code,
     1'b1,
     {`CNR_LDPC_COUNT_W{1'b0}},
     s_axis_cmd_tdata[`CNR_LDPC_CMD_TAG],

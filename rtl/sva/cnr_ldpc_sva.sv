@@ -99,7 +99,7 @@ module cnr_ldpc_sva #(
 
   wire [`CNR_LDPC_CARRIER_FIELD_W-1:0] cmd_carrier = cmd_data[`CNR_LDPC_CMD_CARRIER];
   wire cmd_in_range = 32'(cmd_carrier) < NUM_CARRIERS;
-  wire cmd_bad = (cmd_data[`CNR_LDPC_CMD_MOD] == 2'd3) || (cmd_data[`CNR_LDPC_CMD_LIFT] == 2'd3) ||
+  wire cmd_bad = (cmd_data[`CNR_LDPC_CMD_MOD] == 2'd3) || (cmd_data[`CNR_LDPC_CMD_CODE] & 4'h3) == 4'h3 ||
       (cmd_data[`CNR_LDPC_CMD_COUNT] == '0) || ((cmd_data & `CNR_LDPC_CMD_RSVD_MASK) != '0);
   wire cmd_take = cmd_valid && cmd_ready;
 
