@@ -88,16 +88,16 @@ Bits         Field        Meaning
 ============ ============ ========================================================================
 [7:0]        carrier      carrier index
 [9:8]        modulation   0 BPSK, 1 QPSK, 2 8PSK
-[11:10]      rate         0 1/2, 1 2/3, 2 3/4, 3 5/6
-[13:12]      lifting      0 Z = 24, 1 Z = 48, 2 Z = 96
+[11:10]      lifting      0 Z = 24, 1 Z = 48, 2 Z = 96
+[13:12]      rate         0 1/2, 1 2/3, 2 3/4, 3 5/6
 [31:16]      tag          tag of the window, compared with every beat's tag
 [36:32]      codewords    codewords in the burst, 1 to 31
 other        reserved     must be zero
 ============ ============ ========================================================================
 
-The code id of a command is {rate, lifting}. A command is accepted when its carrier's queue has room, and
-``s_axis_cmd_tready`` is low while the queue of the offered command's carrier is full, which also holds
-commands for other carriers. A command whose carrier is at or above NUM_CARRIERS takes no queue entry and
+The code id of a command is {rate, lifting}, bits [13:10] of the word. A command is accepted when its
+carrier's queue has room, and ``s_axis_cmd_tready`` is low while the queue of the offered command's carrier
+is full, which also holds commands for other carriers. A command whose carrier is at or above NUM_CARRIERS takes no queue entry and
 yields one REJECTED status beat at once. A command with a modulation of 3, a lifting of 3, a codeword count of
 0 or a reserved bit set takes its queue entry like any other and closes from the stream like any other, but its
 beats are dropped and it yields one REJECTED status beat. A command is visible to the beats from the cycle
