@@ -35,7 +35,8 @@ module cnr_ldpc_demap (
 
   // bit metrics
   reg signed [DIFF_W-1:0] diff_reg[0:2];
-  reg [`CNR_LDPC_SCALE_W-1:0] scale3_reg;
+  // one copy of the scale for each bit's multiply, to keep its fan-out low
+  reg [`CNR_LDPC_SCALE_W-1:0] scale3_reg[0:2];
   reg erasure3_reg;
 
   // the scale multiply in two halves of 6 bits, added in the next stage
@@ -88,14 +89,14 @@ module cnr_ldpc_demap (
     erasure2_reg <= erasure1_reg;
 
     for (b = 0; b < 3; b = b + 1) begin
-      diff_reg[b] <= diff_next[b];
+      diff_reg[b]   <= diff_next[b];
+      scale3_reg[b] <= scale2_reg;
     end
-    scale3_reg   <= scale2_reg;
     erasure3_reg <= erasure2_reg;
 
     for (b = 0; b < 3; b = b + 1) begin
-      high_reg[b] <= diff_reg[b] * $signed({1'b0, scale3_reg[11:6]});
-      low_reg[b]  <= diff_reg[b] * $signed({1'b0, scale3_reg[5:0]});
+      high_reg[b] <= diff_reg[b] * $signed({1'b0, scale3_reg[b][11:6]});
+      low_reg[b]  <= diff_reg[b] * $signed({1'b0, scale3_reg[b][5:0]});
     end
     erasure4_reg <= erasure3_reg;
 
