@@ -39,9 +39,10 @@ module cnr_ldpc_demap (
   reg [`CNR_LDPC_SCALE_W-1:0] scale3_reg[0:2];
   reg erasure3_reg;
 
-  // the scale multiply in two halves of 6 bits, added in the next stage
-  reg signed [DIFF_W+6:0] high_reg[0:2];
-  reg signed [DIFF_W+6:0] low_reg[0:2];
+  // the scale multiply in three parts of 4 bits, added in the next stage
+  reg signed [DIFF_W+4:0] high_reg[0:2];
+  reg signed [DIFF_W+4:0] middle_reg[0:2];
+  reg signed [DIFF_W+4:0] low_reg[0:2];
   reg erasure4_reg;
   reg signed [PRODUCT_W-1:0] product_reg[0:2];
   reg erasure5_reg;
@@ -95,14 +96,16 @@ module cnr_ldpc_demap (
     erasure3_reg <= erasure2_reg;
 
     for (b = 0; b < 3; b = b + 1) begin
-      high_reg[b] <= diff_reg[b] * $signed({1'b0, scale3_reg[b][11:6]});
-      low_reg[b]  <= diff_reg[b] * $signed({1'b0, scale3_reg[b][5:0]});
+      high_reg[b]   <= diff_reg[b] * $signed({1'b0, scale3_reg[b][11:8]});
+      middle_reg[b] <= diff_reg[b] * $signed({1'b0, scale3_reg[b][7:4]});
+      low_reg[b]    <= diff_reg[b] * $signed({1'b0, scale3_reg[b][3:0]});
     end
     erasure4_reg <= erasure3_reg;
 
     for (b = 0; b < 3; b = b + 1) begin
-      product_reg[b] <= {{(PRODUCT_W - DIFF_W - 13) {high_reg[b][DIFF_W+6]}}, high_reg[b], 6'd0} +
-          {{(PRODUCT_W - DIFF_W - 7) {low_reg[b][DIFF_W+6]}}, low_reg[b]};
+      product_reg[b] <= {high_reg[b], 8'd0} +
+          {{(PRODUCT_W - DIFF_W - 9) {middle_reg[b][DIFF_W+4]}}, middle_reg[b], 4'd0} +
+          {{(PRODUCT_W - DIFF_W - 5) {low_reg[b][DIFF_W+4]}}, low_reg[b]};
     end
     erasure5_reg <= erasure4_reg;
 
