@@ -60,7 +60,7 @@ the entries leave for the scheduler. An engine therefore never reads a slot befo
 
 Demapper. ``cnr_ldpc_demap`` computes 256 I, 256 Q, 181 I and 181 Q, then the eight 8PSK point correlations,
 then each label bit's difference of maxima (512 I for BPSK, 362 I and 362 Q for QPSK), then the products of
-that difference with the two 6-bit halves of the scale, then their sum, and last the rounding and symmetric
+that difference with the three 4-bit parts of the scale, then their sum, and last the rounding and symmetric
 saturation of doc/ldpc_decoder.rst. An erasure gives zeros.
 
 Codeword pool
@@ -182,23 +182,24 @@ synthesizes the whole decoder at 32 carriers and 2 engines (``rtl/cnr_ldpc_32.f`
 ``make synth-ldpc-units`` each unit of this page alone at the parameters that the 32-carrier top gives it.
 The slack is the estimate that synthesis makes of the layout, as in doc/synthesis.rst.
 
-The whole decoder, ``make synth-ldpc SYNTH_THREADS=2`` on the RTL of commit 18d741b (engine of
+The whole decoder, ``make synth-ldpc SYNTH_THREADS=2`` on the RTL of commit e767add (engine of
 commit 4307a65):
 
 ==================== ==================================================================================
 item                 result
 ==================== ==================================================================================
-cells                252,309
-registers            54,098
-area                 89,295.3 um2, macros included
-worst slack          +7 ps (met)
-latest path          ``u_intake/u_pack.u_demap.scale3_reg`` to ``high_reg`` (the product of a bit metric
-                     with the high half of the scale)
+cells                252,027
+registers            54,161
+area                 89,329.6 um2, macros included
+worst slack          +14 ps (met)
+latest path          ``u_intake/u_pack.u_demap.point_reg`` to ``diff_reg`` (the 8PSK maxima of a label bit
+                     and their difference)
 macros               12 ``fakeram7_256x256`` (pool), 22 ``fakeregfile_128x64``, 86 ``fakeregfile_32x46``,
                      28 ``fakeregfile_64x64``
 ==================== ==================================================================================
 
-Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the same commit:
+Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the RTL of commit 18d741b, before the last
+two demapper changes below:
 
 ======== ======= ========= ========= ======= ===================================================================
 unit     cells   registers area um2  slack   latest path
@@ -227,8 +228,11 @@ These paths missed the clock in a whole-decoder run and were pipelined in the RT
 - The scheduler's run gather, from the run's code through a compare with every entry, the oldest match and a
   read of the queue to the run's entry registers (-48 ps). The code compare now runs a cycle ahead of the
   gather, and the picked entries are kept in registers.
-- The demapper's 19 x 13 scale product (-40 ps). It is now two products with the 6-bit halves of the scale,
-  added in the next stage.
+- The demapper's 19 x 13 scale product (-40 ps). It became two products with the 6-bit halves of the scale,
+  added in the next stage. That run met the clock with 7 ps to spare (commit 18d741b), and a later run on
+  commit 35f1691, whose RTL differs only in the command check, missed it by 12 ps on the high half's
+  product. The scale now has a copy for each bit's multiply and is split into three 4-bit parts, whose
+  products are added in the next stage.
 - The older-entry counts through the oldest-codeword and oldest-closure searches to the run's entry
   registers and to the output unit's FIFO (-30 ps). Picks are now one-hot vectors from a parallel prefix,
   with no index to decode, and the output unit registers each record ahead of its FIFO. Earlier, the counts
