@@ -198,14 +198,13 @@ macros               12 ``fakeram7_256x256`` (pool), 22 ``fakeregfile_128x64``, 
                      28 ``fakeregfile_64x64``
 ==================== ==================================================================================
 
-Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the RTL of commit 18d741b, before the last
-two demapper changes below:
+Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the same RTL (commit e767add):
 
 ======== ======= ========= ========= ======= ===================================================================
 unit     cells   registers area um2  slack   latest path
 ======== ======= ========= ========= ======= ===================================================================
-intake   16,973  4,030     3,982.5   +21 ps  context read bypass through the classify stage's hold to
-                                             ``s_axis_soft_tready`` (port)
+intake   17,199  4,093     4,026.1   +45 ps  command queue's stale-head flag through the classify stage's hold
+                                             to ``s_axis_soft_tready`` (port)
 pool     3,722   728       33,563.5  +546 ps bank select of the last read to ``rd_data`` (port)
 sched    46,283  7,608     6,319.1   +1 ps   older-entry counts through the closure search to
                                              ``dispatch_record`` (port)
