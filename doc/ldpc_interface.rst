@@ -95,9 +95,9 @@ Bits         Field        Meaning
 other        reserved     must be zero
 ============ ============ ========================================================================
 
-The code id of a command is {rate, lifting}, bits [13:10] of the word. A command is accepted when its
-carrier's queue has room, and ``s_axis_cmd_tready`` is low while the queue of the offered command's carrier
-is full, which also holds commands for other carriers. A command whose carrier is at or above NUM_CARRIERS takes no queue entry and
+The code id of a command is {rate, lifting}, which is bits [13:10] of the word. A command is accepted when its carrier's queue has room, and
+``s_axis_cmd_tready`` is low while the queue of the offered command's carrier is full, which also holds
+commands for other carriers. A command whose carrier is at or above NUM_CARRIERS takes no queue entry and
 yields one REJECTED status beat at once. A command with a modulation of 3, a lifting of 3, a codeword count of
 0 or a reserved bit set takes its queue entry like any other and closes from the stream like any other, but its
 beats are dropped and it yields one REJECTED status beat. A command is visible to the beats from the cycle

@@ -109,9 +109,10 @@ Acquisition
 ~~~~~~~~~~~
 
 The history holds the matched-filter word shifted right by ACQ_SHIFT,
-rounded half up and saturated to 6-bit rails. The shift must keep the preamble's
-amplitude below saturation, because the gain estimate is taken from the
-history. For candidate m, C_k(m), S(m) and E(m) are the sums of the
+rounded half up and saturated to 10-bit rails (ACQ_W). At the reset shift the
+rails hold the preamble of every burst up to a matched-filter peak at the
+input's full scale, because the gain estimate is taken from the history. For
+candidate m, C_k(m), S(m) and E(m) are the sums of the
 architecture, and m passes when S(m) >= eta_K 8 E(m), with eta_K as the
 16-bit register holds it. The search covers 2W candidates from the matched
 filter output sample that corresponds to the window's first input sample.
@@ -129,7 +130,11 @@ samples from it. The estimates are:
 - gain, from the preamble amplitude sqrt((S - E) / (56 K)) at the peak. Under
   noise alone S and E both grow by 8 K times the noise power, so the difference
   leaves the signal term 56 K A^2. The Q4.12 gain word is
-  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded.
+  2^24 / (2^shift sqrt((S - E) / (56 K))), rounded, at most 65,535.
+
+The model keeps S, E and the threshold unsaturated. Its exported peak,
+runner-up and threshold saturate at 2^24 - 1 (METRIC_W) as the descriptor
+fields do.
 
 The carrier phase at the peak is still computed and exported, but the replay
 does not use it.
@@ -151,16 +156,19 @@ symbol strobe it formed with zeros in place of the missing interpolants. Its
 later data symbols are exported as zero, and the testbench expects erasures
 there.
 
-The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples
-before preamble symbol 0's strobe (launch + 8 + fraction) and places seven
-interpolants before it, the midpoints and symbols -3 to -1, one sample apart.
-Each interpolant then advances by 1 + v samples. At every symbol from preamble
-symbol 1 on, the Gardner error e = Re(y(k - 1/2)* (y(k - 1) - y(k))) updates the
-loop as omega += Ki e and v = omega + Kp e, with Kp and Ki half of the per-symbol
-gains in ``params.py`` (the registers hold them per interpolant). The
-interpolant right after a strobe is already placed when that symbol's update
-is written, so the new step takes effect one interpolant later. The Gardner
-error of symbol 0 is formed but not applied.
+The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples before
+preamble symbol 0's strobe (launch + 8 + fraction) and places seven interpolants
+before it, the midpoints and symbols -3 to -1, one sample apart. Each
+interpolant then advances by 1 + v samples. At every symbol from preamble symbol
+1 on, the Gardner error e = Re(y(k - 1/2)* (y(k - 1) - y(k))) updates the loop
+as omega += Ki e and v = omega + Kp e (omega saturated to +-1/32 of a sample,
+and v, taken before that saturation, to +-1/4), with Kp and Ki half of the
+per-symbol gains in ``params.py`` (the registers hold them per interpolant). The
+interpolant right after a strobe is already placed when that symbol's update is
+written, so the new step takes effect one interpolant later. The Gardner error
+of symbol 0 is formed but not applied. Each rail of the difference
+y(k - 1) - y(k), and then the error, saturate to the range of a sample word
+(-8 to 8 - 2^-12 of the unit radius), as in the RTL.
 
 The lock test runs at preamble symbols 15, 31 and so on. It asserts when
 ``|sum a y|^2 >= TIMING_LOCK_THRESH 16 sum |y|^2`` over the last 16 symbols,
@@ -184,13 +192,10 @@ averaged over mu and over the three roll-offs (the table of
 ``rtl/gen_farrow_tables.py``). The neighbour terms matter: with the lone-pulse
 gain g(0), a preamble with R(1) = 13 of 64 leaves a 34 % gain error. The
 estimate refers to the strobes as a whole. Each strobe is referred back to
-symbol 0 at the loop's strobe spacing of 2 (1 + omega_L) samples per symbol,
-where omega_L is the loop integrator (the clock-offset estimate, in samples per
-interpolant) after its update at preamble symbol L - 1. Averaged over the
-preamble, that spacing gives the term (L - 1) omega_L, and the reported arrival
-is::
+symbol 0 at the nominal spacing of 2 samples per symbol, and the loop's
+clock-offset estimate is not used, so the reported arrival is::
 
-   arrival = mean_k (t_k - 2 k) - (L - 1) omega_L + eps - 8
+   arrival = mean_k (t_k - 2 k) + eps - 8
 
 in carrier samples at the matched-filter input, with the mean over the
 preamble symbols k = 0 to L - 1 and t_k measured from the launch sample. The
@@ -207,10 +212,10 @@ leaves after its end record, with zero in place of the interpolants after its
 own strobe. At the launch the centre tap is 1 and every other tap 0. For
 symbol k the equalizer forms r = sum w x, z = r exp(-j theta) - sum b d, and the
 decision d (the known value for preamble and pilot symbols, the nearest point
-otherwise). LMS updates w += mu e exp(j theta) x* and b -= (mu / 2) e d_past*
+otherwise). LMS updates w += mu e exp(j theta) x* and b -= 2 mu e d_past*
 with e = d - z. The centre tap's imaginary part is not updated, so the equalizer
 cannot take over the carrier phase. The step mu is EQ_MU_TRAIN (2^-7) on known
-symbols and EQ_MU_DD (2^-8) on data. The burst state moves from timing to
+symbols and EQ_MU_DD (2^-9) on data. The burst state moves from timing to
 training at the timing lock symbol itself. Adaptation and the error power
 ``P += 2^-4 (|e|^2 - P)``, which starts at 1, run from the training state on. The
 state moves from training to tracking on a preamble symbol with P below
@@ -380,6 +385,8 @@ replay depth and the equalizer length. ``export`` writes these files.
      - per window in command order: outcome, reason, tag, carrier, arrival (1/256 symbol, -1 when not found), frequency (cycles per sample 2^16), data count, truth arrival (1/256 symbol, ``-`` without a burst)
    * - expected_soft.txt
      - per found burst a line ``burst CARRIER TAG COUNT``, then one line per data symbol with 32 Re z and 32 Im z
+   * - expected_stream.txt
+     - per window in command order: ``CARRIER TAG KIND BEATS``, how the window ends on the soft stream (``data`` with the commanded count for a found burst, ``marker`` with one no-data beat for any other window, ``none`` for a carrier out of range, which has no stream)
    * - expected_states.txt
      - per window in command order: ``window TAG CARRIER LAUNCHED T R C S N``, with the burst symbols of the timing lock (T), the end of training (R) and the carrier lock (C), -1 where not reached, the seed's 1/8-cycle sector (S) and the N data decisions that follow as digits, 64 to a line (position k of the angle k pi/4)
    * - truth_symbols.txt
@@ -450,13 +457,23 @@ timing, equalizer and carrier loops of the specified algorithm together. A diffe
 changes the decision-feedback, LMS and carrier updates, so after a differing
 decision the bound no longer holds for that burst. At high Es/N0 decisions agree
 on every burst. At the 8PSK operating point about one burst in fifteen has at
-least one differing decision. Such bursts are compared statistically (error
-count within the binomial spread) and not against the bound.
+least one differing decision.
 
-The top-level testbench compares every burst's launch, timing lock, end of
+A slicer decision of a data symbol that differs from the model's, where the
+model's own soft value 32 z lies within the soft bound of the boundary of the
+RTL's decision region, is an explained difference. Every top-level test prints
+each such burst and symbol, holds that symbol itself to the bound (its z is formed
+before its decision), compares the burst's later data symbols by decision
+agreement instead of by the bound, and fails when fewer than 99 % of those later
+decisions agree with the model's. The distance is taken to the decision region
+of the modulation's constellation (a wedge of half-width pi / M), so that a value
+near the origin is near every region.
+
+The top-level testbench also compares every burst's launch, timing lock, end of
 training, carrier lock, seed sector and slicer decisions with the values in
-``expected_states.txt``. A soft value or descriptor field outside its tolerance
-still fails, and its message names the differing decision or states that no
+``expected_states.txt``. Every other soft value or descriptor field outside its
+tolerance fails, a differing decision farther from its boundary or a differing
+lock included, and its message names the differing decision or states that no
 differing decision explains it.
 
 Measured results
@@ -476,19 +493,19 @@ of that target.
      - result
    * - arrival RMS <= 0.02 symbol
      - QPSK 10 dB, L = 64, 2,000 bursts, +-2 %, +-100 ppm, payload 32
-     - 0.0147, 0.0146 and 0.0143 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0022 to +0.0029
+     - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0003 to +0.0012
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
-     - L = 128: 100 %. L = 64: 100 %. L = 32: 93.3 % (missed)
+     - L = 128: 100 %. L = 64: 99.7 %. L = 32: 93.3 % (missed)
    * - false detections <= 2 per 10^6 positions
-     - noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
-     - none. Exceedances at the Beta law's 1e-3 point within 6 % of expectation
+     - ``make test-model-false-alarm``. Noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
+     - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
-     - at theory + 0.5 dB (10.85 dB): SER 8.30e-4 without pilots, 7.57e-4 with pilots, no false slip
+     - at theory + 0.5 dB (10.85 dB): SER 7.32e-4 without pilots, 7.45e-4 with pilots, no false slip
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 1.010e-2 without pilots (missed), 9.83e-3 with pilots, no false slip
+     - at theory + 0.5 dB (14.05 dB): SER 9.27e-3 without pilots, 9.28e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
@@ -497,13 +514,13 @@ of that target.
      - 2.0 %: 70 to 78.5 % found. 2.5 %: 7 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
-     - QPSK: none (P = 1 and P = 2, SER 8.2e-4 and 1.05e-3). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
+     - QPSK: none (P = 1 and P = 2, SER 8.1e-4 and 9.6e-4). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst. SER 1.25e-3 before and 8.4e-4 after the snap (P = 1), 1.44e-3 and 9.0e-4 (P = 2)
-   * - found >= 99 % and arrival RMS <= 0.02 symbol on strong bursts
-     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 14, 20, 26 and 32 dB, L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
-     - every burst found up to 26 dB, with arrival RMS 0.0068 to 0.0116 symbol up to 20 dB but 0.031, 0.032 and 0.028 at 26 dB and L = 32, 64 and 128 (missed). 32 dB: 5, 71 and 70 % found at L = 32, 64 and 128, arrival RMS 0.68 to 2.4 symbols (missed). The gain word is 2.2 times the generator's at 26 dB and 4.2 times at 32 dB (median), against 1.05 to 1.09 at 14 dB
+     - one slip counted in every burst. SER 1.25e-3 before and 1.22e-3 after the snap (P = 1), 1.20e-3 and 8.1e-4 (P = 2)
+   * - found >= 99 % and arrival RMS <= 0.02 symbol over the input level range
+     - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 10, 14, 20, 26 and 32 dB and at 35.6 dB, where the matched-filter peak reaches the input's full scale (radius 2,045 LSB), L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
+     - every burst found at every point. Arrival RMS 0.0180, 0.0142 and 0.0106 symbol at 10 dB (L = 32, 64 and 128), falling to 0.0036 to 0.0050 from 26 dB up. The gain word is 1.05 to 1.09 times the generator's (median) at every level, at most 1.28 times on one burst
    * - soft-symbol bound
      - ``make test-model-bound``, rounded datapath against float
      - largest difference 0.57 soft LSB on bursts with equal decisions
@@ -524,13 +541,13 @@ measured SER.
 The table gives the SER and loss at theory + 0.5 dB, 400 bursts of 2,048
 symbols per figure with the conditions of ``make test-model-loss-qpsk``,
 without pilots (``loss_budget.py --modulation 8psk --bursts 400``, likewise
-for QPSK), with the steps in force (a decision-directed step of 2^-8 and a
-feedback step of half of it) and with the steps that were tried
-(``--set eq_mu_dd=0.001953125 eq_mu_dfe_scale=2``, a decision-directed step
-of 2^-9 and a feedback step of twice it).
+for QPSK), with the earlier steps (a decision-directed step of 2^-8 and a
+feedback step of half of it, ``--set eq_mu_dd=0.00390625 eq_mu_dfe_scale=0.5``)
+and with the steps in force (a decision-directed step of 2^-9 and a feedback
+step of twice it).
 
 =============== =================== =================== =================== ===================
-Case            8PSK                8PSK, tried steps   QPSK                QPSK, tried steps
+Case            8PSK, earlier steps 8PSK                QPSK, earlier steps QPSK
 =============== =================== =================== =================== ===================
 model           9.97e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.57e-4 (0.39 dB)   7.74e-4 (0.31 dB)
 rounded         9.98e-3 (0.50 dB)   9.44e-3 (0.43 dB)   8.58e-4 (0.39 dB)   7.74e-4 (0.31 dB)
@@ -541,34 +558,37 @@ ideal taps      8.38e-3 (0.30 dB)   8.38e-3 (0.30 dB)   6.69e-4 (0.21 dB)   6.69
 all three ideal 7.48e-3 (0.17 dB)   7.48e-3 (0.17 dB)   5.79e-4 (0.11 dB)   5.79e-4 (0.11 dB)
 =============== =================== =================== =================== ===================
 
-The equalizer is the largest part of the 8PSK loss (0.20 dB with the steps in
-force), then the carrier loop (0.09 dB). With the tried steps they cost 0.13
+The equalizer is the largest part of the 8PSK loss (0.20 dB with the earlier
+steps), then the carrier loop (0.09 dB). With the steps in force they cost 0.13
 and 0.08 dB, and 0.17 dB remains with all three ideal. Timing costs
 nothing measurable at 8PSK (0.04 dB at QPSK), and the rounding of the
 datapath changes the SER by at most 0.2 % (two further sets of 400 bursts). The fixed taps do not depend on
 the steps, so their rows are the same. Other pairs of steps were run on the
 same 400 8PSK bursts. The feedback step matters most, and a smaller
 feed-forward step adds a little. The pair 2^-10 and 2^-8 gave 1 % fewer errors
-than the tried pair, within the spread of the run.
+than the pair in force, within the spread of the run. The table was not run again
+when the pair was put in force.
 
-The tried pair was built into the RTL and the model and then taken out again.
-It brought the reduced RTL run of ``make test-targets-loss-8psk`` to SER
-9.705e-3 (interval 8.875e-3 to 1.061e-2, which does not decide the target,
-model 9.440e-3 on the same bursts), but it failed ``make
-test-top-frequency_top``, which passes with the steps in force. One payload
-symbol of the 3 dB burst on carrier 12 lies 0.055 soft LSB from a decision
-boundary in the model, the RTL decides it the other way, and with the larger
-feedback step the differing decision moves the following soft values by 2 to
-7 LSB. The full runs on the RTL were not made with the tried pair.
+The pair in force was first built into the RTL and the model and taken out
+again, because one payload symbol of the 3 dB burst on carrier 12 of ``make
+test-top-frequency_top`` lay 0.055 soft LSB from a decision boundary in the
+model, the RTL decided it the other way, and with the larger feedback step the
+differing decision moved the following soft values by 2 to 7 LSB. Such a
+decision is now an explained difference (soft-symbol error bound, above), and on
+the current RTL and model that test has no differing decision. The full RTL runs
+with the pair give SER 9.947e-3 for 8PSK (``make targets-loss-8psk``, interval
+9.834e-3 to 1.006e-2, which does not decide the target) and 8.435e-4 for QPSK
+(``make targets-loss-qpsk``, interval 7.927e-4 to 8.975e-4), against 1.043e-2
+and 9.23e-4 with the earlier steps.
 
 ========================== ========== ==========
 Steps (feed-forward, DFE)  8PSK SER   loss
 ========================== ========== ==========
-2^-8, 2^-9 (in force)      9.97e-3    0.50 dB
+2^-8, 2^-9 (earlier)       9.97e-3    0.50 dB
 2^-8, 2^-8                 9.82e-3    0.48 dB
 2^-8, 2^-7                 9.80e-3    0.48 dB
 2^-9, 2^-9                 9.64e-3    0.46 dB
-2^-9, 2^-8 (tried)         9.44e-3    0.43 dB
+2^-9, 2^-8 (in force)      9.44e-3    0.43 dB
 2^-9, 2^-7                 9.46e-3    0.44 dB
 2^-9, 2^-6                 9.68e-3    0.46 dB
 2^-10, 2^-8                9.34e-3    0.42 dB
@@ -618,7 +638,7 @@ Known limits
 
 - A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
   frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
-  bursts, 11 have no peak, 5 fail the training and 4 the carrier lock.
+  bursts, 12 have no peak, 5 fail the training and 3 the carrier lock.
 - The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
   and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
   bursts pass the capture check.

@@ -112,7 +112,7 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Three later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+Four later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
 
 ======= ======= ========= ========== ======= ===================================================================
 RTL     cells   registers area um2   slack   worst path
@@ -123,11 +123,19 @@ bf74dbc 455,026 109,320   148,999.6  +4 ps   ``u_eq/u_lms.eb_re_reg[1]`` to ``u_
                                              LMS error times a sample and its sum), 1,630 ps against 1,635 ps
 eddac5e 456,055 109,346   149,156.3  +48 ps  ``u_eq/u_ffsum.ff_rr_reg[5][1]`` to ``u_eq/u_ffsum.tail_re_reg[33]``
                                              (a sum of tap products, 19 full adders), 1,591 ps against 1,638 ps
+efe8073 452,934 109,105   148,775.6  +7 ps   ``u_eq/window_pipe[2][33]`` to ``u_eq/u_ffsum.ff_rr_reg[1][30]`` (a
+                                             tap operand and its product)
+1911ecf 469,152 111,115   150,942.0  +31 ps  ``u_eq/u_lms.err_re_reg[1]`` to ``u_eq/u_lms.eb_rs_reg[30]`` (the
+                                             LMS error times a sample)
+b9b4439 457,350 109,352   149,202.1  +23 ps  ``u_timing/u_estimator.ev_bit_pipe[12]`` to
+                                             ``u_timing/u_estimator.s13_d_q_reg[25]``
 ======= ======= ========= ========== ======= ===================================================================
 
-The RTL changes between these runs lie outside the equalizer (the output unit's end list, then the timing
-unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area described
-below.
+The RTL changes between the first three runs lie outside the equalizer (the output unit's end list, then the
+timing unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area
+described below. The later runs were made on branches of the work before they were merged: efe8073 with the
+timing unit's NCO and arrival, 1911ecf with the command tags and no-data markers, and b9b4439 with the new
+equalizer steps and the training check in the carrier unit. None was made on the merged RTL.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -135,17 +143,22 @@ The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL
 ``u_burst_ctrl.u_intake.i2_lead_low_reg``. Each row of the unit table below is the last run of that unit. The
 acquisition and timing rows predate the registers at the acquisition unit's inputs and the full-range
 timing lock test. On the current RTL those two unit runs met the clock with +4 ps (acquisition, from
-``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``).
+``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
+now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
+arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
+followed by a select on the pending flag, is not among the worst paths of that run. The burst control and output
+rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds the
+marker bits, the closed bit of every queue entry and the tag table.
 
-Macros of the 32-carrier build, from the ``make synth`` runs on the RTL of commits bf74dbc and eddac5e:
+Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit 1911ecf:
 
 ==================== ======= ========================================================================
 macro                count   arrays
 ==================== ======= ========================================================================
 fakeram7_2048x39     16      replay ring, 2 banks of 8192 x 49 bits, each 4 rows by 2 columns
-fakeregfile_128x64   58      burst control window lists (9 arrays of 512 words, 48 macros), output ring
-                             (2048 x 28, two words a line, 8 macros) and end records (512 x 25, two words
-                             a line, 2 macros)
+fakeregfile_128x64   59      burst control window lists (9 arrays of 512 words, 48 macros), output ring
+                             (2048 x 28, two words a line, 8 macros), end records (512 x 25, two words
+                             a line, 2 macros) and command tags (512 x 16, four words a line, 1 macro)
 fakeregfile_32x46    133     matched-filter delay lines (12), acquisition history and statistics (78),
                              timing contexts (18), equalizer contexts (19), carrier loop context (6)
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
@@ -163,14 +176,14 @@ ingest           11,111   3,313      +25       +697     ``beat_valid_reg`` to ``
 mf               12,000   3,052      +17       +732     ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
 acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8]`` to ``u_est.scaled10_reg`` (gain
                                                         scale product)
-burst_ctrl       54,957   9,314      +5        +539     ``u_queue.u_eval_ram`` row select to
-                                                        ``u_search.p2_end_new_reg``
+burst_ctrl       68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` row select to
+                                                        ``u_search.p2_launch_diff_reg``
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
-timing           102,142  29,787     +42       +554     ``u_farrow.s3_t1_reg`` to ``s4_a_reg`` (coefficient sum)
+timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
 carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
-output           22,805   5,793      +9        +777     ``u_arb.has_beat_reg[1]`` to ``u_arb.beat_ring_ne_reg``
-                                                        (round-robin pick to the ring pointer compare)
+output           26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
+                                                        (round-robin pick to the next upper mask)
 ================ ======== ========== ========= ======== ==========================================================
 
 Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
@@ -180,6 +193,35 @@ logic can leave the printed slack where it was (the output unit below). The wors
 holds one 16x16 multiply, one add of up to 32 bits or one select, with two exceptions: the 48-bit frame
 count of the ingest unit (an increment) and the fit product of the carrier unit, whose factor is
 incremented in the same stage. The speed column changes with the depth of the logic.
+
+Acquisition history width
+-------------------------
+
+The acquisition history was widened from 6-bit to 10-bit rails so that the gain holds over the input level
+range of doc/interface.rst (doc/units.rst). ``make synth-unit-cnr_acq SYNTH_THREADS=2`` gave the figures
+below, the 6-bit row on the RTL of commit 32bb622 and the 10-bit row on the RTL of commit 587863f. The
+9-bit row is the RTL of 587863f with ``HIST_W`` set to 9 for this run only. The slack is the layout estimate. The
+history stores 255 samples of two rails per carrier at 32 carriers, and the macro counts include the
+segment-power and statistics contexts, whose words widen with the sums.
+
+===== ======= ========= ========== ============== ================= ======== ====================================
+rails cells   registers area um2   history bits   fakeregfile_32x46 slack    worst correlator path, slack
+                                                  and _64x64
+===== ======= ========= ========== ============== ================= ======== ====================================
+6     98,838  25,162    22,701.8   97,920 (67     78 and 5          +0 ps    ``u_corr.u_energy.node_reg[22]`` to
+                                   macros)                                   ``u_corr.product_lo_reg[31]``, +0 ps
+9     143,764 32,602    32,509.1   146,880 (100   114 and 6         -11 ps   not among the reported paths, which
+                                   macros)                                   lie in the fraction divider
+10    160,941 35,016    36,121.5   163,200 (111   126 and 7         +14 ps   ``u_corr.mask_tag_reg[4]`` to
+                                   macros)                                   ``u_corr.u_power_prior.node_reg``,
+                                                                             +20 ps
+===== ======= ========= ========== ============== ================= ======== ====================================
+
+The 10-bit rails cost 62,103 cells, 65,280 history bits, 48 more macros of the 32x46 shape and 2 of the 64x64
+shape, and the unit's area grows by 59 %. The worst path of the 10-bit run lies in the frequency estimator's sum tree
+(``u_est.u_freq.u_sum_im``), and the correlator's worst path, a segment-power sum of the previous sample
+behind its length mask, meets the clock with +20 ps. The unit table above and the macro list of the whole
+block predate the change.
 
 Failing paths
 -------------
@@ -200,9 +242,8 @@ Arrival base product in timing
   From the read bypass of the sequencer context (``u_seq.u_seq_ctx.bypass_reg``) to
   ``u_estimator.s2_length_offset_reg``, +4 ps in the unit run. The arrival estimator multiplied the preamble
   length by the clock offset at stage 1, straight from two context reads that each pass a bypass select.
-  Both factors are now registered at stage 2, the product is formed at stage 3, and the base of the arrival
-  is completed at stage 4. It is first used at stage 13. The unit run of the changed RTL met the clock with
-  +42 ps, and the path is no longer among its worst paths.
+  Both factors were then registered at stage 2 and the product formed at stage 3, and the unit run met the
+  clock with +42 ps. The product has since gone with the clock-offset term of the arrival (doc/units.rst).
 
 Grant in the output arbiter
   From ``u_arb.beat_carrier_reg`` to the read address of the end-record macros, +1 ps in the unit run. The
@@ -221,6 +262,13 @@ Frequency estimator in acquisition
   one 27-bit add or subtract of the vectoring CORDIC, selected by the sign of y. The unit run of the current
   RTL meets the clock with +0 ps on the gain scale product (16x16), and the CORDIC stages have +10 ps. The
   whole-block run meets the clock, and this path is not among its worst paths.
+
+Fraction denominator in acquisition
+  From ``u_track.end_before`` to ``u_est.twice1_reg``, -31 ps in the first unit run with 10-bit rails. The
+  stage formed 2 peak - before at the full width of the sums (31 bits), and synthesis built it as a ripple
+  chain. The estimator now forms peak - before and peak - after in that stage and adds them in the next,
+  where the denominator was completed before. The second run met the clock with +14 ps, and the path is
+  not among its worst paths.
 
 Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
@@ -306,10 +354,14 @@ Layout results
 --------------
 
 Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
-the shared machine, and the reports were checked with ``make pnr-check``. The RTL of every unit below is that
-of commit eddac5e. Timing was laid out on that commit (with ``PNR_CORES=8``), the output unit on bf74dbc,
-acquisition and replay on 2f57317, and regs, mf, eq, burst control, ingest and carrier on earlier commits
-(from 095143f on) whose RTL of those units is the same. Cells count every placed instance but fill and tap
+the shared machine, and the reports were checked with ``make pnr-check``. The rows come from runs on
+different commits, and no unit was laid out on the merged RTL of all of them. Acquisition, with the 10-bit
+history, was laid out on the RTL of commit 8a4e510 (``PNR_CORES=2``). Regs, eq and carrier were laid out on
+the RTL of commit b9b4439, with the new equalizer steps and the training check in the carrier unit
+(``PNR_CORES=1``). Timing was laid out on the RTL of commit ad429e2 with ``PNR_CORES=2``. Burst control and
+the output unit, which carry the command tags and the no-data markers, were laid out on the RTL of commit
+1911ecf (``PNR_CORES=2`` and 1). Replay was laid out on 2f57317, and mf and ingest on earlier commits (from
+095143f on) whose RTL of those units is the same. Each was checked with ``pnr/check_layout.py``. Cells count every placed instance but fill and tap
 cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
 parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
 parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
@@ -319,20 +371,20 @@ wall clock, layout plus equivalence check, in s.
 unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
                    um2    WC     WC    BC     BC        nets
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
-regs       22,654  3,184  +339.7 +36.0 +761.9 +17.9 0   0        equivalent  134+28  147.4 (125.5-150.3) 91.2 (74.3-93.8)    PASS
+regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  137+19  157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
-acq        109,146 25,138 +112.9 +42.5 +810.0 +21.1 0   0        equivalent  253+56  422.9 (190.1-433.1) 248.7 (113.5-257.4) PASS
-burst_ctrl 74,364  22,478 +167.8 +27.0 +695.4 +17.0 0   0        equivalent  710+83  364.9 (143.3-396.3) 205.1 (87.1-230.3)  PASS
+acq        178,458 40,048 +139.8 +41.1 +799.0 +19.8 0   0        equivalent  727+77  448.0 (204.4-457.4) 252.0 (116.6-258.5) PASS
+burst_ctrl 82,095  23,406 +93.5  +17.8 +665.3 +8.5  0   0        equivalent  265+42  370.4 (134.1-401.8) 203.7 (80.1-222.9)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
-timing     109,505 18,374 +101.0 +29.7 +873.8 +15.1 0   0        equivalent  175+77  260.9 (232.5-264.1) 158.8 (130.8-160.6) PASS
-eq         89,760  14,602 +58.0  +40.8 +709.3 +18.7 0   0        equivalent  652+212 355.8 (128.5-361.3) 201.9 (78.3-209.5)  PASS
-carrier    28,153  4,708  +81.2  +47.2 +722.2 +18.0 0   0        equivalent  100+53  149.9 (129.0-157.2) 90.8 (77.3-98.7)    PASS
-output     25,746  6,395  +364.5 +45.2 +858.0 +20.2 0   0        equivalent  260+11  160.8 (130.2-165.0) 96.7 (78.8-106.2)   PASS
+timing     108,479 18,219 +79.6  +36.6 +820.4 +15.1 0   0        equivalent  286+203 258.5 (233.3-265.9) 155.8 (135.2-160.7) PASS
+eq         90,706  14,703 +36.0  +38.8 +707.8 +19.8 0   0        equivalent  437+245 364.6 (138.4-379.1) 198.9 (81.7-210.0)  PASS
+carrier    28,194  4,724  +57.2  +41.8 +708.7 +17.8 0   0        equivalent  124+103 154.1 (128.2-157.4) 91.7 (76.7-101.8)   PASS
+output     30,990  7,355  +333.5 +50.6 +742.6 +20.7 0   0        equivalent  318+32  221.1 (52.8-230.8)  136.1 (38.8-147.3)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +24.6 ps of
-hold at BC in carrier. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
+The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +21.7 ps of
+hold at BC in eq. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
 to ``u_derotator.e1_gain_reg[14]``) and +16.7 to +22.1 ps in the other units, and the worst hold path to an
 output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
 control, where it had inserted 10,978 under the port clock's latency range.
@@ -376,5 +428,6 @@ With ``rst_n`` left unknown, the same bench reports 195 unknown control samples 
 can fail.
 
 The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
-layout estimate, see Results), and both netlist runs also passed on the netlist of commit bf74dbc. The RTL run
+layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
+b9b4439 (457,350 cells, +23 ps). On b9b4439 ``make sim-gate`` took 2.1 minutes with the same result. The RTL run
 was made on commit bf74dbc.

@@ -52,10 +52,19 @@ once after the turn.
 Acquisition
 -----------
 
-The history holds each rail at 6 bits: round-half-up after the programmable shift, saturated to +-31. The
+The history holds each rail at 10 bits: round-half-up after the programmable shift, saturated to +-511. The
 unit registers the history shift and the matched-filter sample at its inputs and quantizes in the following
 cycle, so the quantizer uses the shift of the sample's arrival cycle and the gain estimate sees a new shift
 one clock later.
+
+The rails are sized for the input level range of doc/interface.rst. At the reset shift of 5 a rail saturates
+at a matched-filter word of 16,368, about twice the word at the pulse centre of a burst whose matched-filter
+peak reaches the input's full scale (8,188). The samples between the pulse centres of such a burst also stay
+below saturation (at most 463 on a rail in the model, roll-off 0.20, 24 LSB of noise). The weakest burst of the range, of radius 64 input LSB, spans 8 history LSB, and its gain
+word is the largest that the Q4.12 word holds. Rails of 6 bits saturated 18 dB below full scale, and
+stronger bursts then got two to four times too much gain. The reported peak, runner-up and threshold
+saturate at 2^24 - 1, because S of a burst near full scale needs more bits than their fields hold. The
+estimates are formed from the full sums.
 
 The correlations, the threshold test and the peak search follow doc/interface.rst. The runner-up is the largest S
 more than two candidates from the peak, passing or not. The gain is 2^24 / (2^shift sqrt((S - E) / (56 K)))
@@ -86,15 +95,33 @@ symbol over all mu.
 
 A burst starts with seven interpolants before preamble symbol 0 (mid-points and symbols -3 to -1). The NCO step
 is 1 + v samples per interpolant, where v = omega + Kp e, omega += Ki e, and e is the Gardner error of the last
-symbol, applied per interpolant. A new step takes effect one interpolant after its strobe. The loop runs on
-acquisition gains and takes its first update at preamble symbol 1, so the error of symbol 0 is formed but not
-applied. The lock
-test runs at preamble symbols 15, 31 and so on: it asserts when abs(sum a y)^2 >= TM_LOCK x 16 x sum abs(y)^2 over
-the last 16 symbols, latches, and switches to the tracking gains at the next visit. If it has not asserted
-within TM_TIMEOUT symbols, the burst ends missed (TIMING). With y in sample LSB, C = sum a y, E the sum of
-floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the threshold x 2^16), the test is
+symbol, applied per interpolant. The new omega saturates to -1/32 to 1/32 - 2^-28 samples per interpolant, and v,
+which is formed from the new omega before that saturation, to -1/4 to 1/4 - 2^-28. A new step takes effect one
+interpolant after its strobe. The loop runs on acquisition gains and takes its first update at preamble symbol 1,
+so the error of symbol 0 is formed but not applied.
+
+The lock test runs at preamble symbols 15, 31 and so on: it asserts when abs(sum a y)^2 >= TM_LOCK x 16 x sum
+abs(y)^2 over the last 16 symbols, latches, and switches to the tracking gains at the next visit. If it has not
+asserted within TM_TIMEOUT symbols, the burst ends missed (TIMING). With y in sample LSB, C = sum a y, E the sum
+of floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the threshold x 2^16), the test is
 evaluated as floor(Re(C) / 32)^2 + floor(Im(C) / 32)^2 >= floor(W floor(E / 16) / 256) for every value that the
 sample words allow.
+
+The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) is formed on sample words. Each rail of the difference
+y(k - 1) - y(k) and the error itself saturate to the range of a sample word, -8 to 8 - 2^-12 of the unit radius.
+A noise-free burst at the unit radius that its gain sets keeps the error below 5, so the limits act only on
+large noise peaks and on bursts whose gain is too high. Such a burst reaches the timing unit at two to three
+times the unit radius, where the error, and with it the gain of the loop, grows with the square of the
+amplitude. The saturation is kept because it bounds that growth. Without it the strong bursts of the timing
+bench (``make test-timing-strong``) showed more symbol error power, not less (doc/known_issues.rst).
+
+The NCO keeps the position of the next interpolant, relative to the carrier's next input sample, in its
+context. A visit forms at most two interpolants. When a symbol strobe and the midpoint after it fall in the
+same input sample, the interpolant after the midpoint must take the symbol's update, which is written only at
+the end of the visit. The context then holds the midpoint's position with a pending flag, and the next visit
+adds its own step to it before it selects its strobes. A pending visit never forms two interpolants, because
+the midpoint lies in the last quarter of its sample and the step differs from one sample by less than a
+quarter.
 
 An interpolant at t samples after the launch sample is formed in the visit of sample floor(t) + 2, the newest of
 its four Farrow points. A launch on a carrier ends the burst that is still running there. The ending burst keeps
@@ -108,16 +135,20 @@ D = sum a_k y'(t_k) over the preamble, and the curvature term kappa = g(0) + (2 
 where R(n) is the preamble's autocorrelation at lag n and g(n) the sampled second derivative of the raised-cosine
 pulse (mean over the three roll-offs). The timing error is Re(C^* D) / (abs(C)^2 abs(kappa)), computed by a
 non-restoring divider. The arrival is the mean of the preamble strobe positions t_k, each referred back to
-symbol 0 at the loop's strobe spacing of 2 (1 + omega_L) samples per symbol, corrected by that error. Here
-omega_L is the loop integrator (the clock-offset estimate, in samples per interpolant) after its update at
-preamble symbol L - 1, so the arrival is mean_k (t_k - 2 k) - (L - 1) omega_L plus the error, in samples. It is
-reported rounded to the nearest 1/128 sample (1/256 symbol).
+symbol 0 at the nominal spacing of 2 samples per symbol, corrected by that error, so it is
+mean_k (t_k - 2 k) plus the error, in samples. It is reported rounded to the nearest 1/128 sample (1/256
+symbol).
+
+The loop's clock-offset estimate is not used. A clock offset moves the mean strobe position by (L - 1) / 2
+times the offset in symbols, at most 0.0032 symbol at L = 64 and 0.0064 at L = 128 for +-100 ppm. At the end of
+a 64-symbol preamble the loop integrator omega_L has not settled, and the term (L - 1) omega_L that would remove
+that drift adds more error than the drift itself.
 
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
 ========= ============================================================================================
 0         read the NCO, sample line, sequencer, loop and arrival contexts
-1         NCO adds p + W and p + 2W, shift the sample line, read the preamble table
+1         NCO adds p + v and p + 2v, shift the sample line, read the preamble table
 2         strobe select and next phase, write the NCO and line contexts
 3         sequencer labels, Farrow coefficient sums, mu/6 and mu^2/2
 4         write the sequencer context, mu^3/6
@@ -158,10 +189,13 @@ the centre tap is 1 and every other tap 0, and the centre tap's imaginary part i
 rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The LMS error
 e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated back for the
 feed-forward update. The feed-forward step is 2^-LMS_MU, with the training shift on preamble symbols and the
-decision-directed shift on every payload symbol, pilots included, and the feedback step is half of it. Pilots
+decision-directed shift on every payload symbol, pilots included, and the feedback step is twice it. Pilots
 keep the small step because a training step there lets the taps take up part of a carrier slip before the
 carrier unit's pilot check has measured it (the carrier bench's slip cases at its own steps show this). The error power starts at 1 and is smoothed with 1/16.
-Training ends on a preamble symbol whose smoothed error power is below TRAIN_THR. In the payload the taps freeze
+Training ends on a preamble symbol whose smoothed error power, with that symbol's own error included, is
+below TRAIN_THR. The last preamble symbol can end it too. Its error power is known only after the LMS stages,
+so the equalizer passes its trained flag after each symbol's update to the carrier unit (``eqo_trained``),
+whose end-of-preamble checks take the burst as tracking when that flag is set. In the payload the taps freeze
 while the error power is above FREEZE_HI and resume below FREEZE_LO.
 
 Carrier
@@ -185,7 +219,7 @@ End-of-preamble checks
 
 At the last preamble symbol the burst needs, in order:
 
-* the tracking state,
+* the tracking state, reached at that symbol at the latest,
 * carrier lock, which holds when the lock metric fell below CR_LOCK at any preamble symbol (the gear switch
   latches it),
 * abs(coarse + fine) <= CAPTURE,
@@ -335,12 +369,29 @@ an erasure. A per-carrier list of burst ends, QUEUE_DEPTH records deep (16 at 32
 position, so ``tlast`` and the retire report are exact however long the sink stalls.
 
 The end list needs no more records than the carrier has queue entries in burst control. A burst gets an end
-record only if it has a data symbol, or if it is found, and such a burst's status report keeps its queue entry
-until the ``tlast`` report, which the output unit sends after the ``tlast`` beat has left the list and the
-port. A flush or realignment does not release the entry earlier. A window that never launched, and a burst
-flushed or missed before its first data symbol, has no end record, and a descriptor that waits for the sink
-has left its entry only after its own ``tlast`` report. The bound checker of the output unit asserts that no
-end record is written into a full end list.
+record only if it has a data symbol, or if it is found. Every queue entry waits for its window's ``tlast``
+report, which the output unit sends after the ``tlast`` beat has left the port, and a flush or realignment
+does not release the entry earlier. A window that never launched, and a burst flushed or missed before its
+first data symbol, has no end record, and a descriptor that waits for the sink has left its entry only after
+its own ``tlast`` report. The bound checker of the output unit asserts that no end record is written into a
+full end list.
+
+A window without a data symbol closes with a marker beat, which takes no position in the beat stream. The
+arbiter keeps, per carrier, the queue index of the window on the stream, which moves on at every ``tlast``
+beat, and one bit per queue entry that marks a window owed a marker. Burst control sets the bit for a window
+that its demodulation head passes over without a launch (missed at the search, LATE, OVERLAP or rejected at
+intake), and for every window from the demodulation head to the intake pointer when a flush or realignment
+takes the carrier. The output unit sets it for a launched burst that ends or is flushed without a data
+symbol. A carrier whose window on the stream is owed a marker sends the marker ahead of any stored beat.
+Otherwise its beats belong to that window, because windows take positions in command order and each window
+closes with one ``tlast``. The bound checker asserts that every end record met at the read side names the
+window on the stream. A later window is launched only after burst control has passed the earlier ones, so a
+marker bit is always set long before a later window's first symbol reaches the ring.
+
+The tag of every beat comes from a table of one 16-bit word per queue entry, written when burst control takes
+the command and read at the grant with the window on the stream as its index. Burst control holds each
+descriptor until the window's ``tlast`` report, so the tag word of an entry is never rewritten while the
+stream still needs it.
 
 The full positions are counted in flops per carrier, and the RAMs keep only their low 12 bits. An end record
 also keeps the carrier's ring write pointer after the last stored symbol of its burst. The arbiter compares
@@ -358,10 +409,11 @@ end records  32 x 16      position (12), ring write pointer (7), abort (1), queu
                           index (5)
 ============ ============ ========================================================== ===========
 
-The 70,144 bits are 1.7 times the architecture's estimate of 40 kbit, which counts soft values and flags only.
-The estimate can be met only if erasures take buffer space, so that every beat has its own slot and no
-position is stored, and the interface's rule that erasures take no buffer space excludes this. The positions
-cannot be left out without changing what the port sends. A sink that takes one beat each time a carrier's ring
-has filled again leaves a run of erasures before each of the 64 stored symbols. The sink's timing sets the run
-lengths, up to 4,032 in all within one burst, and telling apart the sets of 64 lengths with that sum takes 471
-bits per carrier (15 kbit at 32 carriers) on top of the 32,768 bits of soft values.
+The soft buffer is therefore 70,144 bits at the defaults (32 carriers, QUEUE_DEPTH 16), 2,192 bits per
+carrier. This is the design figure. The positions are part of it because erasures take no buffer space. A sink
+that takes one beat each time a carrier's ring has filled again leaves a run of erasures before each of the 64
+stored symbols, with run lengths that the sink's timing sets (up to 4,032 in all within one burst), and
+telling those runs apart takes at least 471 bits per carrier on top of the soft values.
+
+Beside the buffer, the tag table holds 32 x 16 words of 16 bits (8,192 bits) with four words to a macro line,
+and the marker bits and stream windows take 512 and 128 flops.

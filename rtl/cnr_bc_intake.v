@@ -25,6 +25,8 @@ module cnr_bc_intake #(
     output wire [NUM_CARRIERS*(QBITS+1)-1:0] intake_ptr_flat,
     output wire                              taken_valid,
     output wire [                CIDX_W-1:0] taken_carrier,
+    output wire [                 QBITS-1:0] taken_qidx,
+    output wire [            `CNR_TAG_W-1:0] taken_tag,
 
     // verdict
     output wire                    vrd_valid,
@@ -164,6 +166,9 @@ module cnr_bc_intake #(
       i1_offset_reg <= counter_offset;
     end
   end
+
+  assign taken_qidx = i1_ptr_reg[QBITS-1:0];
+  assign taken_tag  = i1_cmd_reg[`CNR_CMD_TAG];
 
   wire [`CNR_FRAME_W-1:0] i1_start = i1_cmd_reg[`CNR_CMD_START];
   wire [7:0] i1_window = i1_cmd_reg[`CNR_CMD_WINDOW];

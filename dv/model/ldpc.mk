@@ -1,7 +1,7 @@
 LDPC_MEASURE := dv/model/ldpc_measure
 LDPC_BUILD := $(BUILD)/ldpc
 
-.PHONY: test-ldpc-codes ldpc-code-family ldpc-code-designs
+.PHONY: test-ldpc-codes test-ldpc-model ldpc-code-family ldpc-code-designs ldpc-impl-loss
 
 # the committed code tables against a fresh run of their generator, then the codes as parsed
 test-ldpc-codes:
@@ -22,11 +22,9 @@ LDPC_DESIGN_CODES ?= 0 4 8 12
 ldpc-code-designs:
 	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/code_designs.py --processes 2 --codes $(LDPC_DESIGN_CODES)
 
-.PHONY: test-ldpc-model ldpc-impl-loss
-
 test-ldpc-model:
 	$(PYTHON) $(LDPC_MEASURE)/check_model.py
 
-# outside CI: a few hours on two processes
+# outside CI, long: one curve of N = 2304 takes about a quarter of an hour on one process
 ldpc-impl-loss:
 	nice -n 10 $(PYTHON) $(LDPC_MEASURE)/impl_loss.py --jobs 2 --out $(BUILD)/ldpc_impl_loss.json

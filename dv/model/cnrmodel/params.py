@@ -28,6 +28,7 @@ SOFT_SCALE = 32
 ARRIVAL_FRAC_W = 7               # 1/128 sample = 1/256 symbol
 ACQ_FRAC_W = 8                   # acquisition fraction, signed, 1/128 sample
 ETA_W = 16                       # eta_K as an unsigned 0.16 fraction
+METRIC_W = 24                    # descriptor peak, runner-up and threshold, saturated
 
 LAUNCH_LEAD = 8                  # samples ahead of the peak candidate
 
@@ -36,7 +37,7 @@ DC_SHIFT = 12                    # dc += (x - dc) * 2^-DC_SHIFT per valid sample
 
 # acquisition
 SEGMENT = 8                      # symbols per segment
-ACQ_W = 6                        # history rail width, signed
+ACQ_W = 10                       # history rail width, signed
 ACQ_SHIFT = 5                    # MF word >> ACQ_SHIFT, then saturate to ACQ_W
 ETA_PFA = 3e-7                   # per-position false-alarm probability
 
@@ -59,8 +60,8 @@ DIFF_ORDER = 3                   # polynomial order of its Farrow form in mu
 # equalizer
 FF_CENTRE = 2                    # centre tap, counted from the newest interpolant
 EQ_MU_TRAIN = 2.0 ** -7          # LMS step on known symbols, per unit radius^2
-EQ_MU_DD = 2.0 ** -8             # LMS step on decisions
-EQ_MU_DFE_SCALE = 0.5            # feedback step relative to the feed-forward step
+EQ_MU_DD = 2.0 ** -9             # LMS step on decisions
+EQ_MU_DFE_SCALE = 2.0            # feedback step relative to the feed-forward step
 EQ_POWER_SHIFT = 4               # error power smoothing 2^-4 per symbol, from 1
 EQ_TRAIN_THRESH = 16384 / 2 ** 14   # error power, unit radius^2, training to tracking
 EQ_FREEZE_ON = 19661 / 2 ** 14      # error power above which the payload freezes

@@ -80,6 +80,7 @@ module tb_carrier;
   wire [         `CNR_RSN_W-1:0] eqo_reason;
   wire                           eqo_tlock;
   wire                           eqo_frozen;
+  wire                           eqo_trained;
   wire [    `CNR_FRAME_LO_W-1:0] eqo_arrival_lo;
   wire [`CNR_ARRIVAL_FRAC_W-1:0] eqo_arrival_frac;
 
@@ -149,6 +150,7 @@ module tb_carrier;
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac)
   );
@@ -230,6 +232,7 @@ module tb_carrier;
       .eqo_reason       (eqo_reason),
       .eqo_tlock        (eqo_tlock),
       .eqo_frozen       (eqo_frozen),
+      .eqo_trained      (eqo_trained),
       .eqo_arrival_lo   (eqo_arrival_lo),
       .eqo_arrival_frac (eqo_arrival_frac),
       .sym_valid        (sym_valid),
@@ -547,6 +550,12 @@ module tb_carrier;
     tm_valid = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "plus2";
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    // the training and freeze thresholds at their reset values
+    if (test == "lastlock") begin
+      cfg_train_thr = 16'd16384;
+      cfg_freeze_hi = 16'd19661;
+      cfg_freeze_lo = 16'd16384;
+    end
     if (test == "openq" || test == "open8") begin
       open_loop = 1'b1;
       cfg_lms_mu_train = 4'd15;
