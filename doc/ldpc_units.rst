@@ -60,7 +60,7 @@ the entries leave for the scheduler. An engine therefore never reads a slot befo
 
 Demapper. ``cnr_ldpc_demap`` computes 256 I, 256 Q, 181 I and 181 Q, then the eight 8PSK point correlations,
 then each label bit's difference of maxima (512 I for BPSK, 362 I and 362 Q for QPSK), then the products of
-that difference with the two 6-bit halves of the scale, then their sum, and last the rounding and symmetric
+that difference with the three 4-bit parts of the scale, then their sum, and last the rounding and symmetric
 saturation of doc/ldpc_decoder.rst. An erasure gives zeros.
 
 Codeword pool
@@ -102,113 +102,6 @@ has room, a run is dispatched within 6 cycles.
 
 Intake room. The intake lowers ``s_axis_soft_tready`` while fewer than 24 entries are free, which covers the
 entries of every operation already in the intake's pipeline.
-
-Output
-------
-
-The output unit registers each dispatch record and keeps the records in an 8-entry FIFO, whose room counts
-the registered one. A closure expands into its status beats, from
-its first codeword index, with ``last`` on the final one. For a run it waits for ``res_valid`` of the run's
-engine, then for each codeword in lane order offers the status beat and, once it is taken, reads the
-codeword's ceil(K / 64) data beats from the engine into a 4-entry data FIFO, one read a cycle while the FIFO
-has room. The status of the next codeword follows once the last read of the previous one is issued. After
-the run's last read the unit pulses ``res_done`` of that engine. The status beat is driven from the unit's
-registers and the engine's result outputs, so it never waits on the data sink, and a data beat is offered
-only after its codeword's status beat has been taken.
-
-Registers
----------
-
-``cnr_ldpc_regs`` follows the demodulator's bus stages: a write is taken with both ``awvalid`` and
-``wvalid``, applied in the next cycle and answered in the cycle after. ``MAX_ITER`` accepts 1 to 31 and each
-scale 0 to 4095, and any other value, a read-only address, an address outside the map or a partial
-``wstrb`` gets SLVERR without effect. A clear in ``CONTROL`` zeroes every counter in its apply cycle, and an
-event of that cycle is lost. ``STATUS.idle`` is registered from the intake (no command queued, no slot
-waiting, no beat in flight), the scheduler (empty queue) and the output unit (no record, no data beat).
-
-Top level and builds
---------------------
-
-``cnr_ldpc`` checks its parameters at elaboration (``NUM_CARRIERS`` a power of two from 4 to 64,
-``NUM_ENGINES`` 1 to 4, ``CMD_DEPTH`` a power of two from 4 to 32), connects the engines to the scheduler's
-run port, the pool's read ports and the output unit, and turns every engine's ``load_done`` into the slot
-release mask of the intake.
-
-================================ ============ =========== =========
-File list                        Carriers     Engines     CMD_DEPTH
-================================ ============ =========== =========
-``rtl/cnr_ldpc_16.f``            16           2           16
-``rtl/cnr_ldpc_32.f``            32           2           16
-``rtl/cnr_ldpc_64.f``            64           2           16
-``rtl/cnr_ldpc_32_e1.f``         32           1           16
-``rtl/cnr_ldpc_32_e4.f``         32           4           16
-================================ ============ =========== =========
-
-``make lint`` runs Verilator ``-Wall`` and slang on each list and Verilator on ``rtl/cnr_ldpc_32.f`` with
-``CMD_DEPTH`` 32. ``make elab`` reads each list with synthesis's structural checks (tools/README.rst).
-
-Checkers
---------
-
-``rtl/sva/cnr_ldpc_sva.f`` lists the bound checkers. Each property is a single-cycle expression
-(``p_*``), asserted as a concurrent assertion in simulation and as an immediate assertion under ``FORMAL``
-and ``CNR_INVARIANTS``.
-
-====================================== ===================================================================
-Checker                                Properties
-====================================== ===================================================================
-``cnr_ldpc_sva`` (top)                 no pool write to a slot between its handover and its release, no
-                                       handover of a held slot, every release of a held slot, every slot
-                                       released within ``RETURN_BOUND`` cycles, status beats per carrier in
-                                       command and codeword order with exactly each command's count,
-                                       data after status, readies and valids low in reset, stable beats
-``cnr_ldpc_intake_sva``                LLRs and handovers only for slots that do not wait, burst context in
-                                       range, soft stream held only for a stated reason
-``cnr_ldpc_pool_sva``                  one access a cycle, read data two cycles after the grant, no idle
-                                       port while a read waits
-``cnr_ldpc_sched_sva``                 every entry's older-entry count equals a recount over the queue,
-                                       dispatch only of a carrier's oldest entry, one code per run, the
-                                       dispatch bound
-``cnr_ldpc_output_sva``                results read only from the engine that holds a finished run, data read
-                                       only after the codeword's status
-====================================== ===================================================================
-
-Synthesis
----------
-
-The decoder is synthesized for ASAP7 at the slow corner (SS, RVT cells) against the 600 MHz clock and the
-port budgets of doc/synthesis.rst, with RAMs of more than 4,096 bits built from macros. ``make synth-ldpc``
-synthesizes the whole decoder at 32 carriers and 2 engines (``rtl/cnr_ldpc_32.f``), and
-``make synth-ldpc-units`` each unit of this page alone at the parameters that the 32-carrier top gives it.
-The slack is the estimate that synthesis makes of the layout, as in doc/synthesis.rst.
-
-Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the RTL of commit 7cf38bc:
-
-======== ======= ========= ========= ======= ===================================================================
-unit     cells   registers area um2  slack   worst path
-======== ======= ========= ========= ======= ===================================================================
-intake   16,490  3,794     3,893.4   +15 ps  demapper scale to product (``u_pack.u_demap.scale3_reg`` to
-                                             ``product_reg``), the 19 x 13 multiply
-pool     3,722   728       33,563.5  +546 ps bank select of the last read to ``rd_data`` (port)
-sched    43,815  7,512     6,179.2   +49 ps  older-entry counts through the closure search to
-                                             ``dispatch_record`` (port)
-output   7,351   2,017     1,081.9   +91 ps  dispatch FIFO read pointer to ``m_axis_status_tdata`` (port)
-regs     1,541   369       217.3     +143 ps ``stat_dropped_bits`` (port) to the DROPPED_BITS counter
-======== ======= ========= ========= ======= ===================================================================
-
-The areas include the macros: the intake's command queues (4 ``fakeregfile_128x64``) and staging words
-(6 ``fakeregfile_32x46``), and the pool's 12 ``fakeram7_256x256``.
-
-The scheduler's two longest paths were shortened in the RTL before these runs. The oldest-closure search
-fed the older-entry count update of every entry in the same cycle, and now the counts of a removed entry's
-carrier drop one cycle later. The entries of a run are kept in registers as they are picked, in place of a
-read of the queue at each of the four positions.
-
-``make synth-ldpc`` on commit 7cf38bc stops while reading the engine: the engine's result memory
-(``u_update.result_mem``, 7,680 bits) is a plain array over the 4,096-bit limit for flip-flop memories
-(WOPT-003). ``make elab`` stops on the same commit at reads that can pass the end of an array in the engine
-(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). No whole-decoder
-figure is given until those are changed in the engine.
 
 Decoder engine
 --------------
@@ -496,3 +389,141 @@ fakeregfile_128x64 9     check messages, 128 x 576 bits
 
 The output buffer (2 x 2,048 bits) and the layer results (2 x 1,920 bits) stay flip-flops. The layout of the
 engine has not been run.
+
+Output
+------
+
+The output unit registers each dispatch record and keeps the records in an 8-entry FIFO, whose room counts
+the registered one. A closure expands into its status beats, from
+its first codeword index, with ``last`` on the final one. For a run it waits for ``res_valid`` of the run's
+engine, then for each codeword in lane order offers the status beat and, once it is taken, reads the
+codeword's ceil(K / 64) data beats from the engine into a 4-entry data FIFO, one read a cycle while the FIFO
+has room. The status of the next codeword follows once the last read of the previous one is issued. After
+the run's last read the unit pulses ``res_done`` of that engine. The status beat is driven from the unit's
+registers and the engine's result outputs, so it never waits on the data sink, and a data beat is offered
+only after its codeword's status beat has been taken.
+
+Registers
+---------
+
+``cnr_ldpc_regs`` follows the demodulator's bus stages: a write is taken with both ``awvalid`` and
+``wvalid``, applied in the next cycle and answered in the cycle after. ``MAX_ITER`` accepts 1 to 31 and each
+scale 0 to 4095, and any other value, a read-only address, an address outside the map or a partial
+``wstrb`` gets SLVERR without effect. A clear in ``CONTROL`` zeroes every counter in its apply cycle, and an
+event of that cycle is lost. ``STATUS.idle`` is registered from the intake (no command queued, no slot
+waiting, no beat in flight), the scheduler (empty queue) and the output unit (no record, no data beat).
+
+Top level and builds
+--------------------
+
+``cnr_ldpc`` checks its parameters at elaboration (``NUM_CARRIERS`` a power of two from 4 to 64,
+``NUM_ENGINES`` 1 to 4, ``CMD_DEPTH`` a power of two from 4 to 32), connects the engines to the scheduler's
+run port, the pool's read ports and the output unit, and turns every engine's ``load_done`` into the slot
+release mask of the intake.
+
+================================ ============ =========== =========
+File list                        Carriers     Engines     CMD_DEPTH
+================================ ============ =========== =========
+``rtl/cnr_ldpc_16.f``            16           2           16
+``rtl/cnr_ldpc_32.f``            32           2           16
+``rtl/cnr_ldpc_64.f``            64           2           16
+``rtl/cnr_ldpc_32_e1.f``         32           1           16
+``rtl/cnr_ldpc_32_e4.f``         32           4           16
+================================ ============ =========== =========
+
+``make lint`` runs Verilator ``-Wall`` and slang on each list and Verilator on ``rtl/cnr_ldpc_32.f`` with
+``CMD_DEPTH`` 32. ``make elab`` reads each list with synthesis's structural checks (tools/README.rst).
+
+Checkers
+--------
+
+``rtl/sva/cnr_ldpc_sva.f`` lists the bound checkers. Each property is a single-cycle expression
+(``p_*``), asserted as a concurrent assertion in simulation and as an immediate assertion under ``FORMAL``
+and ``CNR_INVARIANTS``.
+
+====================================== ===================================================================
+Checker                                Properties
+====================================== ===================================================================
+``cnr_ldpc_sva`` (top)                 no pool write to a slot between its handover and its release, no
+                                       handover of a held slot, every release of a held slot, every slot
+                                       released within ``RETURN_BOUND`` cycles, status beats per carrier in
+                                       command and codeword order with exactly each command's count,
+                                       data after status, readies and valids low in reset, stable beats
+``cnr_ldpc_intake_sva``                LLRs and handovers only for slots that do not wait, burst context in
+                                       range, soft stream held only for a stated reason
+``cnr_ldpc_pool_sva``                  one access a cycle, read data two cycles after the grant, no idle
+                                       port while a read waits
+``cnr_ldpc_sched_sva``                 every entry's older-entry count equals a recount over the queue,
+                                       dispatch only of a carrier's oldest entry, one code per run, the
+                                       dispatch bound
+``cnr_ldpc_output_sva``                results read only from the engine that holds a finished run, data read
+                                       only after the codeword's status
+====================================== ===================================================================
+
+Synthesis
+---------
+
+The decoder is synthesized for ASAP7 at the slow corner (SS, RVT cells) against the 600 MHz clock and the
+port budgets of doc/synthesis.rst, with RAMs of more than 4,096 bits built from macros. ``make synth-ldpc``
+synthesizes the whole decoder at 32 carriers and 2 engines (``rtl/cnr_ldpc_32.f``), and
+``make synth-ldpc-units`` each unit of this page alone at the parameters that the 32-carrier top gives it.
+The slack is the estimate that synthesis makes of the layout, as in doc/synthesis.rst.
+
+The whole decoder, ``make synth-ldpc SYNTH_THREADS=2`` on the RTL of commit e767add (engine of
+commit 4307a65):
+
+==================== ==================================================================================
+item                 result
+==================== ==================================================================================
+cells                252,027
+registers            54,161
+area                 89,329.6 um2, macros included
+worst slack          +14 ps (met)
+latest path          ``u_intake/u_pack.u_demap.point_reg`` to ``diff_reg`` (the 8PSK maxima of a label bit
+                     and their difference)
+macros               12 ``fakeram7_256x256`` (pool), 22 ``fakeregfile_128x64``, 86 ``fakeregfile_32x46``,
+                     28 ``fakeregfile_64x64``
+==================== ==================================================================================
+
+Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the same RTL (commit e767add):
+
+======== ======= ========= ========= ======= ===================================================================
+unit     cells   registers area um2  slack   latest path
+======== ======= ========= ========= ======= ===================================================================
+intake   17,199  4,093     4,026.1   +45 ps  command queue's stale-head flag through the classify stage's hold
+                                             to ``s_axis_soft_tready`` (port)
+pool     3,722   728       33,563.5  +546 ps bank select of the last read to ``rd_data`` (port)
+sched    46,283  7,608     6,319.1   +1 ps   older-entry counts through the closure search to
+                                             ``dispatch_record`` (port)
+output   5,913   2,227     1,121.0   +32 ps  codeword index to ``m_axis_status_tdata`` (port)
+regs     1,597   377       221.2     +247 ps a counter's increment
+======== ======= ========= ========= ======= ===================================================================
+
+The intake's areas include its command queues (4 ``fakeregfile_128x64``) and staging words
+(6 ``fakeregfile_32x46``), and the pool's its 12 ``fakeram7_256x256``. The scheduler's latest path ends at a
+port with the budget of a fifth of the period. In the whole decoder that port faces the output unit's record
+register.
+
+Failing paths
+-------------
+
+These paths missed the clock in a whole-decoder run and were pipelined in the RTL:
+
+- The count of REJECTED commands, from ``s_axis_cmd_tdata`` through the queue room check to the counter's
+  32-bit add (-160 ps in the first run). The register block now registers every counter event.
+- The scheduler's run gather, from the run's code through a compare with every entry, the oldest match and a
+  read of the queue to the run's entry registers (-48 ps). The code compare now runs a cycle ahead of the
+  gather, and the picked entries are kept in registers.
+- The demapper's 19 x 13 scale product (-40 ps). It became two products with the 6-bit halves of the scale,
+  added in the next stage. That run met the clock with 7 ps to spare (commit 18d741b), and a later run on
+  commit 35f1691, whose RTL differs only in the command check, missed it by 12 ps on the high half's
+  product. The scale now has a copy for each bit's multiply and is split into three 4-bit parts, whose
+  products are added in the next stage.
+- The older-entry counts through the oldest-codeword and oldest-closure searches to the run's entry
+  registers and to the output unit's FIFO (-30 ps). Picks are now one-hot vectors from a parallel prefix,
+  with no index to decode, and the output unit registers each record ahead of its FIFO. Earlier, the counts
+  of a removed entry's carrier were already made to drop a cycle after the removal.
+
+``make elab`` on commit 18d741b stops at reads that can pass the end of an array in the engine
+(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words), at the first
+decoder file list. Every read that it names lies in the engine.
