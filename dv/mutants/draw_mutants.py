@@ -40,6 +40,13 @@ UNITS = {
     "timing": ("datapath", ["cnr_timing", "cnr_farrow"], "test-timing"),
     "eq": ("datapath", ["cnr_eq"], "test-eq"),
     "carrier": ("datapath", ["cnr_carrier"], "test-carrier"),
+    "ldpc_intake": ("control", ["cnr_ldpc_intake"], "test-ldpc-top-errors"),
+    "ldpc_pool": ("control", ["cnr_ldpc_pool"], "test-ldpc-top-random"),
+    "ldpc_sched": ("control", ["cnr_ldpc_sched"], "test-ldpc-top-random"),
+    "ldpc_output": ("control", ["cnr_ldpc_output"], "test-ldpc-top-random"),
+    "ldpc_regs": ("control", ["cnr_ldpc_regs"], "test-ldpc-top-random"),
+    "ldpc_demap": ("datapath", ["cnr_ldpc_demap"], "test-ldpc-top-random"),
+    "ldpc_engine": ("datapath", ["cnr_ldpc_engine"], "test-ldpc-engine"),
 }
 
 
@@ -75,7 +82,7 @@ def mutate(text):
     return None, None
 
 
-def candidates(rtl, kind):
+def candidates(rtl, kind, units):
     # only lines whose text is unique in the RTL, so that a row can follow its line if it moves
     seen = {}
     for path in rtl.glob("cnr_*.v"):
@@ -84,7 +91,7 @@ def candidates(rtl, kind):
     rows = []
     for path in sorted(rtl.glob("cnr_*.v")):
         unit = unit_of(path)
-        if unit is None or UNITS[unit][0] != kind:
+        if unit is None or UNITS[unit][0] != kind or unit not in units:
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if logic_line(text) and seen[text.strip()] == 1 and mutate(text)[0]:
@@ -107,6 +114,7 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--units", nargs="+", default=sorted(UNITS), help="units to draw from")
     args = parser.parse_args()
 
     rtl = pathlib.Path(args.rtl)
@@ -120,7 +128,7 @@ def main():
 
     rows = []
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        pool = [c for c in candidates(rtl, kind) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidates(rtl, kind, args.units) if tuple(c.split(":")) not in taken]
         for pick in shuf(pool, count, args.seed):
             name, number = pick.split(":")
             path = rtl / name
