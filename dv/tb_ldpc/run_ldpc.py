@@ -217,15 +217,15 @@ def run_test(case, args, build_root):
         if line.startswith(("latency:", "throughput:", "outputs:")):
             print(f"{case['name']}: {line}")
     if code is None:
-        return f"FAIL {case['name']}: run exceeded {RUN_TIMEOUT_S} s"
+        return f"ERROR {case['name']}: run exceeded {RUN_TIMEOUT_S} s of wall clock, no verdict"
     if not verdict:
-        return f"FAIL {case['name']}: no result line, exit {code} (see {log.relative_to(ROOT)})"
+        return f"ERROR {case['name']}: no result line, exit {code} (see {log.relative_to(ROOT)})"
     assertions = sum("Assertion failed" in line for line in text.splitlines())
     first_error = next((line for line in text.splitlines() if line.startswith("ERROR")), "")
     if assertions:
         return f"FAIL {case['name']}: {assertions} assertion failures (see {log.relative_to(ROOT)})"
     if verdict[-1].startswith("PASS") and code != 0:
-        return f"FAIL {case['name']}: exit {code} after PASS"
+        return f"ERROR {case['name']}: exit {code} after PASS"
     if verdict[-1].startswith("FAIL") and first_error:
         return verdict[-1] + f"; first: {first_error}"
     return verdict[-1]
@@ -264,7 +264,7 @@ def main():
                 continue
             line = run_test(case, args, build_root)
         except (TestError, OSError, ValueError, KeyError) as error:
-            line = f"FAIL {name}: {error}"
+            line = f"ERROR {name}: {error}"
         results.append(line)
         print(line, flush=True)
     if args.build_only:
