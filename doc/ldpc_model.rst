@@ -134,15 +134,40 @@ errors each. The crossing is interpolated log-linearly between the closest pair 
 10^-3. The loss is the difference of the two crossings, and the target closes at 0.4 dB. The figures and
 the points are written to ``build/ldpc_impl_loss.json``.
 
-The full table has not been run yet. One code has been measured with the script of the target, run for that
-code and modulation alone (``impl_loss.py --codes 2 --modulations 8psk``) with the model of commit 5248336 and
-a scale of 200:
+``make ldpc-impl-loss`` was run in full on commit 33f763d (two processes, about 95 minutes), with the
+reset scales of that commit (BPSK 32, QPSK 64, 8PSK 200) and the message normalization of 15/16. Every code
+meets the target with both modulations, the largest loss being 0.35 dB (code 2, 8PSK). Every point that
+sets a crossing has at least 100 frame errors. The Eb/N0 columns are the crossings at a frame error rate of
+10^-3.
 
 ==== ========== ============== ============ ===========
 Code Modulation Bit-exact (dB) Float (dB)   Loss (dB)
 ==== ========== ============== ============ ===========
-2    8PSK       4.07           3.73         0.34
+0    QPSK       2.68           2.61         0.07
+0    8PSK       4.49           4.27         0.23
+1    QPSK       2.48           2.37         0.11
+1    8PSK       4.31           4.04         0.26
+2    QPSK       1.96           1.72         0.23
+2    8PSK       4.07           3.73         0.35
+4    QPSK       3.25           3.18         0.07
+4    8PSK       5.45           5.35         0.09
+5    QPSK       2.84           2.75         0.09
+5    8PSK       5.01           4.87         0.14
+6    QPSK       2.57           2.43         0.14
+6    8PSK       4.65           4.43         0.22
+8    QPSK       3.81           3.74         0.07
+8    8PSK       6.29           6.26         0.03
+9    QPSK       3.39           3.31         0.07
+9    8PSK       5.80           5.70         0.10
+10   QPSK       3.11           2.96         0.15
+10   8PSK       5.42           5.29         0.13
+12   QPSK       4.53           4.39         0.14
+12   8PSK       7.29           7.15         0.15
+13   QPSK       4.18           4.04         0.13
+13   8PSK       6.85           6.74         0.11
+14   QPSK       3.87           3.70         0.17
+14   8PSK       6.48           6.33         0.15
 ==== ========== ============== ============ ===========
 
-The bracketing points were 4.05 dB (100 errors in 89,838 frames) and 4.10 dB (100 in 111,972) for the
-bit-exact decoder, and 3.70 dB (100 in 87,490) and 3.85 dB (100 in 189,260) for the floating-point decoder.
+The floating-point reference clips its check messages at 15 (``spa.py``), so it is not a pure sum-product
+decoder. How much this moves its crossings was not measured.

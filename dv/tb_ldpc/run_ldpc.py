@@ -18,6 +18,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TB_DIR = ROOT / "dv" / "tb_ldpc"
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
+RTL_DIR = ROOT / "rtl"
 sys.path[:0] = [str(ROOT / "dv" / "model"), str(TB_DIR)]
 
 from ldpcmodel import bank  # noqa: E402
@@ -59,7 +60,7 @@ def build_name(params):
 def file_list(params):
     carriers, engines = params["NUM_CARRIERS"], params["NUM_ENGINES"]
     name = f"cnr_ldpc_{carriers}.f" if engines == 2 else f"cnr_ldpc_{carriers}_e{engines}.f"
-    path = ROOT / "rtl" / name
+    path = RTL_DIR / name
     if not path.exists():
         raise TestError(f"no RTL file list rtl/{name}")
     return path
@@ -96,11 +97,11 @@ def build(params, build_root, extra_flags, jobs):
     objdir = build_root / f"obj_{tag}"
     objdir.mkdir(parents=True, exist_ok=True)
     with Locked(objdir / "build.lock"):
-        lines = ["--timescale", "1ns/1ps", "+incdir+" + str(ROOT / "rtl"), "+incdir+" + str(TB_DIR)]
+        lines = ["--timescale", "1ns/1ps", "+incdir+" + str(RTL_DIR), "+incdir+" + str(TB_DIR)]
         lines += ["-F", str(file_list(params))]
         lines += [f"-G{key}={value}" for key, value in params.items()]
         # every bound checker of the decoder runs in the bench
-        sva = ROOT / "rtl" / "sva" / "cnr_ldpc_sva.f"
+        sva = RTL_DIR / "sva" / "cnr_ldpc_sva.f"
         if sva.exists():
             lines += [str(sva.parent / word) for word in sva.read_text().split() if word.endswith(".sv")]
         lines += [str(TB_DIR / source) for source in TB_SOURCES]
@@ -112,7 +113,7 @@ def build(params, build_root, extra_flags, jobs):
         command += BUILD_FLAGS + list(extra_flags)
         code = run_logged(command, objdir / "build.log", timeout=RUN_TIMEOUT_S)
     if code != 0:
-        raise TestError(f"Verilator build failed (see {(objdir / 'build.log').relative_to(ROOT)})")
+        raise TestError(f"Verilator build failed (see {os.path.relpath(objdir / 'build.log', ROOT)})")
     return objdir / "Vtb_ldpc"
 
 
@@ -219,11 +220,11 @@ def run_test(case, args, build_root):
     if code is None:
         return f"ERROR {case['name']}: run exceeded {RUN_TIMEOUT_S} s of wall clock, no verdict"
     if not verdict:
-        return f"ERROR {case['name']}: no result line, exit {code} (see {log.relative_to(ROOT)})"
+        return f"ERROR {case['name']}: no result line, exit {code} (see {os.path.relpath(log, ROOT)})"
     assertions = sum("Assertion failed" in line for line in text.splitlines())
     first_error = next((line for line in text.splitlines() if line.startswith("ERROR")), "")
     if assertions:
-        return f"FAIL {case['name']}: {assertions} assertion failures (see {log.relative_to(ROOT)})"
+        return f"FAIL {case['name']}: {assertions} assertion failures (see {os.path.relpath(log, ROOT)})"
     if verdict[-1].startswith("PASS") and code != 0:
         return f"ERROR {case['name']}: exit {code} after PASS"
     if verdict[-1].startswith("FAIL") and first_error:
@@ -232,9 +233,11 @@ def run_test(case, args, build_root):
 
 
 def main():
+    global RTL_DIR
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("tests", nargs="+")
     parser.add_argument("--build", default=str(ROOT / "build" / "tb-ldpc"))
+    parser.add_argument("--rtl", default=str(RTL_DIR), help="RTL folder, a mutated copy for the mutant runner")
     parser.add_argument("--seed", type=int, help="override every test's seed")
     parser.add_argument("--jobs", type=int, default=2, help="parallel jobs of a Verilator build")
     parser.add_argument("--verilator-flags", default="", help="extra Verilator options (as --verilator-flags=...)")
@@ -246,6 +249,7 @@ def main():
     parser.add_argument("--codes", help="comma-separated code ids that random bursts may use, to isolate a "
                         "fault (the test list uses every code)")
     args = parser.parse_args()
+    RTL_DIR = pathlib.Path(args.rtl).resolve()
 
     if args.noiseless:
         ldpc_streams.noiseless()

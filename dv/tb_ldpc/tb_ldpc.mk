@@ -3,7 +3,7 @@ LDPC_TB_TESTS ?= random
 LDPC_TB_SEED ?=
 LDPC_TB_FLAGS ?=
 LDPC_TB_COVERAGE_FLAGS := --coverage-line --coverage-user
-LDPC_TB_RUN = $(PYTHON) $(LDPC_TB_DIR)/run_ldpc.py --build $(BUILD)/tb-ldpc $(if $(LDPC_TB_SEED),--seed $(LDPC_TB_SEED)) \
+LDPC_TB_RUN = $(PYTHON) $(LDPC_TB_DIR)/run_ldpc.py --build $(BUILD)/tb-ldpc --rtl $(RTL_DIR) $(if $(LDPC_TB_SEED),--seed $(LDPC_TB_SEED)) \
 	--verilator-flags='$(strip $(if $(COVERAGE_DATA),$(LDPC_TB_COVERAGE_FLAGS)) $(LDPC_TB_FLAGS))' \
 	--plusargs='$(if $(COVERAGE_DATA),+verilator+coverage+file+$(abspath $(COVERAGE_DATA))/{test}.dat)'
 
