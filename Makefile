@@ -69,5 +69,6 @@ include tools/tools.mk
 -include $(wildcard dv/tb/tb.mk)
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/model/ldpc.mk)
+-include $(wildcard dv/formal/ldpc_bank/ldpc_bank.mk)
 -include $(wildcard dv/coverage/coverage.mk)
 -include $(wildcard dv/targets/targets.mk)

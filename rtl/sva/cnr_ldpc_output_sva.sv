@@ -20,7 +20,7 @@ module cnr_ldpc_output_sva #(
 
   // results are read only from the engine that holds the next run, and only while it holds one
   wire p_read_held = (res_rd_en == '0) || engine_valid;
-  wire p_done_one = $onehot0(res_done) && $onehot0(res_rd_en);
+  wire p_done_one = (res_done & (res_done - 1'b1)) == '0 && (res_rd_en & (res_rd_en - 1'b1)) == '0;
 
   // a codeword's data is read only after its status beat has left
   wire p_status_first = (res_rd_en == '0) || state == OUT_DATA;

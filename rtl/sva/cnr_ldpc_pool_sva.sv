@@ -23,7 +23,7 @@ module cnr_ldpc_pool_sva #(
   end
 
   // one port: a write, or one read, a cycle
-  wire p_one_access = $onehot0(rd_ready) && !(wr_en && rd_ready != '0);
+  wire p_one_access = (rd_ready & (rd_ready - 1'b1)) == '0 && !(wr_en && rd_ready != '0);
 
   // the intake is never refused, and every read returns two cycles after its grant
   wire p_read_latency = rd_data_valid == granted[1];
