@@ -235,6 +235,12 @@ Failing tests
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
        burst at +-2.5 % missed with the frequency reason, but the found bursts at +2 % decode at SER 0.433
        against 0.174 (the model 0.436 on the same bursts).
+   * - ``formal-ldpc-stream``
+     - The decoder bank's bounded proof fails at step 14 because the intake closed a command with a beat that
+       was transferred in the same cycle as the command. The beat had a tag change, so the intake held it for
+       one cycle and read the head again, and by then the command was queued. doc/ldpc_interface.rst makes a
+       command visible only from the cycle after its transfer, so the beat should have been an orphan. The
+       trace is in dv/formal/ldpc_bank/README.rst.
 
 Missing features and weaknesses
 -------------------------------

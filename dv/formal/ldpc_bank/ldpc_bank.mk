@@ -12,16 +12,22 @@ LDPC_BANK_HARNESS := $(LDPC_BANK_DIR)/ldpc_pool_ram.sv $(LDPC_BANK_DIR)/ldpc_eng
 # bounds of the fair random runs, in cycles with both sinks ready
 LDPC_BANK_BOUNDS := -DCNR_LDPC_DISPATCH_BOUND=1600 -DCNR_LDPC_RETURN_BOUND=1800 -DCNR_LDPC_STATUS_BOUND=2600
 
-.PHONY: formal-ldpc-slots formal-ldpc-stream formal-ldpc-random
+.PHONY: formal-ldpc-order formal-ldpc-dispatch formal-ldpc-stream formal-ldpc-random
 
-# bounded runs of the slot, order and dispatch properties at 1 and 2 engines
-formal-ldpc-slots:
+# bounded runs at 1 and 2 engines: the top checker (slots and status order), the unit checkers (dispatch
+# bound and scheduler invariants) and the stream model (status count per closure)
+formal-ldpc-order:
 	mkdir -p $(LDPC_BANK_FORMAL)
-	@status=0; for task in slots_e1 slots_e2; do \
+	@status=0; for task in top_e1 top_e2; do \
 	  (cd $(LDPC_BANK_DIR) && TMPDIR=/tmp $(SBY) -f -d $(LDPC_BANK_FORMAL)/$$task ldpc_bank.sby $$task) || status=1; \
 	done; exit $$status
 
-# bounded runs of the stream model, which closes commands and orphan bursts from the beats
+formal-ldpc-dispatch:
+	mkdir -p $(LDPC_BANK_FORMAL)
+	@status=0; for task in units_e1 units_e2; do \
+	  (cd $(LDPC_BANK_DIR) && TMPDIR=/tmp $(SBY) -f -d $(LDPC_BANK_FORMAL)/$$task ldpc_bank.sby $$task) || status=1; \
+	done; exit $$status
+
 formal-ldpc-stream:
 	mkdir -p $(LDPC_BANK_FORMAL)
 	@status=0; for task in stream_e1 stream_e2; do \

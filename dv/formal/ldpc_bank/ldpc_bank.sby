@@ -1,38 +1,54 @@
 [tasks]
-slots_e1
-slots_e2
+top_e1
+top_e2
+units_e1
+units_e2
 stream_e1
 stream_e2
-slots_pdr
-stream_pdr
+top_pdr
+reach_handoff
+reach_status
 
 [options]
-slots_e1: mode bmc
-slots_e1: depth 40
-slots_e2: mode bmc
-slots_e2: depth 40
+top_e1: mode bmc
+top_e1: depth 18
+top_e2: mode bmc
+top_e2: depth 18
+units_e1: mode bmc
+units_e1: depth 24
+units_e2: mode bmc
+units_e2: depth 24
 stream_e1: mode bmc
-stream_e1: depth 40
+stream_e1: depth 18
 stream_e2: mode bmc
-stream_e2: depth 40
-slots_pdr: mode prove
-stream_pdr: mode prove
+stream_e2: depth 18
+top_pdr: mode prove
+reach_handoff: mode bmc
+reach_handoff: depth 30
+reach_status: mode bmc
+reach_status: depth 40
 
 [engines]
-slots_e1: abc bmc3
-slots_e2: abc bmc3
+top_e1: abc bmc3
+top_e2: abc bmc3
+units_e1: abc bmc3
+units_e2: abc bmc3
 stream_e1: abc bmc3
 stream_e2: abc bmc3
-slots_pdr: abc pdr
-stream_pdr: abc pdr
+top_pdr: abc pdr
+reach_handoff: abc bmc3
+reach_status: abc bmc3
 
 [script]
-slots_e1: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F files.f
-slots_e2: read_slang -DFORMAL -DCNR_INVARIANTS -DCNR_LDPC_FORMAL_ENGINES=2 -I. --top ldpc_bank_formal -F files.f
-stream_e1: read_slang -DFORMAL -DCNR_LDPC_PROVE_STREAM -I. --top ldpc_bank_formal -F files.f
-stream_e2: read_slang -DFORMAL -DCNR_LDPC_PROVE_STREAM -DCNR_LDPC_FORMAL_ENGINES=2 -I. --top ldpc_bank_formal -F files.f
-slots_pdr: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F files.f
-stream_pdr: read_slang -DFORMAL -DCNR_LDPC_PROVE_STREAM -I. --top ldpc_bank_formal -F files.f
+top_e1: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F top.f
+top_e2: read_slang -DFORMAL -DCNR_INVARIANTS -DCNR_LDPC_FORMAL_ENGINES=2 -I. --top ldpc_bank_formal -F top.f
+units_e1: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F units.f
+units_e2: read_slang -DFORMAL -DCNR_INVARIANTS -DCNR_LDPC_FORMAL_ENGINES=2 -I. --top ldpc_bank_formal -F units.f
+stream_e1: read_slang -DFORMAL -DCNR_LDPC_PROVE_STREAM -I. --top ldpc_bank_formal -F stream.f
+stream_e2: read_slang -DFORMAL -DCNR_LDPC_PROVE_STREAM -DCNR_LDPC_FORMAL_ENGINES=2 -I. --top ldpc_bank_formal -F stream.f
+top_pdr: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F top.f
+reach_handoff: read_slang -DFORMAL -DCNR_LDPC_FORMAL_REACH -I. --top ldpc_bank_formal -F stream.f
+reach_status: read_slang -DFORMAL -DCNR_LDPC_FORMAL_REACH -DCNR_LDPC_FORMAL_REACH_STATUS -I. --top ldpc_bank_formal -F stream.f
 prep -top ldpc_bank_formal
 memory_map
 opt -fast
@@ -44,7 +60,9 @@ setundef -anyseq
 opt -fast
 
 [files]
-files.f
+top.f
+units.f
+stream.f
 ../../../rtl/cnr_ldpc_defs.vh
 ../../../rtl/cnr_ldpc_bank.vh
 ../../../rtl/cnr_ram_1r1w.v

@@ -156,4 +156,20 @@ module ldpc_bank_formal (
       .s_axil_rresp        (axil_rresp)
   );
 
+  // shortest traces to a handoff, a run and a decoded status beat, each as a failing assertion
+`ifdef FORMAL
+`ifdef CNR_LDPC_FORMAL_REACH
+  always_comb begin
+    if (rst_n) begin
+`ifdef CNR_LDPC_FORMAL_REACH_STATUS
+      f_reach_status : assert (!(status_valid && status_ready &&
+                                 status_data[`CNR_LDPC_ST_OUTCOME] == `CNR_LDPC_DECODED));
+`else
+      f_reach_handoff : assert (!u_dut.cw_valid);
+`endif
+    end
+  end
+`endif
+`endif
+
 endmodule

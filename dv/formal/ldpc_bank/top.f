@@ -10,12 +10,8 @@ cnr_ldpc_pool.v
 cnr_ldpc_sched.v
 cnr_ldpc_output.v
 cnr_ldpc.v
-cnr_ldpc_sva.sv
-cnr_ldpc_intake_sva.sv
-cnr_ldpc_pool_sva.sv
-cnr_ldpc_sched_sva.sv
-cnr_ldpc_output_sva.sv
-cnr_ldpc_bank_sva.sv
 ldpc_pool_ram.sv
 ldpc_engine_model.sv
+cnr_ldpc_sva.sv
+cnr_ldpc_bank_sva.sv
 ldpc_bank_formal.sv
