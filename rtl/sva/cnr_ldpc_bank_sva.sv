@@ -190,7 +190,7 @@ module cnr_ldpc_bank_sva #(
 
       // cycles since the carrier's last status beat while it owes one
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if ((st_take && st_in_range && st_car == c) || !owes[c]) begin
+        if ((st_take && st_in_range && 32'(st_car) == c) || !owes[c]) begin
           waited[c] <= '0;
         end else if (fair && waited[c] != '1) begin
           waited[c] <= waited[c] + 1'b1;
@@ -275,7 +275,7 @@ module cnr_ldpc_bank_sva #(
       end
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (cw_valid && cw_slot[SLOT_W-1:0] == s) begin
+        if (cw_valid && 32'(cw_slot[SLOT_W-1:0]) == s) begin
           waiting[s] <= 1'b1;
           held[s] <= 1'b1;
         end else begin

@@ -15,9 +15,9 @@ top_e1: depth 18
 top_e2: mode bmc
 top_e2: depth 18
 units_e1: mode bmc
-units_e1: depth 24
+units_e1: depth 17
 units_e2: mode bmc
-units_e2: depth 24
+units_e2: depth 17
 stream_e1: mode bmc
 stream_e1: depth 18
 stream_e2: mode bmc
