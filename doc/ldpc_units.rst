@@ -53,14 +53,15 @@ a waiting slot of the offered data beat's carrier and a nearly full ready queue 
 
 Pack pipeline. The operation carries the beat's soft values, the modulation and its scale, the slot, pool
 word and LLR position, and up to two ready queue entries (the handed-over slot first, then a closure). It
-passes the demapper (5 stages), reads the carrier's staging word, merges the beat's 1 to 3 LLRs at their
+passes the demapper (6 stages), reads the carrier's staging word, merges the beat's 1 to 3 LLRs at their
 position (a word that starts at position 0 begins from zeros) and writes the staging word back. A full word,
 or the partial word of a truncated codeword, is written to the pool in the next cycle, in the same cycle as
 the entries leave for the scheduler. An engine therefore never reads a slot before its last word is written.
 
 Demapper. ``cnr_ldpc_demap`` computes 256 I, 256 Q, 181 I and 181 Q, then the eight 8PSK point correlations,
-then each label bit's difference of maxima (512 I for BPSK, 362 I and 362 Q for QPSK), one 19 x 13 multiply
-by the scale, and the rounding and symmetric saturation of doc/ldpc_decoder.rst. An erasure gives zeros.
+then each label bit's difference of maxima (512 I for BPSK, 362 I and 362 Q for QPSK), then the products of
+that difference with the two 6-bit halves of the scale, then their sum, and last the rounding and symmetric
+saturation of doc/ldpc_decoder.rst. An erasure gives zeros.
 
 Codeword pool
 -------------
@@ -89,15 +90,15 @@ the oldest closure and the count update in separate cycles. Closures of a carrie
 any carrier's order.
 
 Selection. Every cycle, the oldest closure whose count is zero is dispatched if the output unit has room and no
-run is being offered. The
-oldest codeword whose count is zero starts a run when an engine is ready. For a lifting size of 24 or 48 the
-scheduler then takes, one a cycle, further codewords of the same code whose count is zero, up to 4 or 2 in
-the run, from anywhere in the queue. The run is offered to the lowest-numbered ready engine and leaves the
-queue when that engine takes it. Runs and closures are numbered in dispatch order, and the number, the engine
-and the codeword records go to the output unit in that order. ``MAX_ITER`` is sampled at dispatch.
+run is being offered. The oldest codeword whose count is zero starts a run when an engine is ready. For a
+lifting size of 24 or 48 the scheduler compares every entry's code with the run's in the next cycle, then
+takes, one a cycle, further codewords of that code whose count is zero, up to 4 or 2 in the run, from
+anywhere in the queue. The run is offered to the lowest-numbered ready engine and leaves the queue when that
+engine takes it. Runs and closures are numbered in dispatch order, and the number, the engine and the
+codeword records go to the output unit in that order. ``MAX_ITER`` is sampled at dispatch.
 
 Dispatch bound. While the queue holds a codeword whose count is zero, an engine is ready and the output unit
-has room, a run is dispatched within 5 cycles.
+has room, a run is dispatched within 6 cycles.
 
 Intake room. The intake lowers ``s_axis_soft_tready`` while fewer than 24 entries are free, which covers the
 entries of every operation already in the intake's pipeline.
@@ -105,7 +106,8 @@ entries of every operation already in the intake's pipeline.
 Output
 ------
 
-The output unit keeps the dispatch records in an 8-entry FIFO. A closure expands into its status beats, from
+The output unit registers each dispatch record and keeps the records in an 8-entry FIFO, whose room counts
+the registered one. A closure expands into its status beats, from
 its first codeword index, with ``last`` on the final one. For a run it waits for ``res_valid`` of the run's
 engine, then for each codeword in lane order offers the status beat and, once it is taken, reads the
 codeword's ceil(K / 64) data beats from the engine into a 4-entry data FIFO, one read a cycle while the FIFO
@@ -180,30 +182,58 @@ synthesizes the whole decoder at 32 carriers and 2 engines (``rtl/cnr_ldpc_32.f`
 ``make synth-ldpc-units`` each unit of this page alone at the parameters that the 32-carrier top gives it.
 The slack is the estimate that synthesis makes of the layout, as in doc/synthesis.rst.
 
-Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the RTL of commit 7cf38bc:
+The whole decoder, ``make synth-ldpc SYNTH_THREADS=2`` on the RTL of commit 18d741b (engine of
+commit 4307a65):
+
+==================== ==================================================================================
+item                 result
+==================== ==================================================================================
+cells                252,309
+registers            54,098
+area                 89,295.3 um2, macros included
+worst slack          +7 ps (met)
+latest path          ``u_intake/u_pack.u_demap.scale3_reg`` to ``high_reg`` (the product of a bit metric
+                     with the high half of the scale)
+macros               12 ``fakeram7_256x256`` (pool), 22 ``fakeregfile_128x64``, 86 ``fakeregfile_32x46``,
+                     28 ``fakeregfile_64x64``
+==================== ==================================================================================
+
+Each unit alone, ``make synth-ldpc-units SYNTH_THREADS=2`` on the same commit:
 
 ======== ======= ========= ========= ======= ===================================================================
-unit     cells   registers area um2  slack   worst path
+unit     cells   registers area um2  slack   latest path
 ======== ======= ========= ========= ======= ===================================================================
-intake   16,490  3,794     3,893.4   +15 ps  demapper scale to product (``u_pack.u_demap.scale3_reg`` to
-                                             ``product_reg``), the 19 x 13 multiply
+intake   16,973  4,030     3,982.5   +21 ps  context read bypass through the classify stage's hold to
+                                             ``s_axis_soft_tready`` (port)
 pool     3,722   728       33,563.5  +546 ps bank select of the last read to ``rd_data`` (port)
-sched    43,815  7,512     6,179.2   +49 ps  older-entry counts through the closure search to
+sched    46,283  7,608     6,319.1   +1 ps   older-entry counts through the closure search to
                                              ``dispatch_record`` (port)
-output   7,351   2,017     1,081.9   +91 ps  dispatch FIFO read pointer to ``m_axis_status_tdata`` (port)
-regs     1,541   369       217.3     +143 ps ``stat_dropped_bits`` (port) to the DROPPED_BITS counter
+output   5,913   2,227     1,121.0   +32 ps  codeword index to ``m_axis_status_tdata`` (port)
+regs     1,597   377       221.2     +247 ps a counter's increment
 ======== ======= ========= ========= ======= ===================================================================
 
-The areas include the macros: the intake's command queues (4 ``fakeregfile_128x64``) and staging words
-(6 ``fakeregfile_32x46``), and the pool's 12 ``fakeram7_256x256``.
+The intake's areas include its command queues (4 ``fakeregfile_128x64``) and staging words
+(6 ``fakeregfile_32x46``), and the pool's its 12 ``fakeram7_256x256``. The scheduler's latest path ends at a
+port with the budget of a fifth of the period. In the whole decoder that port faces the output unit's record
+register.
 
-The scheduler's two longest paths were shortened in the RTL before these runs. The oldest-closure search
-fed the older-entry count update of every entry in the same cycle, and now the counts of a removed entry's
-carrier drop one cycle later. The entries of a run are kept in registers as they are picked, in place of a
-read of the queue at each of the four positions.
+Failing paths
+-------------
 
-``make synth-ldpc`` on commit 7cf38bc stops while reading the engine: the engine's result memory
-(``u_update.result_mem``, 7,680 bits) is a plain array over the 4,096-bit limit for flip-flop memories
-(WOPT-003). ``make elab`` stops on the same commit at reads that can pass the end of an array in the engine
-(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). No whole-decoder
-figure is given until those are changed in the engine.
+These paths missed the clock in a whole-decoder run and were pipelined in the RTL:
+
+- The count of REJECTED commands, from ``s_axis_cmd_tdata`` through the queue room check to the counter's
+  32-bit add (-160 ps in the first run). The register block now registers every counter event.
+- The scheduler's run gather, from the run's code through a compare with every entry, the oldest match and a
+  read of the queue to the run's entry registers (-48 ps). The code compare now runs a cycle ahead of the
+  gather, and the picked entries are kept in registers.
+- The demapper's 19 x 13 scale product (-40 ps). It is now two products with the 6-bit halves of the scale,
+  added in the next stage.
+- The older-entry counts through the oldest-codeword and oldest-closure searches to the run's entry
+  registers and to the output unit's FIFO (-30 ps). Picks are now one-hot vectors from a parallel prefix,
+  with no index to decode, and the output unit registers each record ahead of its FIFO. Earlier, the counts
+  of a removed entry's carrier were already made to drop a cycle after the removal.
+
+``make elab`` on commit 18d741b stops at reads that can pass the end of an array in the engine
+(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words), at the first
+decoder file list. Every read that it names lies in the engine.
