@@ -8,6 +8,7 @@ stream_e2
 top_pdr
 reach_handoff
 reach_status
+reach_closure
 
 [options]
 top_e1: mode bmc
@@ -27,6 +28,8 @@ reach_handoff: mode bmc
 reach_handoff: depth 30
 reach_status: mode bmc
 reach_status: depth 40
+reach_closure: mode bmc
+reach_closure: depth 30
 
 [engines]
 top_e1: abc bmc3
@@ -38,6 +41,7 @@ stream_e2: abc bmc3
 top_pdr: abc pdr
 reach_handoff: abc bmc3
 reach_status: abc bmc3
+reach_closure: abc bmc3
 
 [script]
 top_e1: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F top.f
@@ -49,6 +53,7 @@ stream_e2: read_slang -DFORMAL -DCNR_LDPC_PROVE_STREAM -DCNR_LDPC_FORMAL_ENGINES
 top_pdr: read_slang -DFORMAL -DCNR_INVARIANTS -I. --top ldpc_bank_formal -F top.f
 reach_handoff: read_slang -DFORMAL -DCNR_LDPC_FORMAL_REACH -I. --top ldpc_bank_formal -F stream.f
 reach_status: read_slang -DFORMAL -DCNR_LDPC_FORMAL_REACH -DCNR_LDPC_FORMAL_REACH_STATUS -I. --top ldpc_bank_formal -F stream.f
+reach_closure: read_slang -DFORMAL -DCNR_LDPC_FORMAL_REACH -DCNR_LDPC_FORMAL_REACH_CLOSURE -I. --top ldpc_bank_formal -F stream.f
 prep -top ldpc_bank_formal
 memory_map
 opt -fast

@@ -164,6 +164,8 @@ module ldpc_bank_formal (
 `ifdef CNR_LDPC_FORMAL_REACH_STATUS
       f_reach_status : assert (!(status_valid && status_ready &&
                                  status_data[`CNR_LDPC_ST_OUTCOME] == `CNR_LDPC_DECODED));
+`elsif CNR_LDPC_FORMAL_REACH_CLOSURE
+      f_reach_closure : assert (!(status_valid && status_ready && status_data[7:0] < 8'd4));
 `else
       f_reach_handoff : assert (!u_dut.cw_valid);
 `endif
