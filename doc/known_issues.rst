@@ -260,41 +260,12 @@ Failing tests
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
        0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
        steps the +2 % bursts decoded at 0.433 (the model 0.436).
-   * - ``test-ldpc-top-*`` (20 of 21)
-     - Every top-level test of the decoder but ``throughput_z24_one`` fails on the command code id (LDPC
-       decoder faults, below), which touches every command whose rate differs from its lifting. With the
-       random bursts restricted to codes 0, 5 and 10, whose rate and lifting fields are equal
-       (``run_ldpc.py --codes 0,5,10``), ``l1_orphan_reset``, ``l2_no_data_run``, ``l3_full_ready_queue``,
-       ``l6_cut_burst``, ``random``, ``reset``, ``latency`` (longest 1,881 cycles against 2,360) and the
-       one-rate throughput tests at Z = 48 and 96 (rates 2/3 and 3/4 there, every source FIFO at most one
-       symbol) were run and pass.
-
-LDPC decoder faults
--------------------
-
-Found by the decoder's top-level tests (``dv/tb_ldpc``) on the merged bank and engine RTL. Stimulus names
-the test, its seed, and the carrier and tag of the burst. Expected values are the reference model's.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Stimulus and expected
-     - Seen in the RTL
-   * - ``random`` (seed 1), carrier 14, tag 41CB: 8PSK command of 3 codewords with rate 1/2 in bits
-       [11:10] and Z = 96 in bits [13:12] (code id 2). Status code 2 and 18 data beats a codeword. In
-       ``errors`` (seed 2) a rejected command with lifting 3 reports code 3.
-     - Status code 8 and 7 data beats with ``tkeep`` 3F, the packet of code 8 (rate 3/4, Z = 24), and the
-       rejected command reports code 12. The RTL takes command bits [13:10] as the code id, which is
-       {lifting, rate}. The same reading stands in ``CNR_LDPC_CMD_CODE`` of ``rtl/cnr_ldpc_defs.vh`` and in
-       the model's command parser, which the bench corrects at run time (``dv/tb_ldpc/model_fixes.py``).
-   * - ``latency`` (seed 15), carrier 26, tag 7012: a rate-5/6, Z = 24 QPSK command of one codeword and its
-       288 beats. One FAILED status beat after 12 iterations.
-     - No status beat in 50,000 cycles, so the test stops there.
-   * - ``throughput_z48_mixed`` and ``throughput_z96_mixed`` (seed 16): every carrier in step with 8PSK
-       noise, rates 1/2 to 5/6 across the carriers.
-     - The soft stream is held until the source FIFOs pass 384 and 782 symbols. With the codes read
-       wrongly the intake fills codewords of another size, so this is counted under the same fault.
+   * - ``formal-ldpc-stream``
+     - The decoder bank's bounded proof fails at step 14 because the intake closed a command with a beat that
+       was transferred in the same cycle as the command. The beat had a tag change, so the intake held it for
+       one cycle and read the head again, and by then the command was queued. doc/ldpc_interface.rst makes a
+       command visible only from the cycle after its transfer, so the beat should have been an orphan. The
+       trace is in dv/formal/ldpc_bank/README.rst.
 
 Missing features and weaknesses
 -------------------------------
