@@ -276,6 +276,40 @@ Missing features and weaknesses
 
    * - Item
      - Status
+   * - Decoder bank: chain test
+     - The chain test that connects ``cnr_rx`` to ``cnr_ldpc`` and checks decoded bits against the generator's
+       information bits is not built.
+   * - Decoder bank: RTL against the model at the operating points
+     - ``make ldpc-targets`` (the RTL against the bit-exact model on 1,000 codewords of every code, with the
+       throughput and latency runs) exists but was not run. Its Eb/N0 is the top of the model's range for each
+       rate, not a measured point of FER 10^-3.
+   * - Decoder bank: mutants
+     - Rows M53 to M82 of the mutant table were drawn over the decoder's units. Their verdicts and the units
+       that join ``make mutants`` are given in dv/mutants/README.rst. A unit that is not in
+       ``dv/mutants/joined_units.txt`` has not joined CI.
+   * - Decoder bank: coverage
+     - ``make coverage`` reports the lines and branches of every file under ``rtl/``, the decoder's with the
+       demodulator's, and gives no separate figure for the decoder's RTL. The decoder's cover points
+       (``dv/tb_ldpc/tb_ldpc_cover.sv``) are not in the coverage report.
+   * - Decoder bank: proofs
+     - The bank's proofs are bounded (dv/formal/ldpc_bank/README.rst gives the depths), and they end before a
+       slot returns or a codeword is decoded, so slot return and the dispatch bound are checked in simulation
+       only. An unbounded attempt with PDR was undecided after 12 minutes. The engine's shifter check is a
+       bounded run of depth 3, which covers every input because the output depends only on the inputs of two
+       cycles before. The bank's and the engine's concurrent assertions ran in Verilator, not in the
+       simulator of the team's flow.
+   * - Decoder bank: memories
+     - The engine's check message RAM (73.7 kbit) and layer queue (56 kbit) are larger than the architecture's
+       estimates of about 40 and 17 kbit (doc/ldpc_units.rst). Neither the engine nor the whole decoder was
+       laid out.
+   * - Decoder bank: MAX_ITER in the model
+     - The model applies a new MAX_ITER to codewords completed after the write, where the specification and
+       the RTL sample it when a run is dispatched. The bench writes MAX_ITER only while STATUS reads idle, so
+       the tests cannot see the difference, and a test that changed it in mid-traffic would disagree.
+   * - Decoder bank: status behind data
+     - A codeword's status beat never waits on the data sink, but a later codeword's status beat can wait until
+       an earlier codeword's data packet has been taken (doc/ldpc_interface.rst). A status sink that also
+       holds the data sink's progress therefore stalls the status port.
    * - Model beside the RTL target runs
      - The full false-alarm, implementation-loss and capture runs (``make targets-false-alarm``,
        ``targets-loss-qpsk``, ``targets-loss-8psk``, ``targets-capture``) skip the reference model on their
