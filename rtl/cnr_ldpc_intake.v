@@ -240,6 +240,7 @@ module cnr_ldpc_intake #(
       .reject_record    (reject_record),
       .cmd_rejected     (stat_rejected),
       .rd_en            (rd_en),
+      .rd_held          (hold),
       .rd_carrier       (rd_carrier),
       .head_valid       (head_valid),
       .head_entry       (head_entry),

@@ -24,6 +24,7 @@ module cnr_ldpc_intake_cmd #(
 
     // head read for a beat, returned in the next cycle
     input  wire                   rd_en,
+    input  wire                   rd_held,
     input  wire [      CAR_W-1:0] rd_carrier,
     output wire                   head_valid,
     output wire [CMD_ENTRY_W-1:0] head_entry,
@@ -142,13 +143,21 @@ module cnr_ldpc_intake_cmd #(
     if (!rst_n) begin
       rd_stale_reg <= 1'b0;
       rd_odd_reg   <= 1'b0;
-      rd_tail_reg  <= {(PTR_W + 1) {1'b0}};
       rd_head_reg  <= {(PTR_W + 1) {1'b0}};
     end else if (rd_en) begin
       rd_stale_reg <= advance && (advance_carrier == rd_carrier);
       rd_odd_reg   <= rd_head[0];
-      rd_tail_reg  <= tail_reg[rd_carrier];
       rd_head_reg  <= rd_head;
+    end
+  end
+
+  // A held beat reads the head again but keeps the tail of its transfer cycle. Commands taken since then
+  // are not yet visible to it, and only its own closes move the head in between.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tail_reg <= {(PTR_W + 1) {1'b0}};
+    end else if (rd_en && !rd_held) begin
+      rd_tail_reg <= tail_reg[rd_carrier];
     end
   end
 
