@@ -260,12 +260,6 @@ Failing tests
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
        0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
        steps the +2 % bursts decoded at 0.433 (the model 0.436).
-   * - ``formal-ldpc-stream``
-     - The decoder bank's bounded proof fails at step 14 because the intake closed a command with a beat that
-       was transferred in the same cycle as the command. The beat had a tag change, so the intake held it for
-       one cycle and read the head again, and by then the command was queued. doc/ldpc_interface.rst makes a
-       command visible only from the cycle after its transfer, so the beat should have been an orphan. The
-       trace is in dv/formal/ldpc_bank/README.rst.
 
 Missing features and weaknesses
 -------------------------------

@@ -50,6 +50,9 @@ Holds. A beat whose tag differs from an open burst's tag closes that burst in it
 the classify stage for one more cycle, in which it reads its contexts again and is classified against the new
 head. A held beat that must fill a slot that still waits stays until the slot is loaded. Only these holds,
 a waiting slot of the offered data beat's carrier and a nearly full ready queue lower ``s_axis_soft_tready``.
+A read for a held beat takes the head pointer again but keeps the tail pointer read in the beat's transfer
+cycle. A held beat is therefore judged against the commands that were queued when it was taken, and a
+command transferred in the same cycle as the beat, or while it is held, stays queued for the next burst.
 
 Pack pipeline. The operation carries the beat's soft values, the modulation and its scale, the slot, pool
 word and LLR position, and up to two ready queue entries (the handed-over slot first, then a closure). It
