@@ -60,7 +60,8 @@ module tb_ldpc_cover (
   status_stalled: cover property (@(posedge clk) rst_n && status_valid && !status_ready);
   data_stalled: cover property (@(posedge clk) rst_n && data_valid && !data_ready);
   status_beside_data: cover property (@(posedge clk) status_taken && data_taken);
-  reset_in_traffic: cover property (@(posedge clk) $fell(rst_n) && (status_valid || data_valid));
+  // an output port drops its valid in the reset cycle itself, so the cycle before is the one that shows traffic
+  reset_in_traffic: cover property (@(posedge clk) $fell(rst_n) && ($past(status_valid) || $past(data_valid)));
 
 endmodule
 
