@@ -447,8 +447,10 @@ Checker                                Properties
 ``cnr_ldpc_sva`` (top)                 no pool write to a slot between its handover and its release, no
                                        handover of a held slot, every release of a held slot, every slot
                                        released within ``RETURN_BOUND`` cycles, status beats per carrier in
-                                       command and codeword order with exactly each command's count,
-                                       data after status, readies and valids low in reset, stable beats
+                                       command and codeword order with exactly each command's count, no
+                                       more commands of a carrier awaiting status than the command queue,
+                                       ready queue and dispatch records hold, data after status, readies
+                                       and valids low in reset, stable beats
 ``cnr_ldpc_intake_sva``                LLRs and handovers only for slots that do not wait, burst context in
                                        range, soft stream held only for a stated reason
 ``cnr_ldpc_pool_sva``                  one access a cycle, read data two cycles after the grant, no idle

@@ -40,8 +40,15 @@ module cnr_ldpc_sva #(
 );
 
   localparam integer SLOTS = 2 * NUM_CARRIERS;
-  localparam integer MODEL_DEPTH = 4 * CMD_DEPTH;
-  localparam integer MODEL_W = $clog2(MODEL_DEPTH);
+  localparam integer QUEUE_DEPTH = 2 * NUM_CARRIERS + 32;
+  localparam integer RECORD_DEPTH = 8;
+
+  // A carrier's commands that still owe status sit in its command queue, in ready queue entries (a slot or a
+  // closure each, counting those in the intake's pipeline) or in dispatch records. A record holds a closure
+  // or a run, and a run has at most the carrier's two pool slots.
+  localparam integer PENDING_BOUND = CMD_DEPTH + QUEUE_DEPTH + 2 * RECORD_DEPTH;
+  localparam integer MODEL_W = $clog2(PENDING_BOUND);
+  localparam integer MODEL_DEPTH = 1 << MODEL_W;
   localparam integer AGE_W = $clog2(RETURN_BOUND + 1);
 
   // slots handed over and not yet loaded
@@ -139,7 +146,7 @@ module cnr_ldpc_sva #(
 
     model_room = 1'b1;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (model_tail[c] - model_head[c] > (MODEL_W + 1)'(MODEL_DEPTH)) begin
+      if (model_tail[c] - model_head[c] > (MODEL_W + 1)'(PENDING_BOUND)) begin
         model_room = 1'b0;
       end
     end
@@ -202,6 +209,7 @@ module cnr_ldpc_sva #(
       f_release_held : assert (p_release_held);
       f_slots_return : assert (p_slots_return);
       f_status_order : assert (p_status_order);
+      f_model_room : assert (p_model_room);
       f_data_after_status : assert (p_data_after_status);
     end
   end
@@ -234,7 +242,7 @@ module cnr_ldpc_sva #(
   else $error("status beat out of command order or count");
   a_model_room :
   assert property (disable iff (!rst_n) p_model_room)
-  else $error("checker command model overflow");
+  else $error("more commands awaiting status than the bank can hold");
   a_data_after_status :
   assert property (disable iff (!rst_n) p_data_after_status)
   else $error("data beat without its status beat");
