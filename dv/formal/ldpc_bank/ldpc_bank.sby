@@ -12,9 +12,9 @@ reach_closure
 
 [options]
 top_e1: mode bmc
-top_e1: depth 20
+top_e1: depth 22
 top_e2: mode bmc
-top_e2: depth 20
+top_e2: depth 22
 units_e1: mode bmc
 units_e1: depth 17
 units_e2: mode bmc
