@@ -856,6 +856,12 @@ module tb_ldpc #(
             latency_bound = 128 + 186 * barriers[k].value;
         end
         "r": begin
+          // reset while an output offers a beat, where the decoder still owes one within a bounded wait
+          for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+            if (m_axis_status_tvalid || m_axis_data_tvalid) break;
+            @(posedge clk);
+          end
+
           // the outputs owed at a reset are lost, so the cut epoch's seen outputs only need be a prefix
           streams_enabled = 1'b0;
           @(posedge clk);
