@@ -22,14 +22,16 @@ sys.path[:0] = [str(HERE / "equiv"), str(HERE.parent)]
 from prove import apply_row  # noqa: E402
 from timed_run import run_timed  # noqa: E402
 
-# a verdict of a test; a bench's report of a failed build is none
-KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b)|Assertion failed|watchdog", re.MULTILINE)
+# a verdict of a test; a bench's report of a failed build is none, but a path under build/ in a verdict
+# line does not make it one
+KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b(?!/))|Assertion failed|watchdog", re.MULTILINE)
 
 # make variables that list a bench's cases; empty, the bench only generates its vectors and builds
 CASE_VARIABLES = {
     "test-acq": "ACQ_TESTS",
     "test-carrier": "CARRIER_TESTS",
     "test-eq": "EQ_TESTS",
+    "test-ldpc-engine": "LDPC_ENGINE_CASES",
     "test-output": "OUTPUT_TESTS",
     "test-regs": "REGS_TESTS",
     "test-timing": "TIMING_CASES",

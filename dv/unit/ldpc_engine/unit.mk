@@ -14,16 +14,26 @@ LDPC_ENGINE_TESTS := codes:+refuse=20+stall=40+table=$(LDPC_ENGINE_BUILD)/cycles
   alone:+refuse=50+stall=200 limits:+refuse=0+stall=1500+held=1 reset:+refuse=10+stall=20+reset=3000
 LDPC_ENGINE_HAZARD_TESTS := hazard:+refuse=20+stall=40+budget=0+deep=1
 
+# cases to run, by name; empty, both benches are built and no case runs
+LDPC_ENGINE_CASES ?= codes alone limits reset hazard
+LDPC_ENGINE_SELECTED := $(foreach t,$(LDPC_ENGINE_TESTS) $(LDPC_ENGINE_HAZARD_TESTS),\
+  $(if $(filter $(firstword $(subst :, ,$(t))),$(LDPC_ENGINE_CASES)),$(t)))
+LDPC_ENGINE_UNKNOWN := $(filter-out $(foreach t,$(LDPC_ENGINE_TESTS) $(LDPC_ENGINE_HAZARD_TESTS),\
+  $(firstword $(subst :, ,$(t)))),$(LDPC_ENGINE_CASES))
+LDPC_ENGINE_MAIN_BUILD := $(if $(strip $(LDPC_ENGINE_CASES)),$(filter-out hazard,$(LDPC_ENGINE_CASES)),all)
+LDPC_ENGINE_HAZARD_BUILD := $(if $(strip $(LDPC_ENGINE_CASES)),$(filter hazard,$(LDPC_ENGINE_CASES)),all)
+
 .PHONY: test-ldpc-engine
 test-ldpc-engine:
+	$(if $(LDPC_ENGINE_UNKNOWN),@echo "no ldpc engine case $(LDPC_ENGINE_UNKNOWN)"; exit 1)
 	@mkdir -p $(LDPC_ENGINE_BUILD)
-	$(VERILATOR) $(LDPC_ENGINE_FLAGS) -Mdir $(LDPC_ENGINE_BUILD)/obj $(LDPC_ENGINE_SOURCES) \
-	  > $(LDPC_ENGINE_BUILD)/build.log 2>&1 || { tail -n 30 $(LDPC_ENGINE_BUILD)/build.log; exit 1; }
-	$(VERILATOR) $(LDPC_ENGINE_FLAGS) -I$(LDPC_ENGINE_UNIT) '+define+CNR_LDPC_CODES_FILE="cnr_ldpc_codes_hazard.vh"' \
+	$(if $(LDPC_ENGINE_MAIN_BUILD),$(VERILATOR) $(LDPC_ENGINE_FLAGS) -Mdir $(LDPC_ENGINE_BUILD)/obj $(LDPC_ENGINE_SOURCES) \
+	  > $(LDPC_ENGINE_BUILD)/build.log 2>&1 || { tail -n 30 $(LDPC_ENGINE_BUILD)/build.log; exit 1; })
+	$(if $(LDPC_ENGINE_HAZARD_BUILD),$(VERILATOR) $(LDPC_ENGINE_FLAGS) -I$(LDPC_ENGINE_UNIT) '+define+CNR_LDPC_CODES_FILE="cnr_ldpc_codes_hazard.vh"' \
 	  -Mdir $(LDPC_ENGINE_BUILD)/hazard_obj $(LDPC_ENGINE_SOURCES) \
-	  > $(LDPC_ENGINE_BUILD)/hazard_build.log 2>&1 || { tail -n 30 $(LDPC_ENGINE_BUILD)/hazard_build.log; exit 1; }
+	  > $(LDPC_ENGINE_BUILD)/hazard_build.log 2>&1 || { tail -n 30 $(LDPC_ENGINE_BUILD)/hazard_build.log; exit 1; })
 	@status=0; \
-	for t in $(LDPC_ENGINE_TESTS) $(LDPC_ENGINE_HAZARD_TESTS); do \
+	for t in $(LDPC_ENGINE_SELECTED); do \
 	  name=$${t%%:*}; options=$$(echo $${t#*:} | sed 's/+/ +/g'); case=$$name; \
 	  test $$name = reset && case=codes; \
 	  binary=$(LDPC_ENGINE_BUILD)/obj/tb_ldpc_engine; test $$name = hazard && binary=$(LDPC_ENGINE_BUILD)/hazard_obj/tb_ldpc_engine; \
