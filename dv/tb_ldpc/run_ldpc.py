@@ -220,6 +220,9 @@ def run_test(case, args, build_root):
     if code is None:
         return f"ERROR {case['name']}: run exceeded {RUN_TIMEOUT_S} s of wall clock, no verdict"
     if not verdict:
+        # the bench stopped early, so its last words (an assertion, a watchdog) are the only verdict
+        for line in text.splitlines()[-10:]:
+            print(f"{case['name']}: {line}")
         return f"ERROR {case['name']}: no result line, exit {code} (see {os.path.relpath(log, ROOT)})"
     assertions = sum("Assertion failed" in line for line in text.splitlines())
     first_error = next((line for line in text.splitlines() if line.startswith("ERROR")), "")
