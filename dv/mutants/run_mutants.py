@@ -159,8 +159,9 @@ def main():
             return row, "broken", "no kill (failed without a test verdict, see log)", wall, cpu
         proof = pathlib.Path(__file__).resolve().parent / "equiv" / (ident + ".eqy")
         if proof.exists():
+            # one process a proof, because the rows already run side by side on every core
             code, proof_wall, proof_cpu = run_timed([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
-                                                     str(build / "equiv")], work / "equiv.log", None)
+                                                     str(build / "equiv"), "--jobs", "1"], work / "equiv.log", None)
             wall, cpu = wall + proof_wall, cpu + proof_cpu
             if code == 0:
                 return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident, wall, cpu

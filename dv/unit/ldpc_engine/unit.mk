@@ -14,8 +14,10 @@ LDPC_ENGINE_TESTS := codes:+refuse=20+stall=40+table=$(LDPC_ENGINE_BUILD)/cycles
   alone:+refuse=50+stall=200 limits:+refuse=0+stall=1500+held=1 reset:+refuse=10+stall=20+reset=3000
 LDPC_ENGINE_HAZARD_TESTS := hazard:+refuse=20+stall=40+budget=0+deep=1
 
-# cases to run, by name; empty, both benches are built and no case runs
+# cases to run, by name, separated by spaces or commas; empty, both benches are built and no case runs
 LDPC_ENGINE_CASES ?= codes alone limits reset hazard
+LDPC_ENGINE_COMMA := ,
+override LDPC_ENGINE_CASES := $(subst $(LDPC_ENGINE_COMMA), ,$(LDPC_ENGINE_CASES))
 LDPC_ENGINE_SELECTED := $(foreach t,$(LDPC_ENGINE_TESTS) $(LDPC_ENGINE_HAZARD_TESTS),\
   $(if $(filter $(firstword $(subst :, ,$(t))),$(LDPC_ENGINE_CASES)),$(t)))
 LDPC_ENGINE_UNKNOWN := $(filter-out $(foreach t,$(LDPC_ENGINE_TESTS) $(LDPC_ENGINE_HAZARD_TESTS),\
