@@ -22,14 +22,16 @@ sys.path[:0] = [str(HERE / "equiv"), str(HERE.parent)]
 from prove import apply_row  # noqa: E402
 from timed_run import run_timed  # noqa: E402
 
-# a verdict of a test; a bench's report of a failed build is none
-KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b)|Assertion failed|watchdog", re.MULTILINE)
+# a verdict of a test; a bench's report of a failed build is none, but a path under build/ in a verdict
+# line does not make it one
+KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b(?!/))|Assertion failed|watchdog", re.MULTILINE)
 
 # make variables that list a bench's cases; empty, the bench only generates its vectors and builds
 CASE_VARIABLES = {
     "test-acq": "ACQ_TESTS",
     "test-carrier": "CARRIER_TESTS",
     "test-eq": "EQ_TESTS",
+    "test-ldpc-engine": "LDPC_ENGINE_CASES",
     "test-output": "OUTPUT_TESTS",
     "test-regs": "REGS_TESTS",
     "test-timing": "TIMING_CASES",
@@ -157,8 +159,9 @@ def main():
             return row, "broken", "no kill (failed without a test verdict, see log)", wall, cpu
         proof = pathlib.Path(__file__).resolve().parent / "equiv" / (ident + ".eqy")
         if proof.exists():
+            # one process a proof, because the rows already run side by side on every core
             code, proof_wall, proof_cpu = run_timed([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
-                                                     str(build / "equiv")], work / "equiv.log", None)
+                                                     str(build / "equiv"), "--jobs", "1"], work / "equiv.log", None)
             wall, cpu = wall + proof_wall, cpu + proof_cpu
             if code == 0:
                 return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident, wall, cpu
