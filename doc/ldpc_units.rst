@@ -529,6 +529,6 @@ These paths missed the clock in a whole-decoder run and were pipelined in the RT
   with no index to decode, and the output unit registers each record ahead of its FIFO. Earlier, the counts
   of a removed entry's carrier were already made to drop a cycle after the removal.
 
-``make elab`` on commit 18d741b stops at reads that can pass the end of an array in the engine
-(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words), at the first
-decoder file list. Every read that it names lies in the engine.
+``make elab`` on commit 18d741b stopped at reads that could pass the end of an array in the engine
+(``cnr_ldpc_engine_issue.pending_reg`` and two ``cnr_ram_1r1w`` models of 85 and 24 words). With the
+engine's arrays sized to powers of two it passes on every decoder file list (commit c9fbabb).
