@@ -5,7 +5,7 @@ LDPC_ENGINE_RTL := $(addprefix $(RTL_DIR)/,cnr_ram_1r1w.v cnr_ldpc_code_rom.v cn
   cnr_ldpc_engine_output.v cnr_ldpc_engine.v)
 LDPC_ENGINE_SVA := $(RTL_DIR)/sva/cnr_ldpc_engine_sva.sv $(RTL_DIR)/sva/cnr_ldpc_engine_shifter_sva.sv
 LDPC_ENGINE_SOURCES := $(LDPC_ENGINE_RTL) $(LDPC_ENGINE_SVA) $(LDPC_ENGINE_UNIT)/tb_ldpc_engine.sv
-LDPC_ENGINE_FLAGS := --binary --timing --assert -Wall -Wno-fatal --build-jobs 2 -CFLAGS -O1 -I$(RTL_DIR) \
+LDPC_ENGINE_FLAGS := --binary --timing --assert -Wall -Wno-fatal --build-jobs 2 -CFLAGS -O0 -I$(RTL_DIR) \
   --top-module tb_ldpc_engine -o tb_ldpc_engine
 LDPC_ENGINE_VECTORS := $(PYTHON) $(LDPC_ENGINE_UNIT)/make_vectors.py
 
