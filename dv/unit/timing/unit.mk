@@ -13,18 +13,12 @@ $(TIMING_OUT)/vectors/preamble.hex $(TIMING_OUT)/strong_vectors/preamble.hex: $(
   $(TIMING_DIR)/gen_timing_vectors.py $(RTL_DIR)/gen_farrow_tables.py
 	$(PYTHON) $(TIMING_DIR)/gen_timing_vectors.py --out $(TIMING_OUT)/$*
 
-$(TIMING_OUT)/obj/Vtb_timing: $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL) $(RTL_DIR)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_defs.vh \
-  $(TIMING_OUT)/verilator.cmd
-	@mkdir -p $(TIMING_OUT)/obj
-	$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -Mdir $(TIMING_OUT)/obj --top-module tb_timing -j 2 \
-	  $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL)
-
 # the strong bursts run on a build and vectors of their own, because the test runner starts both targets at
 # once and two builds in one folder break each other's precompiled headers
-$(TIMING_OUT)/strong_obj/Vtb_timing: $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL) $(RTL_DIR)/cnr_farrow_tables.vh \
-  $(RTL_DIR)/cnr_defs.vh $(TIMING_OUT)/verilator.cmd
-	@mkdir -p $(TIMING_OUT)/strong_obj
-	$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -Mdir $(TIMING_OUT)/strong_obj --top-module tb_timing -j 2 \
+$(TIMING_OUT)/obj/Vtb_timing $(TIMING_OUT)/strong_obj/Vtb_timing: $(TIMING_OUT)/%/Vtb_timing: $(TIMING_DIR)/tb_timing.sv \
+  $(TIMING_RTL) $(RTL_DIR)/cnr_farrow_tables.vh $(RTL_DIR)/cnr_defs.vh $(TIMING_OUT)/verilator.cmd
+	@mkdir -p $(TIMING_OUT)/$*
+	$(VERILATOR) --binary --timing --assert -Wall -I$(RTL_DIR) -Mdir $(TIMING_OUT)/$* --top-module tb_timing -j 2 \
 	  $(TIMING_DIR)/tb_timing.sv $(TIMING_RTL)
 
 $(TIMING_OUT)/lock_obj/Vtb_timing_lock: $(TIMING_DIR)/tb_timing_lock.sv $(RTL_DIR)/cnr_timing_lock.v $(RTL_DIR)/cnr_defs.vh \
