@@ -260,6 +260,16 @@ Failing tests
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
        0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
        steps the +2 % bursts decoded at 0.433 (the model 0.436).
+   * - ``test-top-guard_top``
+     - A QPSK burst of 5,180 symbols (L = 64, 4,096 data symbols, 4 pilots every 16) from a transmitter at
+       +100 ppm, followed by a burst 4 guard symbols after its last symbol at the nominal period. The later
+       burst's launch ends the earlier burst before its last data symbol is formed, so that symbol is sent
+       as an erasure and the truncated bit is set. The requirements' 4-symbol guard needs both whole.
+   * - ``test-top-guard_longest_top``
+     - The longest burst at MAX_PREAMBLE 128 (5,244 symbols with 4 pilots every 16) at +100 and -100 ppm,
+       each followed by a burst 4 guard symbols later. The burst at +100 ppm whose last symbol lies 0.35 of a
+       sample after its sample (carrier 20) loses its last data symbol to an erasure as above. The two whose
+       last symbol lies 0.90 of a sample after it are delivered whole.
 
 Missing features and weaknesses
 -------------------------------
