@@ -83,8 +83,8 @@ radius. The false-alarm figure is measured on noise of 24 and 64 LSB rms per rai
 A beat whose ``tuser`` differs from the expected slot is dropped and counted in STAT_DROPS. The carrier of the
 expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
 that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
-takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
-every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
+takes the first valid beat after the apply cycle as the new alignment, the frame index keeps counting, and
+every unreported window of every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
 expected slot or the expected slot is 0, so a stream that kept its alignment keeps its frame index. A flush through the registers ends the unreported windows
 of its carrier, or of every carrier, aborted with reason FLUSH (13). A flush takes effect in the apply cycle of
 its CONTROL write, and a realignment in the cycle after the beat that it aligns to.
@@ -102,7 +102,8 @@ Bits             Field       Meaning
 [73:72]          modulation  0 BPSK, 1 QPSK, 2 8PSK
 [78:76]          pilot_len   pilot block length P, 0 to 4 (0 means no pilots)
 [92:80]          payload     data symbols N, 1 to 4096
-[104:96]         spacing     data symbols between pilot blocks, 16 to 256 (ignored when P is 0)
+[104:96]         spacing     data symbols between pilot blocks, 16 to 256 (ignored, and not checked, when
+                             P is 0)
 [127:112]        tag         software tag, returned in the descriptor
 other            reserved    must be zero
 ================ =========== ========================================================================
@@ -129,7 +130,10 @@ CARRIER_RANGE     11              carrier >= NUM_CARRIERS. No queue entry is use
 FIELD             8               a field out of range or a reserved bit set
 DISABLED          15              the carrier is disabled in CARRIER_CFG
 TOO_CLOSE         9               the internal start is earlier than the current frame plus MIN_LEAD
-ORDER             10              the window starts before the end of the carrier's latest accepted window
+ORDER             10              the window starts before the end of the carrier's latest accepted window.
+                                  That end is S + 2W on the frame count, whatever the carrier's rate. On a
+                                  slower carrier a later window whose first candidate falls before the
+                                  earlier window's last ends LATE
 ================= =============== ===========================================================================
 
 Commands for one carrier must therefore come in time order. A command whose start is at least MIN_LEAD + 1
@@ -191,7 +195,8 @@ soft I     tdata[7:0]   floor(32 z_I + 1/2) saturated to -128..127, z the equali
 soft Q     tdata[15:8]  floor(32 z_Q + 1/2) saturated to -128..127
 carrier    tuser[5:0]   carrier index
 erasure    tuser[6]     the symbol was lost to a full buffer or to truncation, soft values are zero
-abort      tuser[7]     the beat closes a flushed burst, soft values zero, erasure clear, tlast set
+abort      tuser[7]     the beat closes a burst cut by a flush or realignment, soft values zero, erasure
+                        clear, tlast set
 no_data    tuser[8]     marker of a window without data symbols, soft values zero, erasure and abort
                         clear, tlast set
 tag        tuser[24:9]  tag of the window's command (command bits [127:112])
@@ -199,8 +204,12 @@ tlast      tlast        last beat of the window: the last data symbol, the abort
 ========== ============ ===============================================================================
 
 Every window of a carrier in range ends in exactly one ``tlast`` beat, and per carrier these beats leave in
-command order. The beat is the last data symbol of a found burst, the abort beat of a burst flushed in its
-payload, or one no-data marker beat for a window that delivered no data symbol. That covers a window missed
+command order. The beat is the last data symbol of a burst that formed all N data symbols, the abort beat of
+a burst cut in its payload, or one no-data marker beat for a window that delivered no data symbol. A flush or
+realignment that takes effect in a burst's payload before its last data symbol is formed cuts the burst with
+an abort beat. One that takes effect after the last data symbol is formed lets the burst deliver all N data
+symbols with ``tlast`` on the last, and the descriptor is then aborted with count N unless the burst still
+counts as holding its ``tlast`` beat (Meeting requests). That covers a window missed
 at the search or before the payload, one that ended LATE or OVERLAP, one rejected at intake and one flushed
 or realigned before it delivered a data symbol. A marker carries its window's carrier and tag. Every beat of
 a window, whether data, erasure, abort or marker, carries that window's tag, and a window's beats all leave
@@ -210,7 +219,9 @@ stream and therefore no marker.
 Beats of one carrier leave in symbol order. Carriers are served round robin, so bursts of different carriers
 interleave on the stream. Each carrier has a soft buffer of 64 data symbols. A data symbol that arrives while its
 carrier's buffer holds 64 symbols becomes an erasure. Erasures take no buffer space and keep their place in
-symbol order, so the burst still delivers exactly N beats and its ``tlast``.
+symbol order, so the burst still delivers exactly N beats and its ``tlast``. Up to four beats that have left
+the buffers wait in the output stage, so a stalled sink can still receive up to four more symbols of a
+carrier before its first erasure.
 
 Descriptors
 -----------
@@ -221,7 +232,9 @@ soft sink that stalls also holds the descriptors of windows without data. Across
 
 A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
 released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
-the only one released, and every later window still has its outcome open to a flush or realignment.
+the only one released, and every later window still has its outcome open to a flush or realignment. A flush
+or realignment reaches descriptor release one cycle after it takes effect, so a descriptor released in that
+cycle keeps its outcome.
 
 ============ ========= ==============================================================================
 Bits         Field     Meaning
@@ -282,22 +295,28 @@ commands for several carriers, one queue     ``tready`` low holds all of them un
 full
 counter load and a command in one frame      the command is converted with the offset in force in the cycle
                                              it is accepted. The new offset applies from the next frame
-counter load and a COUNT_LO read             the read returns the counter of that cycle, before the load
+counter load and a COUNT_LO read             the read returns the counter of the frame five cycles before
+                                             its sampling cycle, before the load
 table write and a command for that carrier   a write while the carrier has an unreported window gets SLVERR;
                                              the command is accepted as usual
 flush and a command for the same carrier     a command accepted in the cycle of the flush or later is not
 in one cycle                                 flushed
 realign and a window being searched          the window ends aborted (REALIGN), even if a peak was found
-flush or realign and a window with an        every window accepted before the flush cycle and not yet
-outcome                                      released ends aborted with FLUSH (or REALIGN), and the later
+flush or realign and a window with an        every window accepted before the flush cycle and not
+outcome                                      released by the cycle after the request takes effect ends
+                                             aborted with FLUSH (or REALIGN), and the later
                                              of two such requests gives the reason. The one exception is
                                              the next row. A launched burst still delivers its soft
                                              symbols or abort beat before its descriptor, and a window
                                              without a data symbol its marker
-flush or realign and a burst's last symbol   a found burst whose tlast beat is in the soft buffer and not
-                                             yet sent when the request takes effect is not cut, it ends
-                                             found. A later request that finds its tlast sent and its
-                                             descriptor not released ends it aborted like any other window
+flush or realign and a burst's last symbol   a request before the last data symbol is formed cuts the burst
+                                             with an abort beat. After it, and before the tlast beat is in
+                                             the soft buffer, the burst sends all N symbols and ends
+                                             aborted with count N. A found burst whose tlast beat is in
+                                             the soft buffer, or was transferred at most two cycles before,
+                                             when the request takes effect is not cut, it ends found. A
+                                             later request that finds its tlast sent and its descriptor
+                                             not released ends it aborted like any other window
 two windows ending in one clock              acquisition estimates are pipelined, each window keeps its own
                                              results
 descriptors of several carriers ready        released round robin, order between carriers is free

@@ -219,7 +219,8 @@ Registers
 The register port follows the demodulator's bus behaviour (doc/registers.rst): one aligned 32-bit word per
 register, a write applied in the cycle after it is taken and answered in the cycle after that, SLVERR and no
 effect for an address outside the map, a read-only register, a partial ``wstrb`` or a value out of range,
-and no transfer taken while ``rst_n`` is low. In the first cycle after ``rst_n`` rises a write and a read can
+and no transfer taken while ``rst_n`` is low. A write with a bit set above its register's field is out of
+range. In the first cycle after ``rst_n`` rises a write and a read can
 both be taken. The C header ``sw/cnr_ldpc_regs.h`` gives every address and field.
 
 ======= ============= ====== ============ ===========================================================
@@ -234,7 +235,8 @@ Address Name          Access Reset        Fields
 0x0014  SCALE_BPSK    RW     32           [11:0] demapper scale of BPSK
 0x0018  SCALE_QPSK    RW     64           [11:0] demapper scale of QPSK
 0x001C  SCALE_8PSK    RW     200          [11:0] demapper scale of 8PSK
-0x0020  BURSTS        RO     0            bursts that closed a command with at least one bit
+0x0020  BURSTS        RO     0            bursts that closed a command with at least one bit, a
+                                          rejected command's burst included
 0x0024  CODEWORDS     RO     0            status beats DECODED or FAILED
 0x0028  FAILURES      RO     0            status beats FAILED
 0x002C  ORPHANS       RO     0            orphan bursts

@@ -17,12 +17,13 @@ of each can be in progress at the same time.
 A write gets SLVERR and has no effect when:
 
 - its address is not in the map, or not word aligned,
-- the register is read only,
+- the register is RO (a write to an RC counter clears it with OKAY),
 - ``wstrb`` is not ``4'hF`` (partial writes are refused everywhere),
 - it writes CARRIER_CFG[c] or PREAMBLE[c][w] while carrier c has an unreported window,
 - it writes CONTROL with flush set, flush all clear, and a flush carrier of NUM_CARRIERS or more.
 
-A read of an address that is not in the map returns zero with SLVERR. Every other access gets OKAY.
+A read of an address that is not in the map or not word aligned returns zero with SLVERR. Every other access
+gets OKAY.
 
 While ``rst_n`` is low, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low. A
 transaction in progress when reset is asserted is dropped without a response. In the first cycle after
@@ -40,7 +41,8 @@ Address             Name                 Access Reset        Fields
 0x0000              ID                   RO     0x434E5231   identifier ("CNR1")
 0x0004              PARAMS               RO     build        [7:0] NUM_CARRIERS, [17:8] MAX_PREAMBLE,
                                                              [23:18] QUEUE_DEPTH, [27:24] FF_TAPS
-0x0008              STATUS               RO     0            [0] aligned
+0x0008              STATUS               RO     0            [0] aligned, zero from a realignment's request
+                                                             until the beat that it aligns to
 0x000C              CONTROL              W1P    0            [0] realign, [1] flush, [2] flush all carriers,
                                                              [13:8] flush carrier
 0x0010              COUNT_LO             RO     counter      sample counter [31:0]
@@ -103,7 +105,8 @@ Side effects
 ~~~~~~~~~~~~
 
 A read of COUNT_LO returns the low word of the sample counter and copies its high word, from the same cycle,
-into COUNT_HI. A 48-bit counter value is therefore read as COUNT_LO followed by COUNT_HI, and COUNT_HI keeps
+into COUNT_HI. The value is the counter of the frame that was at the sample port five cycles before the
+sampling cycle. A 48-bit counter value is therefore read as COUNT_LO followed by COUNT_HI, and COUNT_HI keeps
 its value until the next COUNT_LO read.
 
 A write of LOAD_LO commits a counter load with LOAD_HI as the upper 16 bits. Writing LOAD_HI alone loads
@@ -133,10 +136,14 @@ Meeting requests
    * - a table write and its carrier turning busy
      - the carrier's busy state in the apply cycle decides. Busy in that cycle gives SLVERR and no effect
    * - a statistics clear and an event of that counter
-     - an event in the apply cycle or later is counted after the clear, so the counter reads at least 1
+     - a counter takes a command or a descriptor in the cycle after its transfer, and a dropped beat two
+       cycles after it was at the sample port. An event that reaches the counter in the apply cycle or
+       later is counted after the clear, so a command transferred in the cycle before the apply cycle is
+       counted after it and the counter reads at least 1
    * - two counter loads before one frame boundary
      - the later value is the one loaded
    * - a COUNT_LO read and a counter load
-     - the read returns the counter of its sampling cycle. The load changes it from the next frame boundary
+     - the read returns the counter of the frame five cycles before its sampling cycle (see Side effects).
+       The load changes it from the next frame boundary
    * - a COUNT_HI read without a COUNT_LO read
      - returns the high word latched by the last COUNT_LO read
