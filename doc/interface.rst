@@ -250,7 +250,8 @@ other        \-        zero
 ============ ========= ==============================================================================
 
 The arrival time is the command's own start count plus the measured distance from the window's start on the
-internal index, so a counter load between command and descriptor never shifts it. For a carrier with idle
+internal index, so a counter load between command and descriptor never shifts it. The distance is signed, and
+a pulse centre before the window's first frame gives an arrival before the start count. For a carrier with idle
 slots the fraction is a fraction of the carrier's sample interval after the frame of the sample at or before
 the pulse centre. Fields that were never measured are zero: the arrival, frequency and gain of a window with no peak, and
 the status fields (tlock, clock, frozen, gap, overflow, truncated, slips, count and erasures) of an aborted

@@ -64,6 +64,7 @@ module cnr_output_desc (
 
   reg  [        `CNR_DESC_W-1:0] fields;
   reg  [        `CNR_DESC_W-1:0] desc_word;
+  wire                           distance_sign;
   wire [             HALF_W-1:0] arrival_hi;
   wire                           rel_take;
   wire                           fifo_in_ready;
@@ -114,6 +115,10 @@ module cnr_output_desc (
     end
   end
 
+  // a pulse centre before the window's first frame gives a negative distance, whose sign
+  // extension into the high half is taken there as one less
+  assign distance_sign = s1_distance_reg[`CNR_FRAME_LO_W-1];
+
   always @(posedge clk) begin
     if (rel_take) begin
       s1_desc_reg <= fields;
@@ -124,15 +129,16 @@ module cnr_output_desc (
     end
     if (s1_valid_reg) begin
       s2_desc_reg <= s1_desc_reg;
-      s2_start_hi_reg <= s1_start_reg[`CNR_FRAME_W-1:HALF_W];
+      s2_start_hi_reg <= s1_start_reg[`CNR_FRAME_W-1:HALF_W] -
+          {{(HALF_W - 1) {1'b0}}, distance_sign};
       s2_low_reg <= {1'b0, s1_start_reg[HALF_W-1:0]} +
-          {{(HALF_W + 1 - `CNR_FRAME_LO_W) {1'b0}}, s1_distance_reg};
+          {1'b0, {(HALF_W - `CNR_FRAME_LO_W) {distance_sign}}, s1_distance_reg};
       s2_frac_reg <= s1_frac_reg;
       s2_found_reg <= s1_found_reg;
     end
   end
 
-  // arrival = start * 128 + distance * 128 + fraction, zero unless found
+  // arrival = start * 128 + signed distance * 128 + fraction, zero unless found
   assign arrival_hi = s2_start_hi_reg + {{(HALF_W - 1) {1'b0}}, s2_low_reg[HALF_W]};
 
   always @(*) begin

@@ -765,13 +765,14 @@ module tb_output;
   function automatic logic [`CNR_DESC_W-1:0] pack_desc();
     logic [`CNR_DESC_W-1:0] w;
     longint unsigned arrival;
-    longint unsigned distance;
+    longint distance;
     w = '0;
     w[1:0] = rel_outcome;
     w[7:4] = rel_reason;
     w[15:8] = rel_carrier;
     w[31:16] = rel_tag;
-    distance = (longint'(rel_arrival_lo) - longint'(rel_start_lo)) & 64'hFFFF;
+    // a peak before the window's start gives a negative distance
+    distance = longint'(signed'(16'(rel_arrival_lo - rel_start_lo)));
     arrival = longint'(rel_start) * 128 + distance * 128 + longint'(rel_arrival_frac);
     arrival &= (64'd1 << 55) - 1;
     if (rel_outcome == `CNR_OUT_FOUND) w[86:32] = arrival[54:0];
