@@ -184,7 +184,7 @@ module cnr_timing_seq #(
     pre_bit = pre_word[s3_kpre[4:0]];
     pilot_bit = pilot_pattern[s3_pilot_index[1:0]];
     timed_out = burst_sym && !in_lock && (s3_sym_count >= timeout);
-    last_sym = data_sym && (s3_data_left == {{(`CNR_PAY_W - 1) {1'b0}}, 1'b1}) && !timed_out;
+    last_sym = data_sym && (s3_data_left == {{(`CNR_PAY_W - 1) {1'b0}}, 1'b1}) && !timed_out && !abort;
     reached_payload = !in_pre;
     end_overlap = launch && s3_active && !abort && !timed_out && !last_sym;
     end_now = !abort && (timed_out || last_sym || end_overlap);
@@ -211,7 +211,7 @@ module cnr_timing_seq #(
       kind  = `CNR_KIND_PILOT;
       known = pilot_bit;
     end
-    pre_end = pre_sym && (s3_kpre == pre_length - 1'b1);
+    pre_end = pre_sym && emit_sym && (s3_kpre == pre_length - 1'b1);
 
     outcome = `CNR_OUT_FOUND;
     reason  = `CNR_RSN_NONE;
