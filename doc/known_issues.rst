@@ -2,8 +2,9 @@ Known issues
 ============
 
 Every failing test, missed target and missing feature is listed here with its reason. A failing test named in
-``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported, but does not fail the
-run. The figures name the make target that measured them.
+``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported. Its entry there names
+the failing check lines of its output, and its failure is excused only when the test ran to its end with
+exactly those lines failing. The figures name the make target that measured them.
 
 Missed targets
 --------------
@@ -244,7 +245,8 @@ Failing tests
        0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
-       model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
+       model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
+       run's figures are above.
    * - ``test-top-training_end_top``
      - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
        preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
@@ -257,9 +259,17 @@ Failing tests
        explained difference and were not traced.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
-       0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
-       steps the +2 % bursts decoded at 0.433 (the model 0.436).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.368 at +2 % and
+       0.252 at -2 % against 0.174 (the model 0.372 and 0.252 on the same bursts), which fails the two SER
+       checks at 3 dB. With the earlier equalizer steps the +2 % bursts decoded at 0.433 (the model 0.436).
+   * - ``test-model-detect-32``
+     - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
+       carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
+   * - ``test-model-capture``
+     - At L = 64 and 3 dB the model's reduced run (200 bursts per point) finds 1 burst at -2.5 % and misses 3
+       at +2.5 % for another reason than frequency, which fails the two 2.5 % checks at 3 dB. It also misses
+       1 burst at each sign of 2.0 %, within the 99 % found there. Capture limit at 3 dB, above, gives the
+       cause.
 
 Missing features and weaknesses
 -------------------------------

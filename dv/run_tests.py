@@ -2,8 +2,10 @@
 """Run make targets as tests and summarise them.
 
 A target passes when make exits 0. A target listed in the known-failures file
-still runs; its failure is reported but does not fail the run. A missing
-target, a crash or a time-out is a failure.
+still runs, and its failure does not fail the run when the target ran to its
+end and the failing lines of its output are exactly those that its entry
+names. A missing target, a failed bench build, a crash or a time-out is a
+failure, listed or not.
 
 Targets run in parallel. Every top-level bench build is made once by a step of
 its own before the tests that use it, and a test compared with another runs
@@ -13,6 +15,7 @@ make call and everything that call ran.
 import argparse
 import os
 import pathlib
+import re
 import sys
 import threading
 import time
@@ -33,15 +36,56 @@ def read_list(path):
     return items
 
 
+# lines that report a failed check or a run that did not end normally: verdicts of the benches, the
+# top-level runner and the target runs, the model's check lines, simulator errors and assertions,
+# Python tracebacks, watchdogs, and make stopping on anything but an exit status of 1
+FAILING_LINE = re.compile(r"^(FAIL|ERROR)\b|: FAIL$|^(\[\d+\] )?%(Error|Fatal)|Assertion failed|"
+                          r"assertion failure|watchdog|no result line|run exceeded|^Traceback|"
+                          r"^make(\[\d+\])?: \*\*\* .*(?<!Error 1)$")
+
+
+class Known:
+    """A listed failure: its reason and the failing lines that it excuses, * standing for any text."""
+
+    def __init__(self, name, reason):
+        self.name = name
+        self.reason = reason
+        self.lines = {}
+
+    def add(self, text):
+        self.lines[text] = re.compile(".*".join(re.escape(part) for part in text.split("*")))
+
+    def judge(self, log):
+        """What this run shows beyond the listed failing lines, or nothing when it shows exactly those."""
+        failing = [line.strip() for line in log.read_text(errors="replace").splitlines()
+                   if FAILING_LINE.search(line.strip())]
+        problems = ["failing line not listed: " + line for line in failing
+                    if not any(pattern.fullmatch(line) for pattern in self.lines.values())]
+        problems += ["listed line not seen: " + text for text, pattern in self.lines.items()
+                     if not any(pattern.fullmatch(line) for line in failing)]
+        return problems
+
+
 def read_known(path):
+    """Entries "target: reason", each followed by its failing lines, indented, with * for any text."""
     known = {}
     p = pathlib.Path(path)
     if not p.exists():
         return known
-    for line in p.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, _, reason = line.partition(":")
-            known[name.strip()] = reason.strip()
+    entry = None
+    for number, line in enumerate(p.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        if line[0].isspace():
+            if entry is None:
+                raise SystemExit(f"{path}:{number}: failing line before any target")
+            entry.add(line.strip())
+            continue
+        name, _, reason = line.partition(":")
+        entry = known[name.strip()] = Known(name.strip(), reason.strip())
+    for entry in known.values():
+        if not entry.lines:
+            raise SystemExit(f"{path}: {entry.name} names no failing line")
     return known
 
 
@@ -135,6 +179,7 @@ def main():
 
     jobs = plan(targets, coverage)
     results = {}
+    excused = set()
     lock = threading.Condition()
     waiting = dict(jobs)
     running = set()
@@ -154,13 +199,27 @@ def main():
         if rc == 0:
             note = " (listed as a known issue, now passes)" if job.name in known else ""
             print("PASS %-34s %s%s" % (job.name, times, note), flush=True)
-        elif job.name in known:
-            print("FAIL %-34s %s known issue: %s" % (job.name, times, known[job.name]), flush=True)
-        else:
-            print("FAIL %-34s %s exit %s, log %s" % (job.name, times, rc, log))
+            return
+        entry = known.get(job.name)
+        # a target that did not run to its end is never the listed failure
+        problems = []
+        if entry and isinstance(rc, int) and log.exists():
+            problems = entry.judge(log)
+        elif entry:
+            problems = [f"did not run to its end ({rc})"]
+        if entry and not problems:
+            excused.add(job.name)
+            print("FAIL %-34s %s known issue: %s" % (job.name, times, entry.reason), flush=True)
+            return
+        print("FAIL %-34s %s exit %s, log %s" % (job.name, times, rc, log))
+        if problems:
+            print("     | listed in the known failures, but this run failed otherwise:")
+            for problem in problems:
+                print("     |   " + problem)
+        if log.exists():
             for line in log.read_text(errors="replace").splitlines()[-15:]:
                 print("     | " + line)
-            sys.stdout.flush()
+        sys.stdout.flush()
 
     def next_job():
         ready = [job for job in waiting.values() if not job.after & (set(waiting) | running)]
@@ -213,12 +272,13 @@ def main():
 
     passed = [t for t in targets if results.get(t) == 0]
     failed = [t for t in targets if results.get(t) != 0]
-    unexpected = [t for t in failed if t not in known]
+    unexpected = [t for t in failed if t not in excused]
     print("%.1f s wall, %.1f s processor time in the targets" % (time.time() - started, cpu_total[0]))
     if unexpected:
-        print("failures not listed as known issues: " + " ".join(unexpected))
+        print("failures that no known issue excuses: " + " ".join(unexpected))
     elif failed:
-        print("every failure is a listed known issue (dv/known_failures.txt)")
+        print("every failure is a listed known issue, with exactly its named failing lines "
+              "(dv/known_failures.txt)")
     print("%d passed, %d failed" % (len(passed), len(failed)))
     return 1 if unexpected else 0
 

@@ -180,6 +180,11 @@ def plan_capture(per_point, seed):
 
 # evaluation, each returning (passed, report lines)
 
+def check_lines(checks):
+    """One line per check, PASS or FAIL, as the known-failures list names them."""
+    return [f"{'PASS' if ok else 'FAIL'} {label}: {detail}" for ok, label, detail in checks]
+
+
 def has_model(windows):
     return windows[0].truth.get("model", True)
 
@@ -241,7 +246,7 @@ def evaluate_arrival(windows, model_soft, full, limit=0.02):
 
 def evaluate_detect(windows, model_soft, full, target=0.99):
     lines = ["   L  bursts  found    Wilson interval      model    misses by cause (RTL | model)"]
-    passed = True
+    checks = []
     for length in DETECT_LENGTHS:
         part = [window for window in windows if window.info["preamble"] == length]
         hits = sum(rtl_detected(window) for window in part)
@@ -253,9 +258,10 @@ def evaluate_detect(windows, model_soft, full, target=0.99):
         lines.append(f"{length:4d}  {len(part):6d}  {results.percent(hits / len(part)):>8s}  "
                      f"{results.percent(low)} to {results.percent(high)}  {model:>8s}   "
                      f"{breakdown(part, rtl_cause)} | {model_causes}")
-        passed &= hits / len(part) >= target
+        checks.append((hits / len(part) >= target, f"detect L = {length}",
+                       f"{results.percent(hits / len(part))} found, target {target:.0%}"))
     lines.append(f"detection at Es/N0 3 dB, target {target:.0%} at every length")
-    return passed, lines
+    return all(ok for ok, _, _ in checks), lines + check_lines(checks)
 
 
 def false_detection(outcome, reason):
@@ -345,7 +351,7 @@ def model_ser(windows, model_soft):
 def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
     lines = ["Es/N0     L  offset  bursts  found (Wilson interval)    missed(freq)  full count  "
              "SER (limit)          freq RMS   model found / missed(freq) / SER"]
-    passed = True
+    checks = []
     for esn0 in CAPTURE_LEVELS:
         for preamble, freq in CAPTURE_POINTS:
             part = [window for window in windows if window.info["esn0_db"] == esn0
@@ -378,11 +384,18 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
                          f"{complete:5d}     {ser} ({limit:.2e})   {frequency_rms:>9s}  {model}")
             if preamble != 64:
                 continue
+            label = f"capture {esn0:.1f} dB {100 * freq:+.2f} %"
             if abs(freq) == CAPTURE_FOUND:
-                passed &= located / len(part) >= share and complete == len(found) and decoded
+                checks.append((located / len(part) >= share, f"{label} found",
+                               f"{located} of {len(part)} found near the truth, target {share:.0%}"))
+                checks.append((complete == len(found), f"{label} full count",
+                               f"{complete} of {len(found)} found bursts whole without erasures"))
+                checks.append((decoded, f"{label} SER", f"{ser} against {limit:.2e}"))
             else:
-                passed &= not found and frequency / len(part) >= share
+                checks.append((not found and frequency / len(part) >= share, f"{label} missed",
+                               f"{len(found)} found, {frequency} of {len(part)} missed (frequency), "
+                               f"target none found and {share:.0%} missed"))
     lines.append(f"capture at L = 64: at least {share:.0%} found at 2.0 % with the SER within "
                  f"{margin_db} dB of theory, at least {share:.0%} missed (frequency) and none found "
                  "at 2.5 %")
-    return passed, lines
+    return all(ok for ok, _, _ in checks), lines + check_lines(checks)

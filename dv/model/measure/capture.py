@@ -21,6 +21,7 @@ def main():
     print(f"QPSK, {args.bursts} bursts per point, +-{args.ppm} ppm, capture limit 2.25%")
     print("   L  Es/N0  offset   found   missed(freq)   SER of found   freq RMS error")
     ok = True
+    checks = []
     cases = [(64, 10.0), (64, 3.0), (32, 3.0)]
     for preamble, esn0 in cases:
         template = BurstSpec(modulation="qpsk", preamble=preamble, payload=256, esn0_db=esn0,
@@ -40,9 +41,12 @@ def main():
                   f"{freq_miss.mean():7.4f}        {ser:.2e}       {100 * rms:.3f}%")
             if preamble == 64:
                 if abs(freq) < 0.0225:
-                    ok &= found.mean() >= 0.99
+                    checks.append((found.mean() >= 0.99, f"{esn0:.1f} dB {100 * freq:+.2f}% found"))
                 else:
-                    ok &= freq_miss.mean() >= 0.99 and not found.any()
+                    checks.append((freq_miss.mean() >= 0.99 and not found.any(),
+                                   f"{esn0:.1f} dB {100 * freq:+.2f}% missed"))
+    for point_ok, label in checks:
+        ok &= verdict(point_ok, f"L = 64, {label}") == 0
     return verdict(ok, "2% found and 2.5% missed at L = 64")
 
 
