@@ -75,6 +75,63 @@ module cnr_rx #(
     end
   endgenerate
 
+  // reset registers, one per unit
+  // every unit's rst_n port faces a register, as its data ports do, so the units enter and leave reset one
+  // cycle after rst_n falls and rises. keep stops synthesis from joining the ten equal registers, so that
+  // each unit's reset net starts at a register of its own
+  (* keep *) reg regs_rst_n_reg;
+  (* keep *) reg ingest_rst_n_reg;
+  (* keep *) reg mf_rst_n_reg;
+  (* keep *) reg acq_rst_n_reg;
+  (* keep *) reg burst_ctrl_rst_n_reg;
+  (* keep *) reg replay_rst_n_reg;
+  (* keep *) reg timing_rst_n_reg;
+  (* keep *) reg eq_rst_n_reg;
+  (* keep *) reg carrier_rst_n_reg;
+  (* keep *) reg output_rst_n_reg;
+
+  always @(posedge clk) begin
+    regs_rst_n_reg <= rst_n;
+    ingest_rst_n_reg <= rst_n;
+    mf_rst_n_reg <= rst_n;
+    acq_rst_n_reg <= rst_n;
+    burst_ctrl_rst_n_reg <= rst_n;
+    replay_rst_n_reg <= rst_n;
+    timing_rst_n_reg <= rst_n;
+    eq_rst_n_reg <= rst_n;
+    carrier_rst_n_reg <= rst_n;
+    output_rst_n_reg <= rst_n;
+  end
+
+  // handshakes between the ports and the units
+  // rst_n gates both sides, because the units are not yet in reset in the first cycle in which it is low
+  wire sample_tvalid = rst_n && s_axis_sample_tvalid;
+  wire cmd_tvalid = rst_n && s_axis_cmd_tvalid;
+  wire cmd_tready;
+  wire soft_tvalid;
+  wire soft_tready = rst_n && m_axis_soft_tready;
+  wire desc_tvalid;
+  wire desc_tready = rst_n && m_axis_desc_tready;
+  wire axil_awvalid = rst_n && s_axil_awvalid;
+  wire axil_awready;
+  wire axil_wvalid = rst_n && s_axil_wvalid;
+  wire axil_wready;
+  wire axil_bvalid;
+  wire axil_bready = rst_n && s_axil_bready;
+  wire axil_arvalid = rst_n && s_axil_arvalid;
+  wire axil_arready;
+  wire axil_rvalid;
+  wire axil_rready = rst_n && s_axil_rready;
+
+  assign s_axis_cmd_tready = rst_n && cmd_tready;
+  assign m_axis_soft_tvalid = rst_n && soft_tvalid;
+  assign m_axis_desc_tvalid = rst_n && desc_tvalid;
+  assign s_axil_awready = rst_n && axil_awready;
+  assign s_axil_wready = rst_n && axil_wready;
+  assign s_axil_bvalid = rst_n && axil_bvalid;
+  assign s_axil_arready = rst_n && axil_arready;
+  assign s_axil_rvalid = rst_n && axil_rvalid;
+
   // time base
   wire [   `CNR_FRAME_W-1:0] frame_index;
   wire [   `CNR_FRAME_W-1:0] counter_offset;
@@ -358,22 +415,22 @@ module cnr_rx #(
       .FF_TAPS     (FF_TAPS)
   ) u_regs (
       .clk               (clk),
-      .rst_n             (rst_n),
-      .s_axil_awvalid    (s_axil_awvalid),
-      .s_axil_awready    (s_axil_awready),
+      .rst_n             (regs_rst_n_reg),
+      .s_axil_awvalid    (axil_awvalid),
+      .s_axil_awready    (axil_awready),
       .s_axil_awaddr     (s_axil_awaddr),
-      .s_axil_wvalid     (s_axil_wvalid),
-      .s_axil_wready     (s_axil_wready),
+      .s_axil_wvalid     (axil_wvalid),
+      .s_axil_wready     (axil_wready),
       .s_axil_wdata      (s_axil_wdata),
       .s_axil_wstrb      (s_axil_wstrb),
-      .s_axil_bvalid     (s_axil_bvalid),
-      .s_axil_bready     (s_axil_bready),
+      .s_axil_bvalid     (axil_bvalid),
+      .s_axil_bready     (axil_bready),
       .s_axil_bresp      (s_axil_bresp),
-      .s_axil_arvalid    (s_axil_arvalid),
-      .s_axil_arready    (s_axil_arready),
+      .s_axil_arvalid    (axil_arvalid),
+      .s_axil_arready    (axil_arready),
       .s_axil_araddr     (s_axil_araddr),
-      .s_axil_rvalid     (s_axil_rvalid),
-      .s_axil_rready     (s_axil_rready),
+      .s_axil_rvalid     (axil_rvalid),
+      .s_axil_rready     (axil_rready),
       .s_axil_rdata      (s_axil_rdata),
       .s_axil_rresp      (s_axil_rresp),
       .sample_count      (sample_count),
@@ -426,8 +483,8 @@ module cnr_rx #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_ingest (
       .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_axis_sample_tvalid(s_axis_sample_tvalid),
+      .rst_n               (ingest_rst_n_reg),
+      .s_axis_sample_tvalid(sample_tvalid),
       .s_axis_sample_tdata (s_axis_sample_tdata),
       .s_axis_sample_tuser (s_axis_sample_tuser),
       .cfg_dc_shift        (cfg_dc_shift),
@@ -454,7 +511,7 @@ module cnr_rx #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_mf (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (mf_rst_n_reg),
       .cfg_rolloff    (cfg_rolloff),
       .in_valid       (in_valid),
       .in_carrier     (in_carrier),
@@ -480,7 +537,7 @@ module cnr_rx #(
       .ETA_ENTRIES (ETA_ENTRIES)
   ) u_acq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (acq_rst_n_reg),
       .cfg_eta        (cfg_eta),
       .cfg_hist_shift (cfg_hist_shift),
       .pre_wr_en      (pre_wr_en),
@@ -520,9 +577,9 @@ module cnr_rx #(
       .QUEUE_DEPTH (QUEUE_DEPTH)
   ) u_burst_ctrl (
       .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axis_cmd_tvalid(s_axis_cmd_tvalid),
-      .s_axis_cmd_tready(s_axis_cmd_tready),
+      .rst_n            (burst_ctrl_rst_n_reg),
+      .s_axis_cmd_tvalid(cmd_tvalid),
+      .s_axis_cmd_tready(cmd_tready),
       .s_axis_cmd_tdata (s_axis_cmd_tdata),
       .frame_index      (frame_index),
       .counter_offset   (counter_offset),
@@ -627,7 +684,7 @@ module cnr_rx #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
   ) u_replay (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (replay_rst_n_reg),
       .mf_valid       (mf_valid),
       .mf_carrier     (mf_carrier),
       .mf_sample_valid(mf_sample_valid),
@@ -673,7 +730,7 @@ module cnr_rx #(
       .MAX_PREAMBLE(MAX_PREAMBLE)
   ) u_timing (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (timing_rst_n_reg),
       .pre_wr_en      (pre_wr_en),
       .pre_wr_carrier (pre_wr_carrier),
       .pre_wr_word    (pre_wr_word),
@@ -737,7 +794,7 @@ module cnr_rx #(
       .FF_TAPS     (FF_TAPS)
   ) u_eq (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (eq_rst_n_reg),
       .cfg_lms_mu_train (cfg_lms_mu_train),
       .cfg_lms_mu_dd    (cfg_lms_mu_dd),
       .cfg_train_thr    (cfg_train_thr),
@@ -807,7 +864,7 @@ module cnr_rx #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_carrier (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (carrier_rst_n_reg),
       .cfg_cr_kp_acq    (cfg_cr_kp_acq),
       .cfg_cr_ki_acq    (cfg_cr_ki_acq),
       .cfg_cr_kp_trk    (cfg_cr_kp_trk),
@@ -876,7 +933,7 @@ module cnr_rx #(
       .QUEUE_DEPTH (QUEUE_DEPTH)
   ) u_output (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (output_rst_n_reg),
       .sym_valid         (sym_valid),
       .sym_carrier       (sym_carrier),
       .sym_strobe        (sym_strobe),
@@ -905,8 +962,8 @@ module cnr_rx #(
       .tag_qidx          (tag_qidx),
       .tag_data          (tag_data),
       .mark_set          (mark_set),
-      .m_axis_soft_tvalid(m_axis_soft_tvalid),
-      .m_axis_soft_tready(m_axis_soft_tready),
+      .m_axis_soft_tvalid(soft_tvalid),
+      .m_axis_soft_tready(soft_tready),
       .m_axis_soft_tdata (m_axis_soft_tdata),
       .m_axis_soft_tuser (m_axis_soft_tuser),
       .m_axis_soft_tlast (m_axis_soft_tlast),
@@ -953,8 +1010,8 @@ module cnr_rx #(
       .rel_erasures      (rel_erasures),
       .rel_gap           (rel_gap),
       .rel_trunc         (rel_trunc),
-      .m_axis_desc_tvalid(m_axis_desc_tvalid),
-      .m_axis_desc_tready(m_axis_desc_tready),
+      .m_axis_desc_tvalid(desc_tvalid),
+      .m_axis_desc_tready(desc_tready),
       .m_axis_desc_tdata (m_axis_desc_tdata),
       .stat_found        (stat_found),
       .stat_missed       (stat_missed),
