@@ -25,6 +25,11 @@ SYNTH_UNITS := u_regs u_ingest u_mf u_acq u_burst_ctrl u_replay u_timing u_eq u_
 SYNTH_UNIT_MODULES := $(patsubst u_%,cnr_%,$(SYNTH_UNITS))
 SYNTH_TOP ?= cnr_rx
 
+# the whole block registers its reset at the top and is timed without exceptions; a unit alone and the
+# decoder bank still take the reset exception of the placement constraints
+SYNTH_SDC_cnr_rx := syn/cnr_rx.sdc
+SYNTH_SDC = $(or $(SYNTH_SDC_$(SYNTH_TOP)),syn/cnr_rx_preplace.sdc)
+
 # the decoder bank, whose units and engines stay modules like the demodulator's
 SYNTH_UNITS_cnr_ldpc := u_regs u_intake u_pool u_sched u_output
 SYNTH_UNIT_MODULES_cnr_ldpc := cnr_ldpc_regs cnr_ldpc_intake cnr_ldpc_pool cnr_ldpc_sched cnr_ldpc_output \
@@ -66,7 +71,7 @@ synth:
 	SYNTH_UNIT_MODULES="$(if $(filter cnr_rx,$(SYNTH_TOP)),$(SYNTH_UNIT_MODULES),$(SYNTH_UNIT_MODULES_$(SYNTH_TOP)))" \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-	SYNTH_SDC_DIR=syn SYNTH_SDC=syn/cnr_rx_preplace.sdc \
+	SYNTH_SDC_DIR=syn SYNTH_SDC=$(SYNTH_SDC) \
 	  $(GATESYN) --run-record $(SYNTH_OUT)/run.json tools/synth.tcl > $(SYNTH_OUT)/synth.log 2>&1 || \
 	  { tail -n 30 $(SYNTH_OUT)/synth.log; exit 1; }
 	@! grep "SDC-002" $(SYNTH_OUT)/synth.log || { echo "synth: a constraint was not applied"; exit 1; }
