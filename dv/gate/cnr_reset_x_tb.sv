@@ -103,14 +103,22 @@ module cnr_reset_x_tb;
   };
 
   int unknown_samples;
+  int busy_samples;
 
-  task automatic check_controls(input string phase, input int cycle);
+  // the ports are quiet in reset and in the first cycle after it
+  task automatic check_controls(input string phase, input int cycle, input bit quiet);
     for (int bit_index = 0; bit_index < 8; bit_index++) begin
       if ($isunknown(controls[7-bit_index])) begin
         unknown_samples++;
         if (unknown_samples <= 20) begin
           $display("MISMATCH %s unknown | %s cycle %0d | expected 0 or 1 | seen %b",
                    ControlNames[bit_index], phase, cycle, controls[7-bit_index]);
+        end
+      end else if (quiet && controls[7-bit_index]) begin
+        busy_samples++;
+        if (busy_samples <= 20) begin
+          $display("MISMATCH %s high | %s cycle %0d | expected 0 | seen 1", ControlNames[bit_index],
+                   phase, cycle);
         end
       end
     end
@@ -119,21 +127,23 @@ module cnr_reset_x_tb;
   // reset from an unknown start, then idle ports
   initial begin
     unknown_samples = 0;
+    busy_samples = 0;
     rst_n = 1'bx;
     repeat (4) @(posedge clk);
     rst_n = 1'b0;
     repeat (ResetCycles) @(posedge clk);
-    #0.1 check_controls("last reset", 0);
+    #0.1 check_controls("last reset", 0, 1'b1);
     rst_n = 1'b1;
-    for (int cycle = 1; cycle <= CheckCycles; cycle++) begin
+    #0.1 check_controls("after reset", 1, 1'b1);
+    for (int cycle = 2; cycle <= CheckCycles; cycle++) begin
       @(posedge clk);
-      #0.1 check_controls("after reset", cycle);
+      #0.1 check_controls("after reset", cycle, 1'b0);
     end
-    if (unknown_samples == 0) begin
-      $display("PASS cnr_reset_x: every control output known from the last reset cycle to %0d cycles after",
-               CheckCycles);
+    if (unknown_samples == 0 && busy_samples == 0) begin
+      $display("PASS cnr_reset_x: every control output known from the last reset cycle to %0d cycles after, %s",
+               CheckCycles, "and low in the last reset cycle and the first after it");
     end else begin
-      $error("FAIL cnr_reset_x: %0d unknown control samples", unknown_samples);
+      $error("FAIL cnr_reset_x: %0d unknown and %0d high control samples", unknown_samples, busy_samples);
     end
     $finish;
   end

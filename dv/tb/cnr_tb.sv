@@ -96,6 +96,15 @@ module cnr_tb #(
       .s_axil_rresp        (s_axil_rresp)
   );
 
+  // the units take their reset from registers of the top, which hold their power-up value until the
+  // first clock edge, so the checkers inside the block start after that edge
+  initial begin
+    $assertoff(0, dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut);
+  end
+
   // stimulus and sinks
   logic   run = 1'b0;
   longint stream_clock;
@@ -153,7 +162,15 @@ module cnr_tb #(
       .tready       (m_axis_desc_tready)
   );
 
-  // bench time base, frame 0 holds the first valid beat after reset
+  // the block leaves reset one cycle after rst_n rises, and its ports stay quiet in that cycle too
+  logic rst_n_last;
+  logic in_reset;
+
+  initial rst_n_last = 1'b0;
+  always @(posedge clk) rst_n_last <= rst_n;
+  assign in_reset = !rst_n || !rst_n_last;
+
+  // bench time base, frame 0 holds the first valid beat that the block takes after reset
   longint cycle;
   longint align_base;
   longint frame_now;
@@ -172,7 +189,7 @@ module cnr_tb #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) begin
+    if (in_reset) begin
       align_base   <= -1;
       count_offset <= 0;
       load_frame   <= -1;
@@ -200,7 +217,7 @@ module cnr_tb #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (in_reset) begin
       accepted_at_reset <= commands_accepted;
       foreach (stat_expected[k]) stat_expected[k] <= 0;
     end else begin
@@ -315,9 +332,8 @@ module cnr_tb #(
   );
 
   cnr_tb_axis_check #(
-      .WIDTH       (2),
-      .NAME        ("s_axil b"),
-      .STRICT_RESET(1'b0)
+      .WIDTH(2),
+      .NAME ("s_axil b")
   ) write_response_check (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -327,9 +343,8 @@ module cnr_tb #(
   );
 
   cnr_tb_axis_check #(
-      .WIDTH       (`CNR_AXIL_DATA_W + 2),
-      .NAME        ("s_axil r"),
-      .STRICT_RESET(1'b0)
+      .WIDTH(`CNR_AXIL_DATA_W + 2),
+      .NAME ("s_axil r")
   ) read_response_check (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -358,13 +373,13 @@ module cnr_tb #(
     end
   end
 
-  // no port takes a transfer while reset is asserted
+  // no port takes a transfer while reset is asserted or in the cycle after
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_cmd_tready && !s_axil_awready
+  assert property (@(posedge clk) in_reset |-> !s_axis_cmd_tready && !s_axil_awready
                    && !s_axil_wready && !s_axil_arready)
   else begin
     bench_failures++;
-    $error("a ready is high while reset is asserted");
+    $error("a ready is high in reset or in the first cycle after it");
   end
 
   response_requested :
@@ -598,11 +613,13 @@ module cnr_tb #(
                  "%0d", count));
   endtask
 
-  // valids rise together with rst_n, so every port is offered a transfer in the first cycle
+  // valids rise together with rst_n, so every port is offered a transfer in the first cycle, and
+  // takes it in the second
   task automatic apply_reset(input int length, input bit touch);
     logic [31:0] data;
     logic [ 1:0] read_resp;
     logic [ 1:0] write_resp;
+    logic [ 3:0] first_readies;
     logic [ 3:0] readies;
     rst_n <= 1'b0;
     repeat (length) @(posedge clk);
@@ -615,15 +632,17 @@ module cnr_tb #(
         axil_write(AddrLoadHi, 32'h0, write_resp);
         begin
           @(posedge clk);
+          first_readies = {s_axis_cmd_tready, s_axil_awready, s_axil_wready, s_axil_arready};
+          @(posedge clk);
           readies = {s_axis_cmd_tready, s_axil_awready, s_axil_wready, s_axil_arready};
-          if (readies != 4'hF)
-            bench_fail("ready in the first cycle after reset", $sformatf(
-                       "reset of %0d cycles", length), "cmd, aw, w, ar ready 1111", $sformatf(
-                       "%b", readies));
+          if (first_readies != 4'h0 || readies != 4'hF)
+            bench_fail("ready in the first two cycles after reset", $sformatf(
+                       "reset of %0d cycles", length), "cmd, aw, w, ar ready 0000, then 1111",
+                       $sformatf("%b, then %b", first_readies, readies));
         end
       join
       if (data != IdValue || read_resp != RespOkay || write_resp != RespOkay)
-        bench_fail("access in the first cycle after reset", "read ID, write LOAD_HI", $sformatf(
+        bench_fail("access offered in the first cycle after reset", "read ID, write LOAD_HI", $sformatf(
                    "%h, responses 0 and 0", IdValue), $sformatf(
                    "%h, responses %0d and %0d", data, read_resp, write_resp));
     end

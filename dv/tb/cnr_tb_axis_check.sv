@@ -1,7 +1,6 @@
 module cnr_tb_axis_check #(
-    parameter int    WIDTH        = 1,
-    parameter string NAME         = "stream",
-    parameter bit    STRICT_RESET = 1'b1
+    parameter int    WIDTH = 1,
+    parameter string NAME  = "stream"
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -34,17 +33,17 @@ module cnr_tb_axis_check #(
     $error("%s: payload unknown while valid", NAME);
   end
 
-  // a strict port is low for every cycle of reset, another from the first reset edge on
-  bit reset_seen;
+  // low in every cycle of reset and in the first cycle after it
+  bit rst_n_last;
 
-  initial reset_seen = 1'b0;
-  always @(posedge clk) reset_seen <= !rst_n;
+  initial rst_n_last = 1'b0;
+  always @(posedge clk) rst_n_last <= rst_n;
 
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && (STRICT_RESET || reset_seen) |-> !tvalid)
+  assert property (@(posedge clk) !rst_n || !rst_n_last |-> !tvalid)
   else begin
     failures++;
-    $error("%s: valid while reset is asserted", NAME);
+    $error("%s: valid in reset or in the first cycle after it", NAME);
   end
 
 endmodule
