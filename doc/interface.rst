@@ -134,7 +134,8 @@ ORDER             10              the window starts before the end of the carrie
 
 Commands for one carrier must therefore come in time order. A command whose start is at least MIN_LEAD + 1
 frames ahead of the sample counter at the handshake is never TOO_CLOSE or LATE. ``s_axis_cmd_tready`` is low
-during reset and for one cycle after a command for the same carrier is accepted. The carrier's enable bit is sampled at the handshake.
+in the reset cycles (see Reset) and for one cycle after a command for the same carrier is accepted. The
+carrier's enable bit is sampled at the handshake.
 
 A window ends aborted with reason LATE (12) in three cases: its start has already passed when the carrier's
 search reaches it, its first candidate has passed before the carrier's previous window finishes, or its search
@@ -265,12 +266,21 @@ Registers
 Reset
 -----
 
-``rst_n`` resets the single clock domain, which is the whole block. While it is low, ``s_axis_cmd_tready``,
-``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``m_axis_soft_tvalid`` and
-``m_axis_desc_tvalid`` are low, and the sample input is ignored. Reset clears every queue, buffer and context,
+``rst_n`` resets the single clock domain, which is the whole block. It is registered at the top before it
+reaches the units, so the logic behind the ports enters reset one cycle after ``rst_n`` falls and leaves it one
+cycle after ``rst_n`` rises. The ports are quiet in every cycle in which ``rst_n`` is low and in the first cycle
+after it rises:
+
+* ``s_axis_cmd_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+* ``m_axis_soft_tvalid``, ``m_axis_desc_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
+* the sample input is ignored.
+
+No transfer is taken on any port in these cycles, so none meets logic that is in reset or about to be reset. A
+transfer that has not completed when ``rst_n`` falls is dropped. Reset clears every queue, buffer and context,
 so no descriptor, soft beat or marker is sent for a window commanded before it, and the registers return to
-their reset values. In the first cycle after ``rst_n`` rises every port accepts a transfer. The first valid
-sample beat after reset aligns the time base.
+their reset values. From the second cycle after ``rst_n`` rises every port accepts a transfer, so an access
+offered in the first cycle is taken in the second. The first valid sample beat from that cycle on aligns the
+time base.
 
 Meeting requests
 ----------------

@@ -24,9 +24,9 @@ A write gets SLVERR and has no effect when:
 
 A read of an address that is not in the map returns zero with SLVERR. Every other access gets OKAY.
 
-While ``rst_n`` is low, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low. A
-transaction in progress when reset is asserted is dropped without a response. In the first cycle after
-``rst_n`` rises a write and a read can both be taken.
+``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low while ``rst_n`` is low and in the
+first cycle after it rises (see Reset). A transaction in progress when reset is asserted is dropped without a
+response. From the second cycle after ``rst_n`` rises a write and a read can both be taken.
 
 Register map
 ~~~~~~~~~~~~

@@ -62,10 +62,19 @@ the clock is ideal and reaches every register at zero latency, so the plain form
 ideal latency is set on ``clk``. Synthesis reads the plain form, because it does not apply a reference pin.
 The whole block (``cnr_rx``) has no reference pin in either case, because its far side is outside the design.
 
-Before placement ``syn/cnr_rx_preplace.sdc`` is read instead. It adds a false path from ``rst_n``, because
-the reset reaches every register without buffers until placement and would otherwise set the worst path.
-``rst_n`` is timed after placement under the full constraints. This is the only timing exception. Synthesis
-fails on a constraint line that it cannot apply.
+The top registers ``rst_n`` once for each unit (doc/interface.rst, Reset), so every unit's ``rst_n`` port
+faces a register of the top as its data ports face a neighbour's. From the pin, ``rst_n`` reaches only these
+ten registers and the gates that hold the port handshakes off while it is low, and those short paths are
+timed with the port budgets like any data input. ``make synth`` reads ``syn/cnr_rx.sdc`` alone, with no
+exception, so it times the whole block from every input, the paths from ``rst_n`` and from the reset
+registers into every register of the units included.
+
+A unit synthesized alone (``make synth-units`` and the synthesis step of ``make pnr``) reads
+``syn/cnr_rx_preplace.sdc`` instead. It adds a false path from ``rst_n``, because in a unit alone the reset
+port reaches every register without buffers until placement and would otherwise set the worst path. The unit
+layouts time ``rst_n`` from clock tree synthesis on under the full constraints (see Layout). ``make
+synth-ldpc`` and the decoder's unit runs read the same file, so the decoder's reset is not timed from its pin
+in those runs. This is the only timing exception. Synthesis fails on a constraint line that it cannot apply.
 
 Runs
 ----
@@ -112,7 +121,8 @@ changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/
 ``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
 +18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
 
-Four later runs were made with the constraints of this page (``make synth SYNTH_THREADS=2``):
+Six later runs were made with the false path from ``rst_n`` that the whole-block run took before the reset
+was registered at the top (``make synth SYNTH_THREADS=2``):
 
 ======= ======= ========= ========== ======= ===================================================================
 RTL     cells   registers area um2   slack   worst path
@@ -136,6 +146,38 @@ timing unit's lock test), so the spread of the equalizer's slack comes from the 
 described below. The later runs were made on branches of the work before they were merged: efe8073 with the
 timing unit's NCO and arrival, 1911ecf with the command tags and no-data markers, and b9b4439 with the new
 equalizer steps and the training check in the carrier unit. None was made on the merged RTL.
+
+The reset registers came with the RTL of commit 9f5c8ca, and from that commit on ``make synth`` times every
+path with the constraints of this page and no exception. It was run on that RTL and on the RTL just before it
+(504b069), which still took the false path (``make synth SYNTH_THREADS=2``):
+
+======= ======= ========= ========== ======= ===================================================================
+RTL     cells   registers area um2   slack   worst path
+======= ======= ========= ========== ======= ===================================================================
+504b069 529,584 120,735   164,194.4  -80 ps  ``u_acq/u_est.divisor_reg[1]`` to ``u_acq/u_est.rem_reg[41]``
+9f5c8ca 530,894 120,938   164,407.6  -68 ps  ``u_acq/u_est.divisor_reg[1]`` to ``u_acq/u_est.rem_reg[42]``
+======= ======= ========= ========== ======= ===================================================================
+
+Both runs miss the clock on the same path, a step of the acquisition estimator's restoring divider, in which
+a trial subtraction selects the remainder. It lies inside the acquisition unit and does not involve the reset
+(doc/known_issues.rst). In the run on 9f5c8ca the layout estimate gives these paths of the reset:
+
+* from ``rst_n`` to a unit register through a port gate +1,102 ps (``rst_n`` through the gate of
+  ``m_axis_soft_tready`` to ``u_output/u_arb.u_out_fifo.count_reg[0]``) and to the reset registers
+  +1,281 ps, the two latest paths from an input that the estimate lists,
+* from a reset register to an output +136.8 ps (``output_rst_n_reg`` through the output unit's own reset
+  term and the top's gate to ``m_axis_soft_tvalid``) and +141.8 ps (``regs_rst_n_reg`` to
+  ``s_axil_awready``), the second to fourth latest paths to an output. The latest, +20.4 ps, runs from
+  ``u_burst_ctrl/u_queue.report_ptr_reg[19][0]`` through the top's gate to ``s_axis_cmd_tready``,
+* from a reset register to a register, none among the four latest paths between registers, which are the
+  divisor's (-65.9 to -68.0 ps).
+
+The estimate lists four paths of each kind. A second run on the same RTL, with a copy of the synthesis script
+in which synthesis built the buffer trees of wide nets itself instead of leaving them to layout, timed every
+path from the reset registers. The latest into a register had +470.7 ps (``output_rst_n_reg`` through the
+output unit's release ready into ``u_burst_ctrl/u_queue.flush_count_reg[8][3]``), the latest to an output
++64.3 ps (``regs_rst_n_reg`` to ``s_axil_arready``), and the worst path of that build was the divisor's at
+-113 ps.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -326,11 +368,14 @@ placement density of 0.50. The macro offset step is kept, because the burst cont
 end list has since been cut to QUEUE_DEPTH records per carrier, which leaves the unit 10 macros, and it
 routes clean with them at 40 %.
 
-The reset is untimed until placement and timed from clock tree synthesis on. ``pnr/reset_untimed.tcl`` adds
-the false path from ``rst_n`` after the netlist is read, the same exception that synthesis takes from
-``syn/cnr_rx_preplace.sdc``. The resizer buffers the reset net after global placement, and
-``pnr/reset_timed.tcl`` removes the exception before clock tree synthesis, so repair, routing and the final
-report time ``rst_n`` under the full constraints.
+In a unit layout ``rst_n`` is the port that faces the unit's reset register in the top, and it carries the
+input budget of every data port. It is untimed until placement and timed from clock tree synthesis on.
+``pnr/reset_untimed.tcl`` adds the false path from ``rst_n`` after the netlist is read, the same exception
+that a unit's synthesis takes from ``syn/cnr_rx_preplace.sdc``. The resizer buffers the reset net after global
+placement, and ``pnr/reset_timed.tcl`` removes the exception before clock tree synthesis, so repair, routing
+and the final report time ``rst_n`` under the full constraints. The reset registers, the port gates and the
+wires between them and the units lie in the top, which is not laid out. ``make synth`` times them with the
+units in place (see Results).
 
 Hold repair aims 20 ps above zero, because the routed parasitics took 5 to 7 ps from the hold slack that
 repair had left on output ports at the fast corner in earlier layouts.
@@ -410,7 +455,8 @@ default parameters, and the shell stops the run on any other set.
 unknown for 4 clocks, holds ``rst_n`` low for 16 clocks with every other input idle and known, and checks the
 control outputs in the last reset cycle and the 64 cycles after it: ``s_axis_cmd_tready``,
 ``m_axis_soft_tvalid``, ``m_axis_desc_tvalid`` and the AXI4-Lite ``awready``, ``wready``, ``bvalid``,
-``arready`` and ``rvalid``. Any unknown value fails the test.
+``arready`` and ``rvalid``. Any unknown value fails the test, and so does a control output that is high in the
+last reset cycle or in the first cycle after ``rst_n`` rises (doc/interface.rst, Reset).
 
 ============================= ========================= ==================================================
 run                           start                     result
@@ -431,3 +477,8 @@ The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e 
 layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
 b9b4439 (457,350 cells, +23 ps). On b9b4439 ``make sim-gate`` took 2.1 minutes with the same result. The RTL run
 was made on commit bf74dbc.
+
+The netlist runs above predate the reset registers of the top and the check of the quiet cycles. The bench
+with that check was run on the RTL in the simulator: it passes on the RTL of commit 9f5c8ca and fails on the
+RTL before it (504b069), where ``s_axis_cmd_tready`` is high in the first cycle after ``rst_n`` rises. The
+netlist runs have not been made on 9f5c8ca.
