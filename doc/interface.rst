@@ -231,6 +231,15 @@ Every window ends in exactly one descriptor. Per carrier, descriptors leave in c
 descriptor of every window leaves after the window's ``tlast`` beat has been taken on ``m_axis_soft``, so a
 soft sink that stalls also holds the descriptors of windows without data. Across carriers the order is free.
 
+With both sinks ready, a window's descriptor leaves within a bounded time of the latest of three events: the
+end of the window (frame S + 2W of the internal frame index), the end of every window commanded earlier on its
+carrier, and the handshake of its command. The time is the datapath's answer to the window plus that of burst
+control and the output unit. The datapath answers after the search delay of 2 MAX_PREAMBLE - 1 valid samples
+of the carrier and, for a launched burst, after its replay D valid samples later and its 2(T - 1) + 5 samples
+from the peak to the end of its footprint. The window checker (``rtl/sva/cnr_window_sva.sv``) holds the bound
+as 96 cycles in the window proof's build of 4 carriers, with a replay depth of 12 frames and bursts of up to 4
+data symbols, where it is checked under random stimulus and not proved (doc/known_issues.rst).
+
 A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
 released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
 the only one released, and every later window still has its outcome open to a flush or realignment. A flush
