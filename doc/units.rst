@@ -20,7 +20,9 @@ A launch record can also carry the last symbol or the end of the burst that it e
 reason, lock and state then belong to the ending burst, whose state is training once its timing lock has
 asserted, and the launched burst's state starts at its next record. A launch record that ends no burst, or that
 also carries a flush, is in the timing state. A downstream unit therefore checks the ending burst's last
-preamble symbol against that burst's own lock, also when the next launch comes one symbol after it.
+preamble symbol against that burst's own lock, also when the next launch comes one symbol after it. A timing
+record that carries an abort has its last-symbol and preamble-end labels clear, and a preamble end is set only
+on a record that sends its symbol.
 
 The retire interface carries two kinds of report. A status report gives a burst's outcome, reason and status
 fields. A tlast report (``ret_tlast`` high) names the burst by carrier and queue index alone, its outcome is
