@@ -2,8 +2,9 @@ Known issues
 ============
 
 Every failing test, missed target and missing feature is listed here with its reason. A failing test named in
-``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported, but does not fail the
-run. The figures name the make target that measured them.
+``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported. Its entry there names
+the failing check lines of its output, and its failure is excused only when the test ran to its end with
+exactly those lines failing. The figures name the make target that measured them.
 
 Missed targets
 --------------
@@ -244,7 +245,8 @@ Failing tests
        0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
-       model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
+       model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
+       run's figures are above.
    * - ``test-top-training_end_top``
      - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
        preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
@@ -257,9 +259,17 @@ Failing tests
        explained difference and were not traced.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.373 at +2 % and
-       0.213 at -2 % against 0.174 (the model 0.372 and 0.248 on the same bursts). With the earlier equalizer
-       steps the +2 % bursts decoded at 0.433 (the model 0.436).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.368 at +2 % and
+       0.252 at -2 % against 0.174 (the model 0.372 and 0.252 on the same bursts), which fails the two SER
+       checks at 3 dB. With the earlier equalizer steps the +2 % bursts decoded at 0.433 (the model 0.436).
+   * - ``test-model-detect-32``
+     - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
+       carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
+   * - ``test-model-capture``
+     - At L = 64 and 3 dB the model's reduced run (200 bursts per point) finds 1 burst at -2.5 % and misses 3
+       at +2.5 % for another reason than frequency, which fails the two 2.5 % checks at 3 dB. It also misses
+       1 burst at each sign of 2.0 %, within the 99 % found there. Capture limit at 3 dB, above, gives the
+       cause.
    * - ``test-top-guard_top``
      - A QPSK burst of 5,180 symbols (L = 64, 4,096 data symbols, 4 pilots every 16) from a transmitter at
        +100 ppm, followed by a burst 4 guard symbols after its last symbol at the nominal period. The later
@@ -328,9 +338,13 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 23 ps to spare by the layout estimate of
-       synthesis on the RTL of commit b9b4439, on a path in the timing unit's estimator
-       (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
+     - The whole block misses 600 MHz at the slow corner by 68 ps by the layout estimate of synthesis on the
+       RTL of commit 9f5c8ca, which times every path, the reset included. The path is a step of the
+       acquisition estimator's restoring divider (``u_acq/u_est.divisor_reg[1]`` to ``rem_reg[42]``). The
+       RTL before it (504b069), whose run took the false path from ``rst_n``, missed by 80 ps on the same
+       path, so the miss comes from the acquisition unit and not from the reset. The earlier runs met the
+       clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
+       estimator (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
        eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
        that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
