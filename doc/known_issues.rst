@@ -285,6 +285,12 @@ Failing tests
        screen of 3,840 such bursts as those whose frequency estimate falls inside CAPTURE. The RTL finds all
        ten with a frequency of 654 to 733 units, and their data symbols decode at SER 0.59 to 0.86, as noise
        does. The requirements ask for every burst at 2.5 % to be missed with reason FREQUENCY.
+   * - ``test-top-capture_edge_top``
+     - Three QPSK bursts at -2.5 % and 3 dB with the stimulus of ``test-top-capture_limit_top``, taken from
+       a further screen of 7,680 bursts as those whose frequency estimate lies within 10 units of CAPTURE.
+       The RTL misses two with reason FREQUENCY and finds the one on carrier 30 with a frequency of -678
+       units, whose data symbols decode as noise. The requirements ask for every burst at 2.5 % to be
+       missed with reason FREQUENCY.
 
 Missing features and weaknesses
 -------------------------------
