@@ -177,6 +177,7 @@ module cnr_carrier #(
   wire        [AMB_W-1:0] amb_re;
   wire        [AMB_W-1:0] amb_im;
   wire signed [ERR_W-1:0] err;
+  wire signed [ERR_W-1:0] fit_err;
   wire        [      2:0] block_position;
   wire        [      2:0] amb_position;
 
@@ -203,6 +204,7 @@ module cnr_carrier #(
       .amb_re        (amb_re),
       .amb_im        (amb_im),
       .err           (err),
+      .fit_err       (fit_err),
       .block_position(block_position),
       .amb_position  (amb_position)
   );
@@ -293,6 +295,7 @@ module cnr_carrier #(
       .amb_re         (amb_re),
       .amb_im         (amb_im),
       .err            (err),
+      .fit_err        (fit_err),
       .block_position (block_position),
       .amb_position   (amb_position),
       .sym11          (record_pipe[11][R_SYM]),

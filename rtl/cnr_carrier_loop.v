@@ -30,6 +30,7 @@ module cnr_carrier_loop #(
 
     // stage 11: detector
     input wire signed [      ERR_W-1:0] err,
+    input wire signed [      ERR_W-1:0] fit_err,
     input wire        [            2:0] block_position,
     input wire        [            2:0] amb_position,
     input wire                          sym11,
@@ -157,7 +158,7 @@ module cnr_carrier_loop #(
   reg signed [WIDE-1:0] kp_err_reg;
   reg signed [WIDE-1:0] ki_err_reg;
   reg signed [WIDE-1:0] err_sq_reg;
-  reg signed [WIDE-1:0] err_cycles_reg;
+  reg signed [WIDE-1:0] fit_cycles_reg;
   reg                   slip_reg;
   reg                   seed_reg;
   reg                   seed13_reg;
@@ -182,7 +183,7 @@ module cnr_carrier_loop #(
     kp_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_kp_trk : cfg_cr_kp_acq}) * err;
     ki_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_ki_trk : cfg_cr_ki_acq}) * err;
     err_sq_reg <= err * err;
-    err_cycles_reg <= err * INV_TWO_PI;
+    fit_cycles_reg <= fit_err * INV_TWO_PI;
     slip_reg <= slip;
     seed_reg <= !loop11[M_SEEDED] && sym11 && kind11 == `CNR_KIND_PREAMBLE;
     block_position_reg <= block_position;
@@ -234,7 +235,7 @@ module cnr_carrier_loop #(
     phase_value = sat_phase(
       $signed(
           {{(WIDE - UNWRAP_W + 12) {loop12[M_UNWRAP+UNWRAP_W-1]}},
-                           loop12[M_UNWRAP+12+:UNWRAP_W-12]}) + (err_cycles_reg >>> 16)
+                           loop12[M_UNWRAP+12+:UNWRAP_W-12]}) + (fit_cycles_reg >>> 16)
     );
   end
 

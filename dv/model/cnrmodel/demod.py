@@ -47,6 +47,7 @@ class Settings:
     carrier_lock_rule: str = "first"      # "first": locked at any preamble symbol, "end": at the last
     fit_span: str = "preamble"            # "preamble": symbols 1 to L-1, "lock": from the first lock
     ambiguity_span: str = "lock"          # as fit_span, for the sum of z a, or "half": the last L/2 symbols
+    fit_error: str = "sector"             # "sector": the fit's error reaches past pi/8, "plain": Im(z a)
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
@@ -196,6 +197,20 @@ def estimator_gain(symbols, alpha, method):
         autocorrelation = np.sum(symbols[..., :-lag] * symbols[..., lag:], axis=-1)
         gain = gain + 2.0 * table[lag] * autocorrelation / length
     return gain
+
+
+# tan(pi / 8), as the RTL compares it
+SECTOR_SLOPE = 53 / 128
+
+
+def sector_error(product):
+    """Phase of product (z a on a preamble symbol) as the fit takes it: Im(product) within pi/8 of
+    zero, and beyond that pi/4 plus the error against exp(+-j pi/4), so that a large phase error
+    is not compressed to its sine."""
+    inside = np.abs(product.imag) <= SECTOR_SLOPE * product.real
+    diagonal = np.where(inside, 0.0, np.where(product.imag >= 0, 1.0, -1.0))
+    rotated = product * np.exp(-1j * diagonal * np.pi / 4)
+    return diagonal * np.pi / 4 + rotated.imag
 
 
 def fine_fit(measured, lock_symbol):
@@ -433,7 +448,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         # carrier loop, seeded with the sector of the first preamble symbol
         # the seed replaces the phase, and the first update still applies on top
         phase_error = np.imag(z * np.conj(decision))
-        measured = theta + phase_error
+        if settings.fit_error == "sector":
+            measured = theta + sector_error(z * np.conj(decision))
+        else:
+            measured = theta + phase_error
         if traces is not None:
             centre_sample = x[:, oldest_centre] * rotation
             traces["loop_phase"].append(theta.copy())
