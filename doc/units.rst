@@ -211,8 +211,17 @@ top of the seed. A lock metric L, which starts at 65535 / 2^16, is smoothed as L
 L holds, so a larger squared error counts as that value. The burst moves from timing to training on the symbol
 at which the timing lock asserts, and the equalizer's error power runs from the training state on. The fine
 frequency is the least-squares slope of the measured phase, which is the loop's unwrapped phase before the
-symbol's update plus the detector error e. The fit runs over preamble symbols 1 to L - 1, because the error of
+symbol's update plus the fit error. The fit runs over preamble symbols 1 to L - 1, because the error of
 symbol 0 is taken before the seed, and the result replaces the loop frequency at the first payload symbol.
+
+The fit error is taken from w = z a. It equals Im(w) while abs(Im(w)) x 128 <= 53 Re(w), that is while w lies
+within pi/8 (tan(pi/8) taken as 53 / 128) of the real axis. Otherwise it is s pi/4 + Im(w exp(-j s pi/4)),
+with s the sign of Im(w) (+1 for zero), so it grows past pi/4 like the phase of w instead of turning back like
+its sine. Both are in radians at unit radius, pi/4 as 3217 / 4096. A seed taken from one symbol at 3 dB can
+land two or three sectors off, and the loop then pulls in an error of up to 2.7 rad over the whole preamble.
+With e in the fit those early phases were compressed, and the fine frequency of such a burst lay 0.25 to
+0.5 % of the symbol rate short of the truth or past it, enough to carry a burst at 2.5 % inside CAPTURE. The
+loop itself keeps e, whose sine shape limits the pull of a single noisy symbol.
 
 End-of-preamble checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -222,7 +231,8 @@ At the last preamble symbol the burst needs, in order:
 * the tracking state, reached at that symbol at the latest,
 * carrier lock, which holds when the lock metric fell below CR_LOCK at any preamble symbol (the gear switch
   latches it),
-* abs(coarse + fine) <= CAPTURE,
+* abs(coarse + fine) <= CAPTURE, and abs(coarse) <= CAPTURE as well when fewer than L / 2 preamble symbols
+  lie from the first lock to the last preamble symbol, both counted (the lock came in the second half),
 * the phase of sum z a, summed from the symbol at which the lock first asserts to the last preamble symbol,
   rounded to a multiple of 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK), equal to zero.
 
@@ -323,8 +333,8 @@ Stage     Equalizer and carrier loop (phase read at 0, written at 14)
 7         slicer boundary products
 8         slicer decision, record to the carrier unit
 9         detector inputs, pilot and ambiguity sums
-10        error select, sector products
-11        kp e, ki e, e^2, e / 2 pi, sectors, slip test, seed
+10        error select, sector products, fit error
+11        kp e, ki e, e^2, fit error / 2 pi, sectors, slip test, seed
 12        theta, f and unwrapped phase update, lock metric
 13        snap, lock compare, fit sums
 14        context writes

@@ -380,6 +380,7 @@ module cnr_carrier #(
       .clk              (clk),
       .cfg_capture_limit(cfg_capture_limit),
       .fit_n            (loop_wr_reg[M_NFIT+:FIT_N_W]),
+      .lock_n           (loop_wr_reg[M_NLOCK+:FIT_N_W]),
       .fit_r            (loop_wr_reg[M_R+:SUM_W]),
       .fit_t            (loop_wr_reg[M_T+:TRI_W]),
       .coarse           (loop_wr_reg[M_COARSE+:`CNR_PHASE_W]),

@@ -19,4 +19,5 @@ localparam integer M_MOD = M_PREVP + 3;
 localparam integer M_COARSE = M_MOD + `CNR_MOD_W;
 localparam integer M_SLIPS = M_COARSE + `CNR_PHASE_W;
 localparam integer M_SEEDED = M_SLIPS + `CNR_SLIP_W;
-localparam integer M_W = M_SEEDED + 1;
+localparam integer M_NLOCK = M_SEEDED + 1;
+localparam integer M_W = M_NLOCK + FIT_N_W;

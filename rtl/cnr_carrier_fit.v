@@ -12,6 +12,7 @@ module cnr_carrier_fit #(
 
     // stage 14: sums as written to the loop context
     input wire [     FIT_N_W-1:0] fit_n,
+    input wire [     FIT_N_W-1:0] lock_n,
     input wire [       SUM_W-1:0] fit_r,
     input wire [       TRI_W-1:0] fit_t,
     input wire [`CNR_PHASE_W-1:0] coarse,
@@ -64,6 +65,7 @@ module cnr_carrier_fit #(
   reg signed [        WIDE-1:0] fit_shifted;
   reg        [`CNR_PHASE_W-1:0] coarse_pipe     [14:18];
   reg                           lock_pass_pipe  [15:19];
+  reg                           late_pipe       [14:18];
 
   always @(*) begin
     case (fit_n)
@@ -82,6 +84,7 @@ module cnr_carrier_fit #(
     fit_word_reg <= fit_word;
     coarse_pipe[14] <= coarse;
     lock_pass14_reg <= locked;
+    late_pipe[14] <= {lock_n, 1'b0} < {1'b0, fit_n} + 1'b1;
   end
 
   always @(posedge clk) begin
@@ -112,6 +115,7 @@ module cnr_carrier_fit #(
     fine_reg <= sat_phase(fit_prod_reg >>> fit_post17_reg);
     for (k = 15; k <= 18; k = k + 1) begin
       coarse_pipe[k] <= coarse_pipe[k-1];
+      late_pipe[k]   <= late_pipe[k-1];
     end
     for (k = 16; k <= 19; k = k + 1) begin
       lock_pass_pipe[k] <= lock_pass_pipe[k-1];
@@ -136,8 +140,22 @@ module cnr_carrier_fit #(
       {{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit}
   );
 
+  // a lock in the second half of the preamble follows a long pull-in, so the coarse estimate must
+  // then lie within the limit as well
+  wire signed [WIDE-1:0] coarse_hi = $signed(
+      {{(WIDE - `CNR_PHASE_W) {coarse_pipe[18][`CNR_PHASE_W-1]}}, coarse_pipe[18]}
+  ) - $signed(
+      {{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit}
+  );
+  wire signed [WIDE-1:0] coarse_lo = $signed(
+      {{(WIDE - `CNR_PHASE_W) {coarse_pipe[18][`CNR_PHASE_W-1]}}, coarse_pipe[18]}
+  ) + $signed(
+      {{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit}
+  );
+  wire coarse_pass = coarse_hi <= 0 && coarse_lo >= 0;
+
   always @(posedge clk) begin
-    freq_pass <= total_hi <= 0 && total_lo >= 0;
+    freq_pass <= total_hi <= 0 && total_lo >= 0 && (!late_pipe[18] || coarse_pass);
     fine      <= fine_reg;
   end
 

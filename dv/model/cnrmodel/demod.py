@@ -48,6 +48,7 @@ class Settings:
     fit_span: str = "preamble"            # "preamble": symbols 1 to L-1, "lock": from the first lock
     ambiguity_span: str = "lock"          # as fit_span, for the sum of z a, or "half": the last L/2 symbols
     fit_error: str = "sector"             # "sector": the fit's error reaches past pi/8, "plain": Im(z a)
+    late_lock_coarse: bool = True         # a lock in the second half also needs abs(coarse) <= the limit
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
@@ -381,7 +382,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     order = ORDER[frame.modulation]
     slip_step = 2 * np.pi / order
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
-              "detector": [], "centre": []} if trace else None
+              "detector": [], "measured": [], "centre": []} if trace else None
 
     if "taps" in ideal:
         w, dfe = ideal["taps"]
@@ -456,6 +457,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             centre_sample = x[:, oldest_centre] * rotation
             traces["loop_phase"].append(theta.copy())
             traces["detector"].append(phase_error)
+            traces["measured"].append(measured)
             traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
             sector = np.round(np.angle(z * np.conj(decision)) / sector_step)
@@ -524,6 +526,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
             freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)
+            # a lock in the second half of the preamble follows a long pull-in, so the fit must
+            # then agree with the coarse estimate on the limit
+            if settings.late_lock_coarse:
+                late_lock = 2 * (preamble - lock_symbol) < preamble
+                freq_fail |= ok & late_lock & (np.abs(coarse) > settings.capture_limit)
             reason = np.where(freq_fail & (reason == 0), REASON_FREQUENCY, reason)
             ok &= ~freq_fail
             if settings.ambiguity_sector == "modulation":

@@ -28,7 +28,7 @@ def main():
             batch = receiver.make_batch(template, count, rng, freq_range=0.02, ppm_range=100.0)
             result = receiver.run_batch(batch, demod.Settings(alpha=0.25), trace=True)
             trace = result.detail.trace
-            measured = trace["loop_phase"][:, :preamble] + trace["detector"][:, :preamble]
+            measured = trace["measured"][:, :preamble]
             truth = np.array([spec.freq for spec in batch.specs])
             coarse = result.search.freq * params.SPS
             slope, _ = demod.fine_fit(measured, np.ones(count, dtype=np.int64))
