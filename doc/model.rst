@@ -229,13 +229,19 @@ then added. The lock metric ``M += 2^-3 (min(e^2, 65535 / 2^16) - M)`` starts
 at 65535 / 2^16, the largest value it holds, and latches lock the first time
 it falls below CARRIER_LOCK_THRESH, which switches the gains from the next
 symbol on. The fine frequency is the least-squares slope of the measured phase
-theta + e (theta before the symbol's update) over preamble symbols 1 to L - 1.
-It replaces f for the first payload symbol, and coarse plus fine is reported.
-At the end of the preamble:
+theta + e_fit (theta before the symbol's update) over preamble symbols 1 to
+L - 1. With w = z a, e_fit is Im(w) while abs(Im(w)) <= (53 / 128) Re(w), and
+otherwise s pi/4 + Im(w exp(-j s pi/4)) with s the sign of Im(w), so that the
+large errors of a pull-in after a seed two or three sectors off are not
+compressed to their sine (``Settings.fit_error``, "plain" for e). It replaces
+f for the first payload symbol, and coarse plus fine is reported. At the end of
+the preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
 2. the lock must have latched at some preamble symbol (else missed, carrier);
-3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT (else missed, frequency);
+3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT, nor ``|coarse|`` when
+   the lock latched in the second half of the preamble, that is when
+   2 (L - lock symbol) < L (else missed, frequency; ``Settings.late_lock_coarse``);
 4. the phase of sum z a over the preamble symbols from the lock symbol on,
    rounded to a multiple of 2 pi / M, must be 0 (else missed, ambiguity).
 

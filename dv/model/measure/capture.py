@@ -1,10 +1,17 @@
 import argparse
 import sys
-from common import demod, np, receiver, verdict
+from common import demod, draw_carriers, np, receiver, verdict
 
 from cnrmodel.generator import BurstSpec
 
 REASON_FREQUENCY = 5
+CHUNK = 1000
+CAPTURE_LIMIT = 0.0225
+
+# capture-check rules: the fit error and the coarse test after a late lock
+RULES = {"plain": dict(fit_error="plain", late_lock_coarse=False),
+         "sector": dict(fit_error="sector", late_lock_coarse=False),
+         "both": dict(fit_error="sector", late_lock_coarse=True)}
 
 
 def main():
@@ -14,6 +21,11 @@ def main():
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--ppm", type=float, default=100.0)
     parser.add_argument("--seed", type=int, default=51)
+    parser.add_argument("--rule", choices=sorted(RULES), default="both")
+    parser.add_argument("--cases", nargs="*", default=["64:10", "64:3", "32:3"],
+                        help="preamble length and Es/N0 in dB, as L:dB")
+    parser.add_argument("--spread", action="store_true",
+                        help="preambles of all 32 carriers instead of carrier 5")
     args = parser.parse_args()
     if args.bursts is None:
         args.bursts = 1000 if args.full else 200
@@ -21,25 +33,39 @@ def main():
     print(f"QPSK, {args.bursts} bursts per point, +-{args.ppm} ppm, capture limit 2.25%")
     print("   L  Es/N0  offset   found   missed(freq)   SER of found   freq RMS error")
     ok = True
-    cases = [(64, 10.0), (64, 3.0), (32, 3.0)]
+    cases = [(int(case.split(":")[0]), float(case.split(":")[1])) for case in args.cases]
     for preamble, esn0 in cases:
         template = BurstSpec(modulation="qpsk", preamble=preamble, payload=256, esn0_db=esn0,
                              rolloff=args.rolloff)
         for freq in (0.02, -0.02, 0.025, -0.025):
             rng = np.random.default_rng(args.seed + int(1000 * freq) + preamble)
-            batch = receiver.make_batch(template, args.bursts, rng, ppm_range=args.ppm,
-                                        fixed_freq=freq)
-            result = receiver.run_batch(batch, demod.Settings(alpha=args.rolloff))
-            found = result.outcome == 0
-            freq_miss = result.reason == REASON_FREQUENCY
-            errors = receiver.symbol_errors(batch, result)
+            carriers = draw_carriers(args.bursts, args.seed) if args.spread else \
+                np.full(args.bursts, 5)
+            found, freq_miss, errors, estimate, located = [], [], [], [], []
+            # batches of at most CHUNK draw the same bursts as one batch
+            for first in range(0, args.bursts, CHUNK):
+                count = min(CHUNK, args.bursts - first)
+                batch = receiver.make_batch(template, count, rng, ppm_range=args.ppm, fixed_freq=freq,
+                                            carrier=carriers[first:first + count])
+                result = receiver.run_batch(batch, demod.Settings(alpha=args.rolloff, **RULES[args.rule]))
+                found.append(result.outcome == 0)
+                freq_miss.append(result.reason == REASON_FREQUENCY)
+                errors.append(receiver.symbol_errors(batch, result))
+                estimate.append(result.freq * 2.0)
+                located.append(result.search.found)
+                if abs(freq) > CAPTURE_LIMIT:
+                    for row in np.nonzero(found[-1])[0]:
+                        spec = batch.specs[row]
+                        print(f"      found at {100 * freq:+.2f}%: burst {first + row}, carrier {spec.carrier}, "
+                              f"seed {spec.seed}, frequency {100 * estimate[-1][row]:.3f}%")
+            found, freq_miss, errors, estimate, located = (
+                np.concatenate(parts) for parts in (found, freq_miss, errors, estimate, located))
             ser = errors[found].sum() / max(1, found.sum() * template.payload)
-            estimate = result.freq * 2.0
-            rms = np.sqrt(np.mean((estimate[result.search.found] - freq) ** 2))
+            rms = np.sqrt(np.mean((estimate[located] - freq) ** 2))
             print(f"{preamble:4d}  {esn0:5.1f}  {100 * freq:+5.2f}%  {found.mean():7.4f}   "
                   f"{freq_miss.mean():7.4f}        {ser:.2e}       {100 * rms:.3f}%")
             if preamble == 64:
-                if abs(freq) < 0.0225:
+                if abs(freq) < CAPTURE_LIMIT:
                     ok &= found.mean() >= 0.99
                 else:
                     ok &= freq_miss.mean() >= 0.99 and not found.any()
