@@ -53,7 +53,7 @@ def main():
                 errors.append(receiver.symbol_errors(batch, result))
                 estimate.append(result.freq * 2.0)
                 located.append(result.search.found)
-                if abs(freq) > CAPTURE_LIMIT:
+                if preamble == 64 and abs(freq) > CAPTURE_LIMIT:
                     for row in np.nonzero(found[-1])[0]:
                         spec = batch.specs[row]
                         print(f"      found at {100 * freq:+.2f}%: burst {first + row}, carrier {spec.carrier}, "
