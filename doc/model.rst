@@ -514,10 +514,10 @@ of that target.
      - at theory + 0.5 dB (14.05 dB): SER 9.27e-3 without pilots, 9.28e-3 with pilots, no false slip
    * - capture limit, L = 64
      - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
-     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 % found at each sign of 2.0 %, 0 and 0.5 % found and 98.5 and 99.5 % missed by frequency at 2.5 % (missed). Frequency error 0.029 to 0.030 % RMS at 10 dB, 0.064 to 0.076 % at 3 dB
+     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 and 100 % found at +2.0 and -2.0 %, none found and 99.0 and 100 % missed by frequency at 2.5 % (the rest in training). Frequency error 0.027 to 0.028 % RMS at 10 dB, 0.063 to 0.072 % at 3 dB. Over 8,000 bursts a point and the preambles of all carriers (``--cases 64:3 --spread --bursts 8000``) 1 and 2 bursts are found at +2.5 and -2.5 % (missed)
    * - capture limit, L = 32
      - 3 dB, 200 bursts per point
-     - 2.0 %: 70 to 78.5 % found. 2.5 %: 7 to 7.5 % found. Frequency error 0.17 to 0.28 % RMS
+     - 2.0 %: 68 to 75 % found. 2.5 %: 4.5 to 5.5 % found. Frequency error 0.17 to 0.28 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
      - QPSK: none (P = 1 and P = 2, SER 8.1e-4 and 9.6e-4). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
@@ -631,7 +631,7 @@ true residual frequency loaded at the end of the preamble the slips vanish and
 the SER is 0.174 to 0.179. With the true frequency plus a Gaussian error of
 0.054 % RMS, the bound for a 64-symbol preamble at 3 dB, it is 0.211 to 0.221
 (``--cases frequency --frequency-error 0.054``). The whole-preamble fit has
-0.064 to 0.076 % RMS error at 3 dB (capture results above). The residual
+0.063 to 0.072 % RMS error at 3 dB (capture results above). The residual
 frequency error therefore makes the payload loop slip by a quarter cycle
 before its integrator pulls the frequency in. Other tracking gains (kp from
 0.03 to 0.09 and ki from 3e-4 to 1e-3 rad per rad, on the same 400 bursts at
@@ -645,9 +645,10 @@ Known limits
 - A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
   frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
   bursts, 12 have no peak, 5 fail the training and 3 the carrier lock.
-- The whole-preamble fit of the fine frequency has 0.068 % RMS error at L = 64
-  and 3 dB, above the 0.054 % of the bound. At L = 64 and 2.5 % up to 0.5 % of
-  bursts pass the capture check.
+- The whole-preamble fit of the fine frequency has 0.066 % RMS error at L = 64
+  and 3 dB, above the 0.054 % of the bound, and takes up about 0.8 of a
+  residual frequency, because the equalizer's training turns its taps with part
+  of it. At L = 64 and 2.5 % 1 to 2 in 8,000 bursts pass the capture check.
 - Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
   offset, 0.245 to 0.259 at L = 64. The loss budget above bounds it.
 - A half-symbol echo moves the estimated arrival towards the echo, because the

@@ -302,7 +302,7 @@ find 14 more bursts at L = 32 with no more wrong sectors in this run, but the sp
 explicit lock criterion at every handoff, so the latched lock stays. Lengths above 128 were not run and
 follow the rule of 128.
 
-``make model-fine-freq`` compares the two fit spans of the same detector error over the same QPSK bursts at
+``make model-fine-freq`` compares the two fit spans of the same fit error over the same QPSK bursts at
 Es/N0 3 dB (2,000 per length, the other conditions as above). The whole-preamble fit is taken over every
 located burst, and both fits over the bursts with at least 8 symbols from the first lock.
 
@@ -310,10 +310,32 @@ located burst, and both fits over the bursts with at least 8 symbols from the fi
 Preamble  Located      Whole preamble  With 8 from    Whole preamble  From the lock
                        RMS             the lock       RMS             RMS
 ========= ============ =============== ============== =============== ===============
-32        1,887        0.182 %         1,696          0.172 %         0.454 %
-64        2,000        0.068 %         2,000          0.068 %         0.087 %
-128       2,000        0.030 %         2,000          0.030 %         0.031 %
+32        1,875        0.187 %         1,694          0.183 %         0.534 %
+64        2,000        0.066 %         2,000          0.066 %         0.100 %
+128       2,000        0.025 %         2,000          0.025 %         0.029 %
 ========= ============ =============== ============== =============== ===============
+
+The fit error and the coarse test after a late lock were measured with ``capture.py --cases 64:3 --spread
+--bursts 8000``, once with ``--rule plain`` (the fit on e and no coarse test) and once with ``--rule both``
+(the rule in force), on the same QPSK bursts at Es/N0 3 dB, L = 64, 256 data symbols, +-100 ppm and the
+preambles of all 32 carriers.
+
+====== ======================== ======================== ==================
+Rule   Found at +2.0 / -2.0 %   Found at +2.5 / -2.5 %   RMS error
+====== ======================== ======================== ==================
+plain  99.34 / 99.48 %          19 / 17 of 8,000         0.069 to 0.072 %
+both   99.48 / 99.62 %          1 / 2 of 8,000           0.067 to 0.069 %
+====== ======================== ======================== ==================
+
+With e in the fit, a burst whose seed lands two or three sectors off gets a fine frequency 0.25 to 0.5 % off
+in either direction. Such bursts make most of the passes at 2.5 % and most of the frequency misses at 2.0 %.
+The sector error alone still leaves the bursts with an error past 3 pi/8 for most of the preamble, whose lock
+comes after symbol 40, and the coarse test catches those. The three bursts still found at 2.5 % locked at
+symbols 14 to 20, and their estimate lies within 0.035 % inside the limit. A periodogram of the same noisy
+preambles at the true timing gives 2.29 to 2.41 %, so the fit rather than the preamble carries them inside.
+The fit takes up about 0.8 of a residual frequency at 3 dB and 0.9 at 10 dB and above, because the
+equalizer's training turns its taps with part of the residual (with the training step at zero it takes up
+all of it), and these bursts also have a coarse error of 0.13 to 0.21 % towards the limit.
 
 At each pilot block the running sum of z p over the block is taken, and its phase is rounded to a multiple of
 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK). A slip is declared when that multiple is non-zero and the same
