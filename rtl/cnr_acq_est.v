@@ -162,6 +162,7 @@ module cnr_acq_est #(
   reg         [                DIV_STEPS:0] neg_pipe_reg;
   reg         [                DIV_STEPS:0] zero_pipe_reg;
   reg         [                DIV_STEPS:0] sat_pipe_reg;
+  reg         [    (DIV_W-1)*DIV_STEPS-1:0] step_sum;
   wire        [              DIV_STEPS-1:0] quotient;
   reg         [                      V_W:0] v_pipe_reg     [14:18];
   reg         [                        2:0] flag_pipe_reg  [14:19];
@@ -248,7 +249,9 @@ module cnr_acq_est #(
 
   assign diff_negated = -diff1_reg[S_W-1:0];
 
-  // one quotient bit per stage, in 1/256 sample
+  // one quotient bit per stage, in 1/256 sample. The divider is non-restoring, so a stage is one add or
+  // subtract picked by the sign of the registered remainder. Each bit is the sign of the new remainder, which
+  // is the restoring quotient bit wherever the divider does not saturate, so no correction step follows.
   always @(posedge clk) begin
     rem_reg[0+:DIV_W] <= {3'b000, mag2_reg};
     divisor_reg[0+:DIV_W] <= {den2_reg[DIV_W-2:0], 1'b0};
@@ -257,21 +260,26 @@ module cnr_acq_est #(
     zero_pipe_reg[0] <= zero2_reg;
     sat_pipe_reg[0] <= (den2_reg <= 0) || ($signed({3'b000, mag2_reg}) >= den2_reg);
     for (step = 0; step < DIV_STEPS; step = step + 1) begin
-      if ({rem_reg[step*DIV_W+:DIV_W-1], 1'b0} >= divisor_reg[step*DIV_W+:DIV_W]) begin
-        rem_reg[(step+1)*DIV_W+:DIV_W] <= {rem_reg[step*DIV_W+:DIV_W-1], 1'b0} - divisor_reg[step*DIV_W+:DIV_W];
-        quotient_reg[(step+1)*DIV_STEPS+:DIV_STEPS] <= {
-          quotient_reg[step*DIV_STEPS+:DIV_STEPS-1], 1'b1
-        };
-      end else begin
-        rem_reg[(step+1)*DIV_W+:DIV_W] <= {rem_reg[step*DIV_W+:DIV_W-1], 1'b0};
-        quotient_reg[(step+1)*DIV_STEPS+:DIV_STEPS] <= {
-          quotient_reg[step*DIV_STEPS+:DIV_STEPS-1], 1'b0
-        };
-      end
+      rem_reg[(step+1)*DIV_W+:DIV_W] <= {step_sum[step*(DIV_W-1)+:DIV_W-1], 1'b0};
+      quotient_reg[(step+1)*DIV_STEPS+:DIV_STEPS] <= {
+        quotient_reg[step*DIV_STEPS+:DIV_STEPS-1], ~step_sum[(step+1)*(DIV_W-1)-1]
+      };
       divisor_reg[(step+1)*DIV_W+:DIV_W] <= divisor_reg[step*DIV_W+:DIV_W];
       neg_pipe_reg[step+1] <= neg_pipe_reg[step];
       zero_pipe_reg[step+1] <= zero_pipe_reg[step];
       sat_pipe_reg[step+1] <= sat_pipe_reg[step];
+    end
+  end
+
+  // 2 rem and the divisor are both even, so the add leaves out their low bit
+  always @(*) begin : p_div_step
+    integer index;
+    reg add_divisor;
+    for (index = 0; index < DIV_STEPS; index = index + 1) begin
+      add_divisor = rem_reg[(index+1)*DIV_W-1];
+      step_sum[index*(DIV_W-1)+:DIV_W-1] = rem_reg[index*DIV_W+:DIV_W-1] +
+          (divisor_reg[index*DIV_W+1+:DIV_W-1] ^ {(DIV_W - 1) {~add_divisor}}) +
+          {{(DIV_W - 2) {1'b0}}, ~add_divisor};
     end
   end
 
