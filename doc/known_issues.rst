@@ -323,12 +323,12 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block misses 600 MHz at the slow corner by 68 ps by the layout estimate of synthesis on the
-       RTL of commit 9f5c8ca, which times every path, the reset included. The path is a step of the
-       acquisition estimator's restoring divider (``u_acq/u_est.divisor_reg[1]`` to ``rem_reg[42]``). The
-       RTL before it (504b069), whose run took the false path from ``rst_n``, missed by 80 ps on the same
-       path, so the miss comes from the acquisition unit and not from the reset. The earlier runs met the
-       clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
+     - The whole block meets 600 MHz at the slow corner with 29 ps to spare by the layout estimate of
+       synthesis on the RTL of commit 715a0d7, which times every path, the reset included. The worst path is
+       a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_ir_reg[4][1]`` to ``tail_im_reg[34]``).
+       The runs on the RTL of commits 9f5c8ca and 504b069 missed by 68 ps and 80 ps on a step of the
+       acquisition estimator's restoring divider, which has since been made non-restoring. The earlier runs
+       met the clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
        estimator (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
        eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
        that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine

@@ -160,7 +160,9 @@ RTL     cells   registers area um2   slack   worst path
 
 Both runs miss the clock on the same path, a step of the acquisition estimator's restoring divider, in which
 a trial subtraction selects the remainder. It lies inside the acquisition unit and does not involve the reset
-(doc/known_issues.rst). In the run on 9f5c8ca the layout estimate gives these paths of the reset:
+(doc/known_issues.rst). The divider has since been made non-restoring (see Failing paths), and the run on the RTL
+of commit 715a0d7 (``make synth SYNTH_THREADS=3``) met the clock with +29 ps, at 532,407 cells, 120,931
+registers and 164,595.2 um2. In the run on 9f5c8ca the layout estimate gives these paths of the reset:
 
 * from ``rst_n`` to a unit register through a port gate +1,102 ps (``rst_n`` through the gate of
   ``m_axis_soft_tready`` to ``u_output/u_arb.u_out_fifo.count_reg[0]``) and to the reset registers
@@ -328,6 +330,21 @@ Arrival divider in timing
   The divider has since been made non-restoring. Each step adds or subtracts the divisor by the sign of the
   registered remainder, and the quotient is corrected once after the last step. No divider step is among
   the worst paths that the layout estimate reports for the current RTL, alone or in the whole block.
+
+Fraction divider in acquisition
+  From ``u_acq/u_est.divisor_reg[1]`` to ``u_acq/u_est.rem_reg[41]``, -80 ps in the whole-block run on the RTL
+  of commit 504b069 and -68 ps (to ``rem_reg[42]``) on 9f5c8ca (``make synth SYNTH_THREADS=2``). Each step of
+  the restoring divider that forms the parabola vertex in ``cnr_acq_est`` was a 32-bit trial subtraction whose
+  sign then selected the remainder. The divider has since been made non-restoring. Each step adds or subtracts
+  the divisor by the sign of the registered remainder, and its quotient bit is the sign of the new remainder.
+  That bit equals the restoring one wherever the denominator is positive and larger than the numerator, and
+  elsewhere the estimator reports a fraction of zero or half a sample instead of the vertex, so no correction
+  step follows and the latency is unchanged. The unit run (``make synth-unit-cnr_acq SYNTH_THREADS=2``) gave
+  +14 ps on the RTL of commit def3d50, with eleven remainder registers among its 200 worst endpoints (the
+  worst at -65 ps before repair, by ideal clocks and fan-out wires), and +22 ps on the RTL of commit 715a0d7,
+  from ``u_track.end_peak[0]`` to ``u_est.fall1_reg[29]``, with none. The whole-block run on 715a0d7 (``make
+  synth SYNTH_THREADS=3``) met the clock with +29 ps, from ``u_eq/u_ffsum.ff_ir_reg[4][1]`` to
+  ``u_eq/u_ffsum.tail_im_reg[34]``, and no remainder register is among its 200 worst endpoints.
 
 Layout
 ------
