@@ -184,7 +184,9 @@ Equalizer
 The feed-forward filter has FF_TAPS taps at T/2 with its centre at index 2, and two decision-feedback taps.
 Symbol k leaves at the strobe of symbol k+1, and the last symbol at the visit after its end record, with
 zeros in its window in place of the interpolants that its burst did not produce. A burst that runs to its end
-produces none after its last strobe, and a burst ended by a launch keeps those of the launch visit. At a launch
+produces none after its last strobe, and a burst ended by a launch keeps those of the launch visit. A flush or
+realignment that reaches the equalizer in the visit after the end record finds the last symbol already formed,
+so that symbol still leaves with its end and the burst delivers all its data symbols. At a launch
 the centre tap is 1 and every other tap 0, and the centre tap's imaginary part is never adapted. The carrier
 rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The LMS error
 e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated back for the

@@ -364,10 +364,11 @@ module cnr_eq_symbol #(
       burst_qidx  = s1_qidx_reg;
     end
 
-    // a flush drops whatever the burst still owes
+    // a flush drops whatever the burst still owes. A held last symbol was formed before the flush,
+    // so it still leaves with its end
     if (abort_now) begin
-      emit        = 1'b0;
-      emit_sym    = 1'b0;
+      emit        = ctx_hold;
+      emit_sym    = ctx_hold;
       pend_valid  = 1'b0;
       hold        = 1'b0;
       launch_held = 1'b0;
