@@ -81,8 +81,8 @@ unit radius. Below it the gain word stays at its largest value (16 - 2^-12) and 
 radius. The false-alarm figure is measured on noise of 24 and 64 LSB rms per rail at the input.
 
 A beat whose ``tuser`` differs from the expected slot is dropped and counted in STAT_DROPS. The carrier of the
-expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
-that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
+expected slot then receives a zero sample, and the gap flag is set in the descriptor of every window of that
+carrier whose search or burst uses that sample (see the gap field under Descriptors). The block re-aligns only when software writes the realign bit of CONTROL. It then
 takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
 every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
 expected slot or the expected slot is 0, so a stream that kept its alignment keeps its frame index. A flush through the registers ends the unreported windows
@@ -115,7 +115,10 @@ Gray mapping.
 
 The window [S, S+W) covers the candidate instants of preamble symbol 0's pulse centre at the matched-filter
 input. It opens at the carrier's first valid sample with frame index at or after S and covers that sample and
-the next 2W - 1 valid samples of the carrier.
+the next 2W - 1 valid samples of the carrier. The carrier's search reaches a window at the carrier's first
+valid sample after the previous window has opened or ended LATE, or after the window was accepted if the
+search was already waiting for it. Idle slots take no part in this. On a carrier with idle slots a window can
+therefore start at any frame after the previous window's last candidate.
 
 A command is accepted when its carrier's queue has room. While the addressed queue is full, ``tready`` stays
 low, which also holds commands for other carriers. An accepted command that fails a check still takes a queue
@@ -240,7 +243,9 @@ Bits         Field     Meaning
 [200]        tlock     timing loop locked at the end of the burst
 [201]        clock     carrier loop locked at the end of the burst
 [202]        frozen    the equalizer froze at least once during the burst
-[203]        gap       a dropped beat fell into the window or the burst
+[203]        gap       a dropped beat fell on a sample of the window's search, from its first
+                       candidate to 2(L - 1) samples after its last candidate, or into the burst's
+                       footprint
 [204]        overflow  at least one symbol became an erasure for a full buffer
 [205]        truncated the burst was ended by the next burst's start and padded with erasures
 [211:208]    slips     phase slips detected and undone, saturating

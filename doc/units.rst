@@ -352,6 +352,23 @@ candidate per valid sample, from 2 MAX_PREAMBLE - 1 samples after the first samp
 with the late mark in one visit without a candidate. Every position that the evaluation head reads therefore
 holds a word written for its own window, which the bound checker of the queue asserts.
 
+Only a record with a sample opens a window, ends it LATE or arms the open head. The matched filter gives a
+record with a sample the frame of its centre-tap sample, eight samples of the carrier back, and a record
+without one the live frame, which on a slow carrier can already lie past the start of a window that the next
+valid sample still reaches in time.
+
+The search part of a window's gap flag covers the samples from its first candidate to 2(L - 1) samples after
+its last one, and the burst's part comes in band from the output unit. Each list position has a drop word, the sample number of
+the first drop at or after its window's first candidate. A drop is written only to the oldest window opened
+since the drop before it, which the search context keeps as the waiting position. A later window opened before
+that drop has no word of its own and takes, at its evaluation, the word of the latest position before it that
+has one, which the context carries from one evaluation to the next. The evaluation sets the flag when that
+word lies within the span. The carry is dropped 2^11 samples after its drop, well after the last window that
+can use it has been evaluated.
+
+A flush or realignment that takes a launched burst sends its abort in band on the carrier's next record with a
+sample, as a launch is sent, because the replay lane advances only on those.
+
 A flush or realignment marks every entry from the report pointer to the intake pointer as cut. The request
 arrives one cycle after it takes effect, so a command taken in that cycle is left out of the count. An entry
 whose found status report has come in and whose tlast report has not is kept instead, and it leaves with its

@@ -48,6 +48,7 @@ module cnr_bc_queue #(
     output wire                head_open_has,
     output wire [   QBITS-1:0] head_open_pos,
     output wire                head_eval_has,
+    output wire [   QBITS-1:0] head_eval_pos,
     output wire                head_demod_has,
     output wire                head_demod_found,
     output wire                head_demod_done,
@@ -237,6 +238,7 @@ module cnr_bc_queue #(
   assign head_open_has = (mf_open_ptr != window_tail_reg[mf_cidx]);
   assign head_open_pos = mf_open_ptr[QBITS-1:0];
   assign head_eval_has = (mf_eval_ptr != mf_open_ptr);
+  assign head_eval_pos = mf_eval_ptr[QBITS-1:0];
   assign head_demod_has = (mf_demod_ptr != intake_ptr[mf_cidx]);
   assign head_demod_found = !mf_demod_pending && (mf_demod_post == POST_NONE) &&
       (mf_demod_pre == PRE_FOUND);

@@ -24,6 +24,7 @@ module cnr_bc_search #(
     input wire             head_open_has,
     input wire [QBITS-1:0] head_open_pos,
     input wire             head_eval_has,
+    input wire [QBITS-1:0] head_eval_pos,
     input wire             head_demod_has,
     input wire             head_demod_found,
     input wire             head_demod_done,
@@ -102,12 +103,17 @@ module cnr_bc_search #(
   localparam integer HALF_W = `CNR_FRAME_W / 2;
   localparam integer SNUM_W = `CNR_SNUM_W;
 
+  localparam integer ADDR_W = CIDX_W + QBITS;
+  localparam integer ENTRIES = NUM_CARRIERS << QBITS;
+
   // search context fields
   localparam integer S_OVL_END = 0;
   localparam integer S_OVL_VALID = S_OVL_END + SNUM_W;
-  localparam integer S_GAP_SNUM = S_OVL_VALID + 1;
-  localparam integer S_GAP_ANY = S_GAP_SNUM + SNUM_W;
-  localparam integer S_STARTED = S_GAP_ANY + 1;
+  localparam integer S_CARRY = S_OVL_VALID + 1;
+  localparam integer S_CARRY_VALID = S_CARRY + SNUM_W;
+  localparam integer S_WAIT_POS = S_CARRY_VALID + 1;
+  localparam integer S_WAITING = S_WAIT_POS + QBITS;
+  localparam integer S_STARTED = S_WAITING + 1;
   localparam integer S_ARMED = S_STARTED + 1;
   localparam integer CTX_W = S_ARMED + 1;
 
@@ -117,6 +123,8 @@ module cnr_bc_search #(
   localparam integer SLACK = FOOT_HALF - 2;
   localparam [SNUM_W-1:0] OVERLAP_SLACK = SLACK[SNUM_W-1:0];
   localparam [QBITS-1:0] QIDX_ZERO = {QBITS{1'b0}};
+  localparam [SNUM_W-1:0] SPAN_TRIM = 3;
+  localparam [SNUM_W-1:0] CARRY_HOLD = 1 << GAP_HOLD_W;
 
   integer c;
 
@@ -132,6 +140,7 @@ module cnr_bc_search #(
   reg p1_open_has_reg;
   reg [QBITS-1:0] p1_open_pos_reg;
   reg p1_eval_has_reg;
+  reg [QBITS-1:0] p1_eval_pos_reg;
   reg p1_demod_has_reg;
   reg p1_demod_found_reg;
   reg p1_demod_done_reg;
@@ -157,6 +166,7 @@ module cnr_bc_search #(
       p1_open_has_reg <= head_open_has;
       p1_open_pos_reg <= head_open_pos;
       p1_eval_has_reg <= head_eval_has;
+      p1_eval_pos_reg <= head_eval_pos;
       p1_demod_has_reg <= head_demod_has;
       p1_demod_found_reg <= head_demod_found;
       p1_demod_done_reg <= head_demod_done;
@@ -186,25 +196,38 @@ module cnr_bc_search #(
       .wr_data   (ctx_write)
   );
 
+  // first drop after each window's first candidate
+  wire [SNUM_W-1:0] drop_read;
+  wire drop_write;
+  wire [ADDR_W-1:0] drop_addr;
+  reg [ENTRIES-1:0] drop_valid_reg;
+
   wire [CIDX_W-1:0] p1_cidx = p1_carrier_reg[CIDX_W-1:0];
   wire [CTX_W-1:0] p1_ctx = stale_reg[p1_cidx] ? {CTX_W{1'b0}} : ctx_read;
   wire p1_armed = p1_ctx[S_ARMED];
   wire p1_started = p1_ctx[S_STARTED];
-  wire p1_gap_any = p1_ctx[S_GAP_ANY];
-  wire [SNUM_W-1:0] p1_gap_snum = p1_ctx[S_GAP_SNUM+:SNUM_W];
+  wire p1_waiting = p1_ctx[S_WAITING];
+  wire [QBITS-1:0] p1_wait_pos = p1_ctx[S_WAIT_POS+:QBITS];
+  wire p1_carry_valid = p1_ctx[S_CARRY_VALID];
+  wire [SNUM_W-1:0] p1_carry = p1_ctx[S_CARRY+:SNUM_W];
   wire p1_ovl_valid = p1_ctx[S_OVL_VALID];
   wire [SNUM_W-1:0] p1_ovl_end = p1_ctx[S_OVL_END+:SNUM_W];
 
+  // drop distances from the first candidate, and the last sample of the last preamble
+  wire [SNUM_W-1:0] p1_drop_dist = drop_read - eval_first;
+  wire [SNUM_W-1:0] p1_carry_dist = p1_carry - eval_first;
+  wire [SNUM_W-1:0] p1_carry_age = p1_snum_reg - p1_carry;
+  wire [SNUM_W-1:0] p1_span = {{(SNUM_W - `CNR_WIN_W - 1) {1'b0}}, eval_window, 1'b0} +
+      {{(SNUM_W - `CNR_SEG_W - 4) {1'b0}}, eval_segments, 4'd0} - SPAN_TRIM;
+
   // stage 1 arithmetic
   wire [HALF_W:0] p1_open_low = {1'b0, p1_frame_reg[HALF_W-1:0]} - {1'b0, open_start[HALF_W-1:0]};
-  wire [SNUM_W-1:0] p1_age = p1_snum_reg - eval_first;
   wire [SNUM_W-1:0] p1_index = p1_snum_reg - eval_first - DELAY;
   wire [SNUM_W-1:0] p1_peak = demod_first + {{(SNUM_W - `CNR_CAND_W) {1'b0}}, demod_index};
   wire [SNUM_W-1:0] p1_launch_diff = p1_snum_reg - DEPTH + LEAD - p1_peak;
   wire [SNUM_W-1:0] p1_end_new = p1_peak + demod_span;
   wire [SNUM_W-1:0] p1_overlap = p1_peak - OVERLAP_SLACK - p1_ovl_end;
   wire [SNUM_W-1:0] p1_passed = p1_snum_reg - DEPTH - p1_ovl_end;
-  wire [SNUM_W-1:0] p1_gap_dist = p1_snum_reg - p1_gap_snum;
 
   // stage 2
   reg p2_valid_reg;
@@ -216,6 +239,7 @@ module cnr_bc_search #(
   reg p2_open_has_reg;
   reg [QBITS-1:0] p2_open_pos_reg;
   reg p2_eval_has_reg;
+  reg [QBITS-1:0] p2_eval_pos_reg;
   reg p2_eval_marked_reg;
   reg p2_demod_has_reg;
   reg p2_demod_found_reg;
@@ -223,8 +247,16 @@ module cnr_bc_search #(
   reg [QBITS-1:0] p2_demod_qidx_reg;
   reg p2_armed_reg;
   reg p2_started_reg;
-  reg p2_gap_any_reg;
-  reg [SNUM_W-1:0] p2_gap_snum_reg;
+  reg p2_waiting_reg;
+  reg [QBITS-1:0] p2_wait_pos_reg;
+  reg p2_carry_valid_reg;
+  reg [SNUM_W-1:0] p2_carry_reg;
+  reg p2_carry_old_reg;
+  reg [SNUM_W-1:0] p2_carry_dist_reg;
+  reg p2_drop_valid_reg;
+  reg [SNUM_W-1:0] p2_drop_reg;
+  reg [SNUM_W-1:0] p2_drop_dist_reg;
+  reg [SNUM_W-1:0] p2_span_reg;
   reg p2_ovl_valid_reg;
   reg [SNUM_W-1:0] p2_ovl_end_reg;
   reg [HALF_W-1:0] p2_frame_high_reg;
@@ -235,9 +267,7 @@ module cnr_bc_search #(
   reg [QBITS-1:0] p2_eval_qidx_reg;
   reg [`CNR_WIN_W-1:0] p2_window_reg;
   reg [`CNR_SEG_W-1:0] p2_segments_reg;
-  reg [SNUM_W-1:0] p2_age_reg;
   reg [SNUM_W-1:0] p2_index_reg;
-  reg [SNUM_W-1:0] p2_gap_dist_reg;
   reg [SNUM_W-1:0] p2_launch_diff_reg;
   reg [SNUM_W-1:0] p2_end_new_reg;
   reg p2_overlap_neg_reg;
@@ -270,6 +300,7 @@ module cnr_bc_search #(
       p2_open_has_reg <= p1_open_has_reg;
       p2_open_pos_reg <= p1_open_pos_reg;
       p2_eval_has_reg <= p1_eval_has_reg;
+      p2_eval_pos_reg <= p1_eval_pos_reg;
       p2_eval_marked_reg <= eval_first_late;
       p2_demod_has_reg <= p1_demod_has_reg;
       p2_demod_found_reg <= p1_demod_found_reg;
@@ -277,8 +308,16 @@ module cnr_bc_search #(
       p2_demod_qidx_reg <= p1_demod_qidx_reg;
       p2_armed_reg <= p1_armed;
       p2_started_reg <= p1_started;
-      p2_gap_any_reg <= p1_gap_any;
-      p2_gap_snum_reg <= p1_gap_snum;
+      p2_waiting_reg <= p1_waiting;
+      p2_wait_pos_reg <= p1_wait_pos;
+      p2_carry_valid_reg <= p1_carry_valid;
+      p2_carry_reg <= p1_carry;
+      p2_carry_old_reg <= (p1_carry_age >= CARRY_HOLD);
+      p2_carry_dist_reg <= p1_carry_dist;
+      p2_drop_valid_reg <= drop_valid_reg[{p1_cidx, p1_eval_pos_reg}];
+      p2_drop_reg <= drop_read;
+      p2_drop_dist_reg <= p1_drop_dist;
+      p2_span_reg <= p1_span;
       p2_ovl_valid_reg <= p1_ovl_valid;
       p2_ovl_end_reg <= p1_ovl_end;
       p2_frame_high_reg <= p1_frame_reg[`CNR_FRAME_W-1:HALF_W];
@@ -289,9 +328,7 @@ module cnr_bc_search #(
       p2_eval_qidx_reg <= eval_qidx;
       p2_window_reg <= eval_window;
       p2_segments_reg <= eval_segments;
-      p2_age_reg <= p1_age;
       p2_index_reg <= p1_index;
-      p2_gap_dist_reg <= p1_gap_dist;
       p2_launch_diff_reg <= p1_launch_diff;
       p2_end_new_reg <= p1_end_new;
       p2_overlap_neg_reg <= p1_overlap[SNUM_W-1];
@@ -310,15 +347,36 @@ module cnr_bc_search #(
   assign p2_cidx = p2_carrier_reg[CIDX_W-1:0];
   assign p2_go   = p2_valid_reg && !p2_kill_reg && !flush_mask[p2_cidx];
 
+  // a drop is written only to the oldest window opened since the drop before it, so a window
+  // without its own word takes the word of the latest position before it (the carry) when that
+  // word lies at or after its first candidate
+  cnr_ram_1r1w #(
+      .WIDTH (SNUM_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ADDR_W)
+  ) u_drop_ram (
+      .clk    (clk),
+      .rd_en  (mf_valid),
+      .rd_addr({mf_cidx, head_eval_pos}),
+      .rd_data(drop_read),
+      .wr_en  (drop_write),
+      .wr_addr(drop_addr),
+      .wr_data(p2_snum_reg)
+  );
+
   // window opening
+  // a record without a sample carries the live frame rather than a centre-tap frame, so only
+  // records with a sample open a window, end it late or arm the next one
   wire [HALF_W:0] p2_open_high = {1'b0, p2_frame_high_reg} - {1'b0, p2_start_high_reg} -
       {{HALF_W{1'b0}}, p2_open_borrow_reg};
   wire p2_reached = !p2_open_high[HALF_W];
   wire p2_at_start = p2_open_low_zero_reg && (p2_open_high[HALF_W-1:0] == {HALF_W{1'b0}});
   wire p2_may_open = p2_reached && (p2_armed_reg || p2_at_start);
-  wire p2_open_now = p2_go && p2_open_has_reg && p2_may_open && p2_sample_valid_reg;
-  wire p2_open_late = p2_go && p2_open_has_reg && p2_reached && !p2_may_open;
-  wire p2_armed_next = p2_open_has_reg && !p2_open_now && !p2_open_late;
+  wire p2_open_turn = p2_go && p2_open_has_reg && p2_sample_valid_reg;
+  wire p2_open_now = p2_open_turn && p2_may_open;
+  wire p2_open_late = p2_open_turn && p2_reached && !p2_may_open;
+  wire p2_armed_next = p2_sample_valid_reg ? (p2_open_has_reg && !p2_open_now && !p2_open_late) :
+      p2_armed_reg;
 
   // candidates
   wire [7:0] p2_last_index = {p2_window_reg, 1'b0} - 1'b1;
@@ -332,19 +390,36 @@ module cnr_bc_search #(
   wire p2_last = p2_candidate && (p2_index_reg[SNUM_W-1:8] == {(SNUM_W - 8) {1'b0}}) &&
       (p2_index_reg[7:0] == p2_last_index);
   wire p2_started_next = p2_candidate ? !p2_last : (p2_started_reg && p2_eval_has_reg);
-  wire p2_gap_recent = p2_gap_any_reg && (p2_gap_dist_reg <= p2_age_reg);
 
-  // gap history
-  wire p2_gap_expired = (p2_gap_dist_reg[SNUM_W-1:GAP_HOLD_W] != {(SNUM_W - GAP_HOLD_W) {1'b0}});
-  wire p2_gap_any_next = p2_gap_reg || (p2_gap_any_reg && !p2_gap_expired);
-  wire [SNUM_W-1:0] p2_gap_snum_next = p2_gap_reg ? p2_snum_reg : p2_gap_snum_reg;
+  // gap: a drop from the first candidate to the end of the last candidate's preamble
+  wire p2_eval_step = p2_last || p2_eval_late || p2_eval_pass;
+  wire p2_carry_live = p2_carry_valid_reg && !p2_carry_old_reg;
+  wire p2_gap_search = p2_drop_valid_reg ? (p2_drop_dist_reg <= p2_span_reg) :
+      (p2_carry_live && (p2_carry_dist_reg <= p2_span_reg));
+  wire p2_carry_valid_next = p2_eval_step ? (p2_drop_valid_reg || p2_carry_live) : p2_carry_live;
+  wire [SNUM_W-1:0] p2_carry_next = (p2_eval_step && p2_drop_valid_reg) ? p2_drop_reg : p2_carry_reg;
+
+  // the evaluation head leaves the waiting window first, then this record opens a window and
+  // drops its sample
+  wire [QBITS-1:0] p2_eval_after = p2_eval_pos_reg + 1'b1;
+  wire p2_wait_done = p2_eval_step && p2_waiting_reg && (p2_wait_pos_reg == p2_eval_pos_reg);
+  wire p2_wait_kept = p2_wait_done ? (p2_eval_after != p2_open_pos_reg) : p2_waiting_reg;
+  wire [QBITS-1:0] p2_wait_moved = p2_wait_done ? p2_eval_after : p2_wait_pos_reg;
+  wire p2_wait_open = p2_wait_kept || p2_open_now;
+  wire [QBITS-1:0] p2_wait_target = p2_wait_kept ? p2_wait_moved : p2_open_pos_reg;
+  wire p2_drop = p2_go && p2_sample_valid_reg && p2_gap_reg;
+  wire p2_waiting_next = p2_wait_open && !p2_drop;
+
+  assign drop_write = p2_drop && p2_wait_open;
+  assign drop_addr  = {p2_cidx, p2_wait_target};
 
   // launch at the replayed sample LAUNCH_LEAD ahead of the peak
   reg [NUM_CARRIERS-1:0] inflight_reg;
   reg [NUM_CARRIERS-1:0] abort_pending_reg;
   reg [QBITS-1:0] inflight_qidx_reg[0:NUM_CARRIERS-1];
 
-  wire p2_abort = p2_go && abort_pending_reg[p2_cidx] && inflight_reg[p2_cidx];
+  wire p2_abort = p2_go && p2_sample_valid_reg && abort_pending_reg[p2_cidx] &&
+      inflight_reg[p2_cidx];
   wire p2_launch_zero = (p2_launch_diff_reg == {SNUM_W{1'b0}});
   wire p2_launch_past = !p2_launch_diff_reg[SNUM_W-1] && !p2_launch_zero;
   wire p2_found_turn = p2_go && p2_demod_has_reg && p2_demod_found_reg && p2_sample_valid_reg &&
@@ -360,8 +435,10 @@ module cnr_bc_search #(
 
   assign ctx_write[S_ARMED] = p2_armed_next;
   assign ctx_write[S_STARTED] = p2_started_next;
-  assign ctx_write[S_GAP_ANY] = p2_gap_any_next;
-  assign ctx_write[S_GAP_SNUM+:SNUM_W] = p2_gap_snum_next;
+  assign ctx_write[S_WAITING] = p2_waiting_next;
+  assign ctx_write[S_WAIT_POS+:QBITS] = p2_wait_target;
+  assign ctx_write[S_CARRY_VALID] = p2_carry_valid_next;
+  assign ctx_write[S_CARRY+:SNUM_W] = p2_carry_next;
   assign ctx_write[S_OVL_VALID] = p2_ovl_valid_next;
   assign ctx_write[S_OVL_END+:SNUM_W] = p2_ovl_end_next;
 
@@ -378,7 +455,7 @@ module cnr_bc_search #(
   assign eval_done = p2_last;
   assign eval_late = p2_eval_late;
   assign eval_done_qidx = p2_eval_qidx_reg;
-  assign eval_gap = p2_gap_reg || p2_gap_recent;
+  assign eval_gap = p2_gap_search;
   assign launch_go = p2_launch;
   assign launch_overlap = p2_overlap;
   assign launch_passed = p2_passed;
@@ -399,7 +476,9 @@ module cnr_bc_search #(
           abort_pending_reg[c] <= inflight_reg[c];
         end else if (p2_go && (p2_cidx == c[CIDX_W-1:0])) begin
           stale_reg[c] <= 1'b0;
-          abort_pending_reg[c] <= 1'b0;
+          if (p2_sample_valid_reg) begin
+            abort_pending_reg[c] <= 1'b0;
+          end
         end
         if (p2_launch && (p2_cidx == c[CIDX_W-1:0])) begin
           inflight_reg[c] <= 1'b1;
@@ -408,6 +487,20 @@ module cnr_bc_search #(
                      (ret_qidx == inflight_qidx_reg[c])) begin
           inflight_reg[c] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // drop words of the list positions
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (first_write) begin
+        drop_valid_reg[{p2_cidx, p2_open_pos_reg}] <= 1'b0;
+      end
+      if (drop_write) begin
+        drop_valid_reg[drop_addr] <= 1'b1;
       end
     end
   end

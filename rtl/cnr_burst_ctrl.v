@@ -253,6 +253,7 @@ module cnr_burst_ctrl #(
   wire head_open_has;
   wire [QBITS-1:0] head_open_pos;
   wire head_eval_has;
+  wire [QBITS-1:0] head_eval_pos;
   wire head_demod_has;
   wire head_demod_found;
   wire head_demod_done;
@@ -324,6 +325,7 @@ module cnr_burst_ctrl #(
       .head_open_has    (head_open_has),
       .head_open_pos    (head_open_pos),
       .head_eval_has    (head_eval_has),
+      .head_eval_pos    (head_eval_pos),
       .head_demod_has   (head_demod_has),
       .head_demod_found (head_demod_found),
       .head_demod_done  (head_demod_done),
@@ -441,6 +443,7 @@ module cnr_burst_ctrl #(
       .head_open_has      (head_open_has),
       .head_open_pos      (head_open_pos),
       .head_eval_has      (head_eval_has),
+      .head_eval_pos      (head_eval_pos),
       .head_demod_has     (head_demod_has),
       .head_demod_found   (head_demod_found),
       .head_demod_done    (head_demod_done),

@@ -257,6 +257,7 @@ module tb_bc;
 
   win_t wins[$];
   int unreported[N][$];
+  logic [15:0] tag_seen[N][QD][$];
   int wait_open[N][$];
   int opened_list[N][$];
   int demod_list[N][$];
@@ -281,6 +282,8 @@ module tb_bc;
   int slot;
   int snum[N];
   bit idle[N];
+  int rate[N];
+  longint centre_frames[N][$];
   bit gap_next[N];
   int rec_c[8];
   int rec_snum[8];
@@ -485,55 +488,73 @@ module tb_bc;
   endtask
 
   // matched-filter record generator and the model of search and launch
+  // a record with a sample carries the frame of its centre-tap sample, CENTRE samples of its
+  // carrier back, and a record without one the live frame, as the matched filter gives them
   always @(posedge clk) begin
     int c;
     int h;
     int j;
     int r;
+    bit none;
+    longint centre;
     cycle <= cycle + 1;
     if (!mf_run) begin
       mf_valid <= 1'b0;
     end else begin
       c = slot;
       r = int'(cycle % 8);
+      none = idle[c] || (frame % rate[c] != 0);
+      centre = frame;
+      if (!none) begin
+        centre = centre_frames[c][0];
+        void'(centre_frames[c].pop_front());
+        centre_frames[c].push_back(frame);
+      end
       mf_valid <= 1'b1;
       mf_carrier <= c[`CNR_CAR_W-1:0];
-      mf_frame <= frame[47:0];
-      mf_sample_valid <= !idle[c];
+      mf_frame <= centre[47:0];
+      mf_sample_valid <= !none;
       mf_gap <= gap_next[c];
       mf_sample_num <= snum[c][15:0];
       frame_index <= frame[47:0] + MF_AHEAD;
       rec_c[r] = c;
       rec_snum[r] = snum[c];
-      rec_valid[r] = !idle[c];
+      rec_valid[r] = !none;
       exp_srch_active[r] = 0;
       exp_srch_first[r] = 0;
       exp_srch_last[r] = 0;
       exp_launch[r] = 0;
 
-      // window opening
-      if (wait_open[c].size() != 0) begin
+      // window opening, on records with a sample only
+      if (wait_open[c].size() != 0 && !none) begin
         h = wait_open[c][0];
-        if (frame < wins[h].s_int) armed[c] = 1;
-        else if (!armed[c] && frame != wins[h].s_int) begin
+        if (centre < wins[h].s_int) armed[c] = 1;
+        else if (!armed[c] && centre != wins[h].s_int) begin
           finalize(h, `CNR_OUT_ABORTED, `CNR_RSN_LATE);
           void'(wait_open[c].pop_front());
           armed[c] = 0;
-        end else if (!idle[c]) begin
+        end else begin
           wins[h].opened = 1;
           wins[h].first = snum[c];
           if ($test$plusargs("trace"))
-            $display("open c%0d tag %0d frame %0d first %0d cycle %0d", c, wins[h].tag, frame,
+            $display("open c%0d tag %0d frame %0d first %0d cycle %0d", c, wins[h].tag, centre,
                      snum[c], cycle);
           opened_list[c].push_back(h);
           void'(wait_open[c].pop_front());
           armed[c] = 0;
-        end else armed[c] = 1;
+        end
+      end
+
+      // a drop counts for a window from its first candidate to the end of its last
+      // candidate's preamble
+      if (gap_next[c] && !none)
+      foreach (opened_list[c][i]) begin
+        h = opened_list[c][i];
+        if (wrap16(snum[c] - wins[h].first) <= 2 * wins[h].w + 16 * wins[h].k - 3) wins[h].gap = 1;
       end
 
       // candidates
-      if (gap_next[c]) foreach (opened_list[c][i]) wins[opened_list[c][i]].gap = 1;
-      if (opened_list[c].size() != 0 && !idle[c]) begin
+      if (opened_list[c].size() != 0 && !none) begin
         h = opened_list[c][0];
         j = wrap16(snum[c] - wins[h].first - SD);
         if (j >= 0) begin
@@ -561,7 +582,7 @@ module tb_bc;
       while (demod_list[c].size() != 0 && wins[demod_list[c][0]].final_known &&
              !wins[demod_list[c][0]].launched)
       void'(demod_list[c].pop_front());
-      if (demod_list[c].size() != 0 && !idle[c]) begin
+      if (demod_list[c].size() != 0 && !none) begin
         h = demod_list[c][0];
         if (wins[h].found && !wins[h].launched && wins[h].res_cycle <= cycle &&
             wrap16(snum[c] - D - wins[h].first - wins[h].plan_idx + LEAD) == 0) begin
@@ -581,7 +602,7 @@ module tb_bc;
         end
       end
 
-      if (!idle[c]) snum[c] = (snum[c] + 1) & 16'hFFFF;
+      if (!none) snum[c] = (snum[c] + 1) & 16'hFFFF;
       gap_next[c] = 0;
       if (slot == N - 1) begin
         slot  = 0;
@@ -623,6 +644,8 @@ module tb_bc;
           last_launch[rec_c[r]] = id;
           report_queue.push_back('{cycle + wins[id].plan_burst, id, 0, -1, 0, 0, 0});
         end
+        if ((rpl_launch || rpl_abort) && !rec_valid[r])
+          fail($sformatf("launch or abort on carrier %0d without a sample", rec_c[r]));
         if (rpl_abort) begin
           if (!want_abort[rec_c[r]]) fail("unexpected abort tag");
           else if (active_burst[rec_c[r]] >= 0 && rpl_qidx == wins[active_burst[rec_c[r]]].q)
@@ -741,8 +764,11 @@ module tb_bc;
                                                   wins[id].tag));
         else if (wins[id].need_tlast) fail($sformatf("descriptor tag %0d before its tlast",
                                                       wins[id].tag));
-        if (tag_seen[car][wins[id].q] != wins[id].tag[15:0])
-          fail($sformatf("tag port gave %0d for tag %0d", tag_seen[car][wins[id].q], wins[id].tag));
+        // the entry can be taken again between the release and the handshake, so the tags
+        // given for each entry are kept in order
+        if (tag_seen[car][wins[id].q].size() == 0) fail($sformatf("no tag given for tag %0d", wins[id].tag));
+        else if (tag_seen[car][wins[id].q].pop_front() != wins[id].tag[15:0])
+          fail($sformatf("tag port gave another tag for tag %0d", wins[id].tag));
         if (rel_tag != wins[id].tag[15:0]) fail($sformatf(
               "carrier %0d order: tag %0d expected %0d", car, rel_tag, wins[id].tag));
         else if (rel_outcome != wins[id].exp_outcome[1:0] ||
@@ -772,7 +798,6 @@ module tb_bc;
   end
 
   // tags and marker requests towards the output, which answers a marker with a tlast report
-  logic [15:0] tag_seen[N][QD];
   typedef struct {
     longint due;
     int c;
@@ -783,7 +808,7 @@ module tb_bc;
   always @(posedge clk) begin
     int id;
     if (rst_n) begin
-      if (tag_valid) tag_seen[tag_carrier][tag_qidx] = tag_data;
+      if (tag_valid) tag_seen[tag_carrier][tag_qidx].push_back(tag_data);
       for (int c = 0; c < N; c++) begin
         for (int q = 0; q < QD; q++) begin
           if (mark_set[c*QD+q]) mark_queue.push_back('{cycle + 4, c, q});
@@ -876,6 +901,7 @@ module tb_bc;
     mark_queue.delete();
     for (int c = 0; c < N; c++) begin
       unreported[c].delete();
+      for (int q = 0; q < QD; q++) tag_seen[c][q].delete();
       wait_open[c].delete();
       opened_list[c].delete();
       demod_list[c].delete();
@@ -887,6 +913,16 @@ module tb_bc;
       want_abort[c] = 0;
     end
     rst_n <= 1'b1;
+  endtask
+
+  // a dropped beat on the carrier's record with the given sample number
+  task automatic drop_at(input int car, input int sample);
+    do @(negedge clk); while (snum[car] != (sample & 16'hFFFF));
+    gap_next[car] = 1;
+  endtask
+
+  task automatic wait_opened(input int id);
+    while (!wins[id].opened) @(negedge clk);
   endtask
 
   task automatic begin_test(input string name);
@@ -930,6 +966,8 @@ module tb_bc;
     for (int c = 0; c < N; c++) begin
       snum[c] = 16'hFF00 + c;
       idle[c] = 0;
+      rate[c] = 1;
+      for (int i = 0; i < 8; i++) centre_frames[c].push_back(frame - 8 + i);
       gap_next[c] = 0;
     end
     reset_all();
@@ -1208,14 +1246,92 @@ module tb_bc;
     send_simple(5, 40, 2, 10, 0, 0, id);
     send_simple(5, 44, 2, 10, 1, 0, id);
     send_simple(5, 100, 2, 10, 1, 1, id);
-    while (longint'(mf_frame) < test_base + 36) @(posedge clk);
+    while (frame < test_base + 36) @(posedge clk);
     idle[5] = 1;
-    while (longint'(mf_frame) < test_base + 50) @(posedge clk);
+    while (frame < test_base + 50) @(posedge clk);
     idle[5] = 0;
     drain(3000);
     for (int i = test_first; i < wins.size(); i++)
     if (wins[i].tag == tag_next - 2 && wins[i].exp_reason != `CNR_RSN_LATE)
       fail("window behind the idle span is not late at the open head");
+    finish_test();
+    total_errors += errors;
+
+    // a narrow window and the next one a few samples after it on carriers with idle slots,
+    // where records without a sample carry a later frame than those with one
+    begin_test("slow_carrier");
+    reset_all();
+    wait_frames(2);
+    test_base = longint'(frame_index);
+    rate[13] = 2;
+    rate[14] = 4;
+    begin
+      longint lead;
+      int narrow[2];
+      int after[3];
+      lead = 64 - ((test_base + 64) % 4);
+      send(13, lead, 2, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, narrow[0]);
+      send(13, lead + 12, 3, 4, 20, 0, 16, 1, 3, `CNR_OUT_FOUND, 0, after[0]);
+      send(13, lead + 24, 1, 4, 1, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, after[1]);
+      send(14, lead, 2, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, narrow[1]);
+      send(14, lead + 24, 3, 4, 20, 0, 16, 1, 3, `CNR_OUT_FOUND, 0, after[2]);
+      drain(4000);
+      foreach (after[i])
+      if (!wins[after[i]].searched)
+        fail($sformatf("window tag %0d was not searched", wins[after[i]].tag));
+      if (wins[after[0]].exp_outcome != `CNR_OUT_FOUND || wins[after[2]].exp_outcome != `CNR_OUT_FOUND)
+        fail("burst after the narrow window not found");
+    end
+    rate[13] = 1;
+    rate[14] = 1;
+    finish_test();
+    total_errors += errors;
+
+    // a drop counts only from the first candidate to the end of the last candidate's preamble
+    begin_test("gap_span");
+    begin
+      int border[2];
+      int nest[3];
+      int split[2];
+      send(10, 40, 2, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, border[0]);
+      send(10, 300, 2, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, border[1]);
+      send(10, 600, 1, 8, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, nest[0]);
+      send(10, 602, 1, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, nest[1]);
+      send(10, 604, 1, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, nest[2]);
+      send(10, 900, 2, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, split[0]);
+      send(10, 904, 1, 4, 10, 0, 16, 0, 0, `CNR_OUT_FOUND, 0, split[1]);
+      wait_opened(border[0]);
+      drop_at(10, wins[border[0]].first + 65);
+      wait_opened(border[1]);
+      drop_at(10, wins[border[1]].first + 66);
+      wait_opened(nest[2]);
+      drop_at(10, wins[nest[0]].first + 100);
+      wait_opened(split[0]);
+      drop_at(10, wins[split[0]].first + 3);
+      wait_opened(split[1]);
+      drop_at(10, wins[split[0]].first + 90);
+      drain(3000);
+      if (!wins[border[0]].gap || wins[border[1]].gap || !wins[nest[0]].gap || wins[nest[1]].gap ||
+          wins[nest[2]].gap || !wins[split[0]].gap || wins[split[1]].gap)
+        fail("gap spans of the model");
+    end
+    finish_test();
+    total_errors += errors;
+
+    // a flush that takes a burst in flight while its carrier has no samples
+    begin_test("abort_idle");
+    send(15, 40, 2, 8, 2000, 0, 16, 1, 0, `CNR_OUT_FOUND, 0, id);
+    wins[id].plan_burst = 100000;
+    while (!wins[id].launched) @(negedge clk);
+    wait_frames(5);
+    idle[15] = 1;
+    wait_frames(2);
+    flush(0, 15, 0);
+    wait_frames(6);
+    idle[15] = 0;
+    wait_frames(4);
+    if (want_abort[15]) fail("no abort tag after the flush");
+    drain(3000);
     finish_test();
     total_errors += errors;
 
