@@ -82,8 +82,8 @@ radius. The false-alarm figure is measured on noise of 24 and 64 LSB rms per rai
 
 A beat whose ``tuser`` differs from the expected slot is dropped and counted in STAT_DROPS. The carrier of the
 expected slot then receives a zero sample, and the gap flag is set in the descriptor of every window of that
-carrier whose search or burst uses that sample (see the gap field under Descriptors). The block re-aligns only when software writes the realign bit of CONTROL. It then
-takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
+carrier whose search or burst uses that sample (see the gap field under Descriptors). The block re-aligns
+only when software writes the realign bit of CONTROL. It then takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
 every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
 expected slot or the expected slot is 0, so a stream that kept its alignment keeps its frame index. A flush through the registers ends the unreported windows
 of its carrier, or of every carrier, aborted with reason FLUSH (13). A flush takes effect in the apply cycle of

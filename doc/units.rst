@@ -358,13 +358,13 @@ without one the live frame, which on a slow carrier can already lie past the sta
 valid sample still reaches in time.
 
 The search part of a window's gap flag covers the samples from its first candidate to 2(L - 1) samples after
-its last one, and the burst's part comes in band from the output unit. Each list position has a drop word, the sample number of
-the first drop at or after its window's first candidate. A drop is written only to the oldest window opened
-since the drop before it, which the search context keeps as the waiting position. A later window opened before
-that drop has no word of its own and takes, at its evaluation, the word of the latest position before it that
-has one, which the context carries from one evaluation to the next. The evaluation sets the flag when that
-word lies within the span. The carry is dropped 2^11 samples after its drop, well after the last window that
-can use it has been evaluated.
+its last one. The burst's part is gathered in band and comes with the output unit's status report. Each list
+position has a drop word, the sample number of the first drop at or after its window's first candidate. A
+drop is written only to the oldest window opened since the drop before it, which the search context keeps as
+the waiting position. A later window opened before that drop has no word of its own and takes, at its
+evaluation, the word of the latest position before it that has one, which the context carries from one
+evaluation to the next. The evaluation sets the flag when that word lies within the span. The carry is
+dropped 2^11 samples after its drop, well after the last window that can use it has been evaluated.
 
 A flush or realignment that takes a launched burst sends its abort in band on the carrier's next record with a
 sample, as a launch is sent, because the replay lane advances only on those.
