@@ -166,9 +166,13 @@ and v, taken before that saturation, to +-1/4), with Kp and Ki half of the
 per-symbol gains in ``params.py`` (the registers hold them per interpolant). The
 interpolant right after a strobe is already placed when that symbol's update is
 written, so the new step takes effect one interpolant later. The Gardner error
-of symbol 0 is formed but not applied. Each rail of the difference
-y(k - 1) - y(k), and then the error, saturate to the range of a sample word
-(-8 to 8 - 2^-12 of the unit radius), as in the RTL.
+of symbol 0 is formed but not applied. The error is divided by 2^s, the
+burst's error shift, which starts at 0 and is taken from the sum of the current
+lock block with the word roundings of doc/units.rst, after preamble symbols 0,
+1, 3 and 7 and at every block end up to the one on which the lock asserts.
+Each rail of the difference y(k - 1) - y(k), and then the divided error,
+saturate to the range of a sample word (-8 to 8 - 2^-12 of the unit radius), as
+in the RTL.
 
 The lock test runs at preamble symbols 15, 31 and so on. It asserts when
 ``|sum a y|^2 >= TIMING_LOCK_THRESH 16 sum |y|^2`` over the last 16 symbols,

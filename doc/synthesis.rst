@@ -190,9 +190,16 @@ timing lock test. On the current RTL those two unit runs met the clock with +4 p
 ``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
 now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
 arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
-followed by a select on the pending flag, is not among the worst paths of that run. The burst control and output
-rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds the
-marker bits, the closed bit of every queue entry and the tag table.
+followed by a select on the pending flag, is not among the worst paths of that run. With the Gardner error shift
+(doc/units.rst) the same unit run gives 103,759 cells, 30,050 registers and +29 ps, from
+``u_loop.s9_sq_i_reg`` to ``u_loop.u_lock.s1_eb_reg`` (the lock test's energy sum, which the shift does not
+change), against 101,416 cells, 29,572 registers and +9 ps on the RTL just before it. Of the shift's own
+stages only the squares of the block sum at stage 10, a 16x16 multiply like the Gardner products beside it,
+end one of the 200 worst endpoints. The block sum is divided at stage 9 from its register, because with the
+select behind the stage-8 sum the same run missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to
+``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops. The burst control
+and output rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds
+the marker bits, the closed bit of every queue entry and the tag table.
 
 Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit 1911ecf:
 

@@ -109,13 +109,32 @@ of floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the
 evaluated as floor(Re(C) / 32)^2 + floor(Im(C) / 32)^2 >= floor(W floor(E / 16) / 256) for every value that the
 sample words allow.
 
-The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) is formed on sample words. Each rail of the difference
-y(k - 1) - y(k) and the error itself saturate to the range of a sample word, -8 to 8 - 2^-12 of the unit radius.
-A noise-free burst at the unit radius that its gain sets keeps the error below 5, so the limits act only on
-large noise peaks and on bursts whose gain is too high. Such a burst reaches the timing unit at two to three
-times the unit radius, where the error, and with it the gain of the loop, grows with the square of the
-amplitude. The saturation is kept because it bounds that growth. Without it the strong bursts of the timing
-bench (``make test-timing-strong``) showed more symbol error power, not less (doc/known_issues.rst).
+The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) / 2^s is formed on sample words. The product grows
+with the square of the burst's amplitude, and the error shift s, which follows the coherent power of the
+preamble, holds the gain of the loop within a factor of two of the register gains at every level. A burst
+whose gain word is not exact (an estimate far off, or a gain word at its largest value) therefore keeps the
+loop's bandwidth. The shift is measured on the sum C = sum a y of the current lock block over its n symbols so
+far (n = 1, 2, 4, 8 or 16), in sample LSB, as
+
+  Q = floor(Re(C) / n)^2 + floor(Im(C) / n)^2,
+
+which is 2^24 at the unit radius. s is the position of Q's leading one less 24 where Q >= 2^24, 0 where
+2^23 <= Q < 2^24, -1 where 2^22 <= Q < 2^23, and -2 below 2^22. The power P = Q / 2^24 then lies in
+[1/2, 2) x 2^s for every P from 1/8 up to the input's full scale, and a burst with P in [1/2, 2) runs on the
+register gains exactly. The sum is divided by n, not by the lock test's 32, because with a coarser word a
+one-LSB difference in a single interpolant can select another shift for a burst near a threshold, and the
+model and the RTL would then part. A launch sets s to 0. The shift is measured after preamble symbols 0, 1, 3
+and 7 (n = 1, 2, 4 and 8) and at the end of every block of 16 preamble symbols up to and including the one on
+which the lock asserts, and it holds from then to the end of the burst. Each visit's error uses the shift in
+force before that visit. The early measurements bring a strong or weak burst to its shift before the acquisition gains
+can pull the integrator far off, while later blocks of an unlocked burst correct a shift that noise set.
+
+Each rail of the difference y(k - 1) - y(k) saturates to the range of a sample word, -8 to 8 - 2^-12 of the
+unit radius, and the divided error, rounded down to 2^-12, saturates to the same range. With an ideal
+raised-cosine pulse a noise-free burst at the unit radius keeps the error below 3.5 and each rail of the
+difference below 3.1, at any timing offset and for every roll-off and modulation. The divided error is at
+most twice the error at the unit radius, so the error limit acts only on noise peaks, and the rail limit also
+on bursts above about 2.6 times the unit radius, whose Gardner products it caps.
 
 The NCO keeps the position of the next interpolant, relative to the carrier's next input sample, in its
 context. A visit forms at most two interpolants. When a symbol strobe and the midpoint after it fall in the
@@ -149,18 +168,19 @@ that drift adds more error than the drift itself.
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
 ========= ============================================================================================
-0         read the NCO, sample line, sequencer, loop and arrival contexts
+0         read the NCO, sample line, sequencer, loop, error shift and arrival contexts
 1         NCO adds p + v and p + 2v, shift the sample line, read the preamble table
 2         strobe select and next phase, write the NCO and line contexts
 3         sequencer labels, Farrow coefficient sums, mu/6 and mu^2/2
 4         write the sequencer context, mu^3/6
 5 to 7    Farrow products, partial sums, final sum with saturation
 8         symbol interpolant, Gardner difference, correlation sums
-9         Gardner products, energy sum
-10        Gardner error, lock products
-11        Kp e and Ki e, lock sum
-12        omega + Ki e and omega + Ki e + Kp e, lock compare, derivative output and sums
-13        saturate, write the loop and arrival contexts
+9         Gardner products, energy sum, block sum divided by n
+10        Gardner error divided by 2^s, lock products, block power products
+11        Kp e and Ki e, lock sum, block power
+12        omega + Ki e and omega + Ki e + Kp e, lock compare, error shift from the block power, derivative
+          output and sums
+13        saturate, write the loop, error shift and arrival contexts
 13 to 36  arrival tail: normalise, Re(C^* D) and abs(C)^2 abs(kappa), divide, round, pick the frame
 ========= ============================================================================================
 
@@ -175,7 +195,8 @@ Module                   Content
 ``cnr_timing_nco``       interpolation NCO and its context
 ``cnr_timing_seq``       symbol sequencer and its context (written at stage 4)
 ``cnr_farrow``           cubic interpolator, stages 3 to 8
-``cnr_timing_loop``      Gardner detector, loop filter, lock detector (``cnr_timing_lock``), loop context
+``cnr_timing_loop``      Gardner detector, loop filter, lock detector (``cnr_timing_lock``), loop context and
+                         the error shift context
 ``cnr_timing_estimator`` preamble sums, differentiator (``cnr_timing_diff``, stages 2 to 12), arrival tail
                          (``cnr_timing_arrival``), arrival context
 ======================== ================================================================================

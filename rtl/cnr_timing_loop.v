@@ -56,6 +56,10 @@ module cnr_timing_loop #(
   localparam integer SW = `CNR_SAMPLE_W;
   localparam integer CB_W = SW + 5;
   localparam integer EB_W = 26;
+  localparam integer POWER_W = 2 * SW + 1;
+  localparam integer NORM_W = 4;
+  localparam integer COUNT_W = 4;
+  localparam integer NORM_CTX_W = NORM_W + COUNT_W;
 
   // context fields, prev and mid as {q, i}
   localparam integer LOOP_EB = 0;
@@ -101,6 +105,25 @@ module cnr_timing_loop #(
       .wr_data   (loop_wr)
   );
 
+  // error shift and preamble count, in a context of their own
+  wire [NORM_CTX_W-1:0] norm_rd;
+  reg  [NORM_CTX_W-1:0] norm_wr;
+
+  cnr_context_ram #(
+      .WIDTH       (NORM_CTX_W),
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CAR_W)
+  ) u_norm_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (in_valid),
+      .rd_carrier(in_carrier),
+      .rd_data   (norm_rd),
+      .wr_en     (wr_en),
+      .wr_carrier(wr_carrier),
+      .wr_data   (norm_wr)
+  );
+
   assign out_step = loop_rd[LOOP_STEP+:STEP_W];
 
   reg s2_lock_reg;
@@ -112,14 +135,22 @@ module cnr_timing_loop #(
 
   // context word carried down the pipeline
   reg [LOOP_W-1:0] loop_pipe[2:13];
+  reg signed [NORM_W-1:0] norm_pipe[2:13];
+  reg [COUNT_W-1:0] count_pipe[2:13];
+  reg [13:10] pre_sym_pipe;
 
   integer k;
 
   always @(posedge clk) begin
-    loop_pipe[2] <= loop_rd;
+    loop_pipe[2]  <= loop_rd;
+    norm_pipe[2]  <= norm_rd[NORM_W-1:0];
+    count_pipe[2] <= norm_rd[NORM_CTX_W-1:NORM_W];
     for (k = 3; k <= 13; k = k + 1) begin
-      loop_pipe[k] <= loop_pipe[k-1];
+      loop_pipe[k]  <= loop_pipe[k-1];
+      norm_pipe[k]  <= norm_pipe[k-1];
+      count_pipe[k] <= count_pipe[k-1];
     end
+    pre_sym_pipe <= {pre_sym_pipe[12:10], pre_sym9};
   end
 
   // stage 8: symbol interpolant, Gardner difference, lock sums
@@ -209,13 +240,14 @@ module cnr_timing_loop #(
   reg signed [ SW+16:0] s12_ki_term_reg;
   reg signed [ SW+18:0] s13_omega_sum_reg;
   reg signed [ SW+18:0] s13_step_sum_reg;
-  localparam signed [2*SW-12:0] ERROR_MAX = (1 <<< (SW - 1)) - 1;
-  localparam signed [2*SW-12:0] ERROR_MIN = -(1 <<< (SW - 1));
-  // the error sum keeps only the bits above 2^-12 of the unit
+  localparam signed [2*SW-10:0] ERROR_MAX = (1 <<< (SW - 1)) - 1;
+  localparam signed [2*SW-10:0] ERROR_MIN = -(1 <<< (SW - 1));
+  // the divided error keeps only the bits above 2^-12 of the unit, so at least the low 10 of the sum go
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [2*SW:0] error_sum;
+  reg signed [2*SW:0] error_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [2*SW-12:0] error_shifted;
+  wire signed [2*SW-10:0] error_shifted;
   wire lock11;
   wire signed [OMEGA_W-1:0] omega12;
   wire signed [SW+18:0] omega12_wide;
@@ -223,7 +255,24 @@ module cnr_timing_loop #(
   wire signed [SW+18:0] kp12_wide;
 
   assign error_sum = {s10_prod_i_reg[2*SW-1], s10_prod_i_reg} + {s10_prod_q_reg[2*SW-1], s10_prod_q_reg};
-  assign error_shifted = error_sum[2*SW:12];
+  assign error_shifted = error_scaled[2*SW-10:0];
+
+  // the error is divided by 2^(12 + shift), shift -2 to 7
+  always @(*) begin
+    case (norm_pipe[10])
+      -4'sd2:  error_scaled = error_sum >>> 10;
+      -4'sd1:  error_scaled = error_sum >>> 11;
+      4'sd1:   error_scaled = error_sum >>> 13;
+      4'sd2:   error_scaled = error_sum >>> 14;
+      4'sd3:   error_scaled = error_sum >>> 15;
+      4'sd4:   error_scaled = error_sum >>> 16;
+      4'sd5:   error_scaled = error_sum >>> 17;
+      4'sd6:   error_scaled = error_sum >>> 18;
+      4'sd7:   error_scaled = error_sum >>> 19;
+      default: error_scaled = error_sum >>> 12;
+    endcase
+  end
+
   assign lock11 = loop_pipe[11][LOOP_LOCK];
   assign omega12 = loop_pipe[12][LOOP_OMEGA+:OMEGA_W];
   assign omega12_wide = {{(SW + 19 - OMEGA_W) {omega12[OMEGA_W-1]}}, omega12};
@@ -247,6 +296,71 @@ module cnr_timing_loop #(
 
     s13_omega_sum_reg <= omega12_wide + ki12_wide;
     s13_step_sum_reg  <= omega12_wide + ki12_wide + kp12_wide;
+  end
+
+  // stage 9 to 12: block power and the error shift from its leading one, 0 from 2^23 to 2^25 - 1
+  reg signed [SW-1:0] rail9_i;
+  reg signed [SW-1:0] rail9_q;
+  reg signed [SW-1:0] s10_rail_i_reg;
+  reg signed [SW-1:0] s10_rail_q_reg;
+  reg [2*SW-1:0] s11_power_i_reg;
+  reg [2*SW-1:0] s11_power_q_reg;
+  // the shift needs only the leading one from 2^22 up, and two rails stay below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [POWER_W-1:0] s12_power_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [NORM_W-1:0] s13_norm_reg;
+  reg signed [NORM_W-1:0] norm12;
+  integer b;
+
+  // block sum over the n = 1, 2, 4, 8 or 16 symbols so far, divided by n
+  always @(*) begin
+    case (count_pipe[9])
+      4'd0: begin
+        rail9_i = s9_cb_i_reg[SW-1:0];
+        rail9_q = s9_cb_q_reg[SW-1:0];
+      end
+      4'd1: begin
+        rail9_i = s9_cb_i_reg[SW:1];
+        rail9_q = s9_cb_q_reg[SW:1];
+      end
+      4'd3: begin
+        rail9_i = s9_cb_i_reg[SW+1:2];
+        rail9_q = s9_cb_q_reg[SW+1:2];
+      end
+      4'd7: begin
+        rail9_i = s9_cb_i_reg[SW+2:3];
+        rail9_q = s9_cb_q_reg[SW+2:3];
+      end
+      default: begin
+        rail9_i = s9_cb_i_reg[SW+3:4];
+        rail9_q = s9_cb_q_reg[SW+3:4];
+      end
+    endcase
+  end
+
+  function automatic signed [NORM_W-1:0] lead_shift(input [4:0] lead);
+    begin
+      if (lead >= 5'd24) lead_shift = {1'b0, lead[2:0]};
+      else if (lead == 5'd23) lead_shift = 4'sd0;
+      else lead_shift = -4'sd1;
+    end
+  endfunction
+
+  always @(*) begin
+    norm12 = -4'sd2;
+    for (b = 22; b < 2 * SW; b = b + 1) begin
+      if (s12_power_reg[b]) norm12 = lead_shift(b[4:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    s10_rail_i_reg  <= rail9_i;
+    s10_rail_q_reg  <= rail9_q;
+    s11_power_i_reg <= s10_rail_i_reg * s10_rail_i_reg;
+    s11_power_q_reg <= s10_rail_q_reg * s10_rail_q_reg;
+    s12_power_reg   <= {1'b0, s11_power_i_reg} + {1'b0, s11_power_q_reg};
+    s13_norm_reg    <= norm12;
   end
 
   // stage 9 to 12: lock metric over blocks of 16 preamble symbols
@@ -288,6 +402,8 @@ module cnr_timing_loop #(
   reg signed [CB_W-1:0] cb_i_next;
   reg signed [CB_W-1:0] cb_q_next;
   reg [EB_W-1:0] eb_next;
+  reg signed [NORM_W-1:0] norm_next;
+  reg [COUNT_W-1:0] count_next;
 
   wire signed [STEP_W-1:0] step13;
   wire signed [OMEGA_W-1:0] omega13;
@@ -333,6 +449,18 @@ module cnr_timing_loop #(
       eb_next   = eb13;
     end
 
+    // the shift is measured after preamble symbols 0, 1, 3 and 7 and at every block end up to the lock
+    count_next = count_pipe[13];
+    norm_next  = norm_pipe[13];
+    if (pre_sym_pipe[13]) begin
+      if (count_pipe[13] != {COUNT_W{1'b1}}) count_next = count_pipe[13] + 1'b1;
+      case (count_pipe[13])
+        4'd0, 4'd1, 4'd3, 4'd7: norm_next = s13_norm_reg;
+        default: ;
+      endcase
+    end
+    if (block_end13 && !lock13) norm_next = s13_norm_reg;
+
     // a launch starts the loop and the lock sums from zero
     if (launch13) begin
       step_next = {STEP_W{1'b0}};
@@ -343,8 +471,11 @@ module cnr_timing_loop #(
       cb_i_next = {CB_W{1'b0}};
       cb_q_next = {CB_W{1'b0}};
       eb_next = {EB_W{1'b0}};
+      norm_next = {NORM_W{1'b0}};
+      count_next = {COUNT_W{1'b0}};
     end
 
+    norm_wr = {count_next, norm_next};
     loop_wr = {LOOP_W{1'b0}};
     loop_wr[LOOP_STEP+:STEP_W] = step_next;
     loop_wr[LOOP_OMEGA+:OMEGA_W] = omega_next;

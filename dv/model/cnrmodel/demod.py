@@ -107,6 +107,20 @@ STEP_LIMIT = 2.0 ** -2
 OMEGA_LIMIT = 2.0 ** -5
 NCO_LSB = 2.0 ** -28
 
+# preamble symbols after which the first block's power sets the Gardner error shift
+SHIFT_SYMBOLS = (0, 1, 3, 7)
+
+
+def error_shift(block_sum, count):
+    """Gardner error shift from the coherent sum of count (1, 2, 4, 8 or 16) preamble symbols
+    in sample LSB, with the RTL's roundings: 0 while the power lies in [1/2, 2) of the unit
+    radius squared."""
+    power = np.floor(block_sum.real / count) ** 2 + np.floor(block_sum.imag / count) ** 2
+    _, exponent = np.frexp(power)
+    lead = exponent - 1
+    shift = np.where(lead >= 24, lead - 24, np.where(lead == 23, 0, -1))
+    return np.where(lead >= 22, shift, -2)
+
 
 def to_sample(value):
     """Round to a sample word (UNIT per unit radius)."""
@@ -259,6 +273,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     switch = -1
     omega = np.zeros(batch)
     lock_at = np.full(batch, -1)
+    shift = np.zeros(batch)
     span = settings.timing_lock_span
     for i in range(count):
         if i == 0:
@@ -289,7 +304,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
                 slope = to_sample(slope)
             slope_sum += known[:, k] * slope
         difference = saturate_sample(values[:, i - 2] - values[:, i])
-        error = saturate_sample(np.real(np.conj(values[:, i - 1]) * difference))
+        error = saturate_sample(np.real(np.conj(values[:, i - 1]) * difference) * 2.0 ** -shift)
         gardner[:, k] = error
         # symbol 0's error is formed but the loop starts at symbol 1
         if k >= 1:
@@ -300,6 +315,14 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             omega = np.clip(integrated, -OMEGA_LIMIT, OMEGA_LIMIT - NCO_LSB)
             next_step = 1.0 + np.clip(integrated + kp * error, -STEP_LIMIT, STEP_LIMIT - NCO_LSB)
             switch = i + 2
+        # the shift follows the first block's power after 1, 2, 4 and 8 symbols and
+        # every block end up to the one on which the lock asserts
+        within = k % span
+        if k < preamble and ((k < span and within in SHIFT_SYMBOLS) or within == span - 1):
+            index = pre + 2 * np.arange(k - within, k + 1)
+            block_sum = np.sum(known[:, k - within:k + 1] * values[:, index], axis=-1) * params.UNIT
+            measured = error_shift(block_sum, within + 1)
+            shift = np.where(lock_at < 0, measured, shift)
         if k < preamble and k % span == span - 1:
             index = pre + 2 * np.arange(k - span + 1, k + 1)
             block = known[:, k - span + 1:k + 1]
