@@ -235,14 +235,6 @@ Failing tests
        RTL's first-symbol roundings, and the RTL seeds it in the other sector. The bench reports 9 soft
        values outside the bound, all in that burst, which has a differing decision. See Rotation phase
        resolution, below.
-   * - ``test-timing-strong``
-     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
-       saturation, below). Every burst locks and is found, and every arrival lies within its bound. The
-       burst at 3.0 times (carrier 12) has a symbol error power of 0.0124 against the bench's 0.01, a bound
-       that holds at the unit radius. The Gardner error, and with it the gain of the loop, grows with the
-       square of the amplitude. With the four loop gains divided by 9 (plusargs ``+kp_acq=146 +ki_acq=178
-       +kp_trk=36 +ki_trk=23`` on the bench binary) every burst passes, with a worst symbol error power of
-       0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
@@ -422,18 +414,6 @@ Missing features and weaknesses
        history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
        other sector. The test keeps its stimulus and fails (9 soft values outside the bound, all in the burst
        whose seed sector differs), and it is listed among the failing tests above.
-   * - Gardner error saturation
-     - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
-       full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
-       Gardner error, and with it the gain of the timing loop, grows with the square of the amplitude. The
-       error and each rail of the Gardner difference saturate to a sample word (doc/units.rst), in the RTL and
-       the model. A copy of the RTL that counted the error's saturations found 1,954 in ``test-timing-strong``
-       and none in the bench's arrival case at the unit radius. A copy without either saturation raised the
-       worst symbol error power of ``test-timing-strong`` from 0.0124 to 0.046, so the saturation is kept.
-       The gain now brings every burst of the input level range to the unit radius (``make
-       test-model-strong``, ``test-top-strong_top``), but ``test-timing-strong`` still drives the timing unit
-       at those amplitudes, and passing it needs a loop gain that follows the amplitude, which is a change of
-       the algorithm that has not been made.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the
