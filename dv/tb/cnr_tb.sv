@@ -573,6 +573,18 @@ module cnr_tb #(
     watched_command = -1;
   endtask
 
+  // the write is offered so that its apply cycle is the cycle in which the source presents line at
+  // of the stream, which holds only while awready and wready are high
+  task automatic write_apply(input longint at, input logic [15:0] addr, input logic [31:0] data,
+                             input logic [1:0] want);
+    while (stream_clock < at - 2) @(posedge clk);
+    write_checked(addr, data, want);
+    if (write_taken_stream + 1 != at)
+      bench_fail("write apply cycle", $sformatf("write %h to %h", data, addr), $sformatf(
+                 "apply cycle at stream line %0d", at), $sformatf(
+                 "stream line %0d", write_taken_stream + 1));
+  endtask
+
   // COUNT_LO is sampled in the apply cycle of LOAD_LO, so it must read the counter before the load
   task automatic load_and_count(input longint value);
     logic [31:0] low;
@@ -723,7 +735,8 @@ module cnr_tb #(
     ) > 0) begin
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%d %s", at, word) != 2) $fatal(1, "bench: unreadable event %s", line);
-      while (stream_clock < at) @(posedge clk);
+      // a write_apply starts early enough for its apply cycle to fall on line at
+      while (stream_clock < (word == "write_apply" ? at - 2 : at)) @(posedge clk);
       case (word)
         "write": begin
           void'($sscanf(line, "%d %s %h %h %h", at, word, a, b, c));
@@ -777,6 +790,12 @@ module cnr_tb #(
             $fatal(1, "bench: write_with_command needs an address, data, response and offset: %s",
                    line);
           write_with_command(a[15:0], b, c[1:0], int'(value));
+        end
+        "write_apply": begin
+          void'($sscanf(line, "%d %s %h %h %h", at, word, a, b, c));
+          fields = word_count(line);
+          if (fields < 4) $fatal(1, "bench: write_apply needs an address and data: %s", line);
+          write_apply(at, a[15:0], b, fields == 5 ? c[1:0] : RespOkay);
         end
         "load_read": begin
           if ($sscanf(line, "%d %s %d", at, word, value) != 3)
