@@ -81,6 +81,7 @@ module cnr_tb_scoreboard #(
     int     gap;
     int     slips;
     int     echo;
+    int     alternative;
   } desc_expect_t;
 
   typedef struct {
@@ -262,6 +263,25 @@ module cnr_tb_scoreboard #(
     return $sformatf("command %0d carrier %0d", index, carrier);
   endfunction
 
+  // the alternative that the descriptor's outcome and the burst's end on the soft stream select,
+  // or the first one when none fits, so that the mismatches are given against that one
+  function automatic int choose_alternative(desc_expect_t alternatives[$], int carrier,
+                                            int outcome, int reason);
+    bit sent;
+    bit aborted;
+    sent = burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == alternatives[0].index;
+    aborted = sent && burst_seen[carrier][0].aborted;
+    foreach (alternatives[k]) begin
+      if (alternatives[k].outcome != outcome || alternatives[k].reason != reason) continue;
+      if (alternatives[k].outcome == int'(`CNR_OUT_FOUND) || alternatives[k].abort == 0) begin
+        if (sent && !aborted) return k;
+      end else if (alternatives[k].abort == 1) begin
+        if (aborted) return k;
+      end else return k;
+    end
+    return 0;
+  endfunction
+
   // expected data, written by the runner from the model export
   initial begin
     string outdir;
@@ -305,7 +325,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -323,9 +343,10 @@ module cnr_tb_scoreboard #(
           d.abort,
           d.gap,
           d.slips,
-          d.echo
+          d.echo,
+          d.alternative
       );
-      if (fields != 18 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 19 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -481,6 +502,8 @@ module cnr_tb_scoreboard #(
   task automatic take_desc();
     int carrier;
     desc_expect_t want;
+    desc_expect_t alternatives[$];
+    int chosen;
     burst_seen_t seen;
     int outcome;
     int reason;
@@ -508,8 +531,14 @@ module cnr_tb_scoreboard #(
            "outcome %0d reason %0d at count %0d", outcome, reason, sample_count));
       return;
     end
-    want = desc_expect[carrier].pop_front();
+    alternatives.push_back(desc_expect[carrier].pop_front());
+    while (desc_expect[carrier].size() != 0 && desc_expect[carrier][0].alternative != 0)
+      alternatives.push_back(desc_expect[carrier].pop_front());
+    chosen = choose_alternative(alternatives, carrier, outcome, reason);
+    want = alternatives[chosen];
     name = burst_name(want.index, carrier);
+    if (alternatives.size() > 1)
+      name = $sformatf("%s, alternative %0d of %0d", name, chosen, alternatives.size());
     if (command_shift.exists(want.index)) begin
       want.arrival += 128 * command_shift[want.index];
       want.arrival_truth += 128 * command_shift[want.index];
@@ -598,6 +627,11 @@ module cnr_tb_scoreboard #(
         fail("descriptor count against the beats before the abort beat", name, $sformatf(
              "%0d beats, %0d erasures", seen.beats, seen.erasures), $sformatf(
              "count %0d, erasures %0d", count, erasure_count));
+      if (want.erasures_min >= 0
+          && (seen.erasures < want.erasures_min || seen.erasures > want.erasures_max))
+        fail("erasure count", name, $sformatf(
+             "%0d..%0d erasure beats", want.erasures_min, want.erasures_max), $sformatf(
+             "%0d", seen.erasures));
     end else if (want.abort >= 0) begin
       fail("abort beat", name, want.abort == 1 ?
            "soft symbols closed by an abort beat before the descriptor" :
@@ -640,13 +674,15 @@ module cnr_tb_scoreboard #(
 
   task automatic report_leftovers();
     for (int c = 0; c < CarrierSlots; c++) begin
-      for (int k = 0; k < desc_expect[c].size(); k++)
-      fail("descriptor missing", burst_name(desc_expect[c][k].index, c), $sformatf(
-           "outcome %0d reason %0d tag %0d",
-           desc_expect[c][k].outcome,
-           desc_expect[c][k].reason,
-           desc_expect[c][k].tag
-           ), "none");
+      for (int k = 0; k < desc_expect[c].size(); k++) begin
+        if (desc_expect[c][k].alternative != 0) continue;
+        fail("descriptor missing", burst_name(desc_expect[c][k].index, c), $sformatf(
+             "outcome %0d reason %0d tag %0d",
+             desc_expect[c][k].outcome,
+             desc_expect[c][k].reason,
+             desc_expect[c][k].tag
+             ), "none");
+      end
       if (open[c])
         fail("soft burst incomplete", burst_name(current[c].index, c), $sformatf(
              "%0d symbols", current[c].length), $sformatf("%0d symbols", position[c]));

@@ -33,10 +33,11 @@ module cnr_tb_stream #(
   localparam int KindAbort = 2;
   localparam int KindMarker = 3;
 
+  // kinds holds one bit per way the window may end
   typedef struct {
     int index;
     int tag;
-    int kind;
+    int kinds;
   } window_t;
 
   window_t stream_expect[CarrierSlots][$];
@@ -71,6 +72,16 @@ module cnr_tb_stream #(
     endcase
   endfunction
 
+  function automatic string kinds_name(int kinds);
+    string text;
+    text = "";
+    for (int kind = KindData; kind <= KindMarker; kind++) begin
+      if (!kinds[kind]) continue;
+      text = text == "" ? kind_name(kind) : {text, " or ", kind_name(kind)};
+    end
+    return text == "" ? kind_name(KindNone) : text;
+  endfunction
+
   function automatic string window_name(window_t w, int carrier);
     return $sformatf("command %0d carrier %0d tag %0d", w.index, carrier, w.tag);
   endfunction
@@ -93,11 +104,11 @@ module cnr_tb_stream #(
     ) > 0) begin
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       if ($sscanf(
-              line, "%d %d %d %d", w.index, carrier, w.tag, w.kind
-          ) != 4 || carrier < 0 || carrier >= CarrierSlots || w.kind < KindNone ||
-          w.kind > KindMarker)
+              line, "%d %d %d %d", w.index, carrier, w.tag, w.kinds
+          ) != 4 || carrier < 0 || carrier >= CarrierSlots || w.kinds <= 0 ||
+          w.kinds >= 1 << (KindMarker + 1))
         $fatal(1, "stream check: unreadable window line %s", line);
-      if (w.kind == KindNone) continue;
+      if (w.kinds[KindNone]) continue;
       if (carrier >= NUM_CARRIERS) $fatal(1, "stream check: stream on carrier %0d", carrier);
       stream_expect[carrier].push_back(w);
       desc_order[carrier].push_back(w);
@@ -133,14 +144,14 @@ module cnr_tb_stream #(
            "tlast, zero soft value, erasure and abort clear", $sformatf(
            "tlast %0d erasure %0d abort %0d data %h", soft_tlast, erasure, abort, soft_tdata));
     if (!soft_tlast) begin
-      if (w.kind == KindMarker)
-        fail("window end", window_name(w, carrier), kind_name(w.kind), "a beat without tlast");
+      if (w.kinds == 1 << KindMarker)
+        fail("window end", window_name(w, carrier), kinds_name(w.kinds), "a beat without tlast");
       return;
     end
 
     // exactly one tlast per window, in command order
-    if ((w.kind == KindMarker) != no_data || (w.kind == KindAbort) != abort)
-      fail("window end", window_name(w, carrier), kind_name(w.kind), $sformatf(
+    if (!w.kinds[no_data ? KindMarker : abort ? KindAbort : KindData])
+      fail("window end", window_name(w, carrier), kinds_name(w.kinds), $sformatf(
            "tlast with abort %0d no-data %0d", abort, no_data));
     void'(stream_expect[carrier].pop_front());
     closed_window[w.index] = 1'b1;
@@ -176,8 +187,8 @@ module cnr_tb_stream #(
   task automatic report_leftovers();
     for (int c = 0; c < CarrierSlots; c++) begin
       foreach (stream_expect[c][k])
-      fail("window without tlast", window_name(stream_expect[c][k], c), kind_name(
-           stream_expect[c][k].kind), "none");
+      fail("window without tlast", window_name(stream_expect[c][k], c), kinds_name(
+           stream_expect[c][k].kinds), "none");
     end
     $display("stream check: %0d windows closed, %0d by a marker, %0d failures", windows_closed,
              markers, failure_count);

@@ -93,7 +93,7 @@ def parse_test(name):
         elif key == "identical_to":
             test["identical_to"] = (words[1], int(words[2]))
         elif key == "expect":
-            if len(words) < 4:
+            if len(words) < 4 and words[2:] != ["or"]:
                 raise TestError(f"{path.name}:{number}: expect needs a tag, a field and a value")
             test["expects"].append((int(words[1]), words[2], [int(word) for word in words[3:]]))
         else:

@@ -94,69 +94,85 @@ def window_records(source):
 
 
 def convert_desc(source, target, expects=(), records=None):
-    """One line per window, in command order:
+    """One line per window and alternative, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort gap slips echo
+    truncated overflow erasures_min erasures_max abort gap slips echo alternative
     (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
     outcome, reason and count, and set the status checks of the window with that tag. The slip
     count of a window the model finds is the model's, and an expected count must agree with it.
-    echo is 1 for a burst sent with an echo."""
+    echo is 1 for a burst sent with an echo. An expectation 'or' starts another alternative of
+    the window, numbered from 0, and one without fields is the model's outcome."""
     by_tag = {}
     for tag, field, values in expects:
+        alternatives = by_tag.setdefault(tag, [{}])
+        if field == "or":
+            alternatives.append({})
+            continue
         if field not in EXPECT_FIELDS:
             raise VectorError(f"expect: unknown field {field}")
-        by_tag.setdefault(tag, {})[field] = values
+        alternatives[-1][field] = values
     used = set()
     lines = []
     kept = []
     for index, (number, words) in enumerate(data_lines(source)):
         if len(words) != 8:
             raise VectorError(f"{source.name}:{number}: expected 8 fields")
-        outcome = OUTCOMES.get(words[0].lower())
-        outcome = int(words[0]) if outcome is None else outcome
-        reason, tag, carrier = int(words[1]), int(words[2]), int(words[3])
+        model_outcome = OUTCOMES.get(words[0].lower())
+        model_outcome = int(words[0]) if model_outcome is None else model_outcome
+        model_reason, tag, carrier = int(words[1]), int(words[2]), int(words[3])
         arrival = 0 if words[4] == "-" else int(words[4])
         frequency = 0 if words[5] == "-" else int(words[5])
-        count = int(words[6])
+        model_count = int(words[6])
         truth_valid = words[7] != "-"
         truth = int(round(float(words[7]))) if truth_valid else 0
-        model_found = outcome == 0
-
-        want = by_tag.get(tag, {})
-        if want:
-            used.add(tag)
-        outcome = int(want.get("outcome", [outcome])[0])
-        reason = int(want.get("reason", [reason])[0])
-        count = int(want.get("count", [count])[0])
-        truncated = int(want.get("truncated", [0])[0])
-        overflow = int(want.get("overflow", [UNCHECKED])[0])
-        erasures = want.get("erasures", [UNCHECKED, UNCHECKED])
-        if len(erasures) == 1:
-            erasures = erasures * 2
-        abort = int(want.get("abort", [UNCHECKED])[0])
-        gap = int(want.get("gap", [UNCHECKED])[0])
+        model_found = model_outcome == 0
         record = records[index] if records is not None and index < len(records) else {}
         model = record.get("slips")
         echo = int(record.get("truth_echo_db") is not None)
-        # the descriptor's 4-bit slip field saturates
-        slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
-            else min(int(model), SLIPS_MAX)
-        if "slips" in want and int(want["slips"][0]) != slip_count:
-            raise VectorError(f"expect: tag {tag} expects {want['slips'][0]} slips, the model "
-                              f"counts {'none' if model is None else model}")
 
-        lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
-                     f"{frequency} {int(truth_valid)} {truncated} {overflow} "
-                     f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo}")
-        # the model's soft symbols stay expected where the window is still found, where the
-        # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that is
-        # not found
-        kept.append((model_found, outcome == 0 or abort in (0, 1)))
+        if tag in by_tag:
+            used.add(tag)
+        keeps = set()
+        for alternative, want in enumerate(by_tag.get(tag, [{}])):
+            outcome = int(want.get("outcome", [model_outcome])[0])
+            reason = int(want.get("reason", [model_reason])[0])
+            count = int(want.get("count", [model_count])[0])
+            truncated = int(want.get("truncated", [0])[0])
+            overflow = int(want.get("overflow", [UNCHECKED])[0])
+            erasures = want.get("erasures", [UNCHECKED, UNCHECKED])
+            if len(erasures) == 1:
+                erasures = erasures * 2
+            abort = int(want.get("abort", [UNCHECKED])[0])
+            gap = int(want.get("gap", [UNCHECKED])[0])
+            # the descriptor's 4-bit slip field saturates
+            slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
+                else min(int(model), SLIPS_MAX)
+            if "slips" in want and int(want["slips"][0]) != slip_count:
+                raise VectorError(f"expect: tag {tag} expects {want['slips'][0]} slips, the model "
+                                  f"counts {'none' if model is None else model}")
+
+            lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
+                         f"{frequency} {int(truth_valid)} {truncated} {overflow} "
+                         f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo} "
+                         f"{alternative}")
+            # the model's soft symbols stay expected where the window is still found, where the
+            # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that
+            # is not found
+            keeps.add(outcome == 0 or abort in (0, 1))
+        if len(keeps) != 1:
+            raise VectorError(f"expect: the alternatives of tag {tag} disagree on whether the "
+                              "model's soft symbols are sent")
+        kept.append((model_found, keeps.pop()))
     missing = set(by_tag) - used
     if missing:
         raise VectorError(f"expect: no window with tag {', '.join(map(str, sorted(missing)))}")
     target.write_text("\n".join(lines) + "\n")
     return kept
+
+
+def first_alternatives(desc_lines):
+    """The descriptor lines of alternative 0, one per window."""
+    return [line for line in desc_lines if line.split()[18] == "0"]
 
 
 def convert_soft(source, target, desc_lines, kept):
@@ -192,32 +208,38 @@ STREAM_KINDS = {"none": 0, "data": 1, "abort": 2, "marker": 3}
 
 
 def convert_stream(source, target, desc_lines):
-    """One line per window in command order: 'index carrier tag kind', where kind is how the
-    window ends on the soft stream (0 no stream, 1 data ending in tlast, 2 abort beat, 3 no-data
-    marker). The model gives data or a marker. A test expectation that the window is not found
-    gives an abort beat with 'abort 1', the full data with 'abort 0' and a marker otherwise."""
+    """One line per window in command order: 'index carrier tag kinds', where kinds has bit 'kind'
+    set for each way in which one of the window's alternatives ends on the soft stream (0 no stream,
+    1 data ending in tlast, 2 abort beat, 3 no-data marker). The model gives data or a marker. A test
+    expectation that the window is not found gives an abort beat with 'abort 1', the full data
+    with 'abort 0' and a marker otherwise."""
     rows = list(data_lines(source))
-    if len(rows) != len(desc_lines):
-        raise VectorError(f"{source.name}: {len(rows)} windows, the descriptors have {len(desc_lines)}")
+    windows = {}
+    for desc in desc_lines:
+        windows.setdefault(desc.split()[0], []).append(desc.split())
+    if len(rows) != len(windows):
+        raise VectorError(f"{source.name}: {len(rows)} windows, the descriptors have {len(windows)}")
     lines = []
-    for (number, words), desc in zip(rows, desc_lines):
+    for (number, words), alternatives in zip(rows, windows.values()):
         if len(words) != 4 or words[2] not in STREAM_KINDS:
             raise VectorError(f"{source.name}:{number}: expected CARRIER TAG KIND BEATS")
-        fields = desc.split()
-        index, carrier, tag, outcome, abort = fields[0], fields[1], fields[2], int(fields[3]), \
-            int(fields[14])
+        index, carrier, tag = alternatives[0][0:3]
         if (words[0], words[1]) != (carrier, tag):
             raise VectorError(f"{source.name}:{number}: window {index} is not carrier {carrier} "
                               f"tag {tag}")
-        kind = words[2]
-        if kind != "none":
-            if outcome == 0 or abort == 0:
-                kind = "data"
-            elif abort == 1:
-                kind = "abort"
-            else:
-                kind = "marker"
-        lines.append(f"{index} {carrier} {tag} {STREAM_KINDS[kind]}")
+        kinds = 0
+        for fields in alternatives:
+            outcome, abort = int(fields[3]), int(fields[14])
+            kind = words[2]
+            if kind != "none":
+                if outcome == 0 or abort == 0:
+                    kind = "data"
+                elif abort == 1:
+                    kind = "abort"
+                else:
+                    kind = "marker"
+            kinds |= 1 << STREAM_KINDS[kind]
+        lines.append(f"{index} {carrier} {tag} {kinds}")
     target.write_text("\n".join(lines) + "\n")
 
 
@@ -294,7 +316,7 @@ def prepare(test, vectors, outdir):
     kept = convert_desc(vectors / "expected_desc.txt", files["exp_desc"], test.get("expects", ()),
                         window_records(vectors / "truth.json"))
     convert_soft(vectors / "expected_soft.txt", files["exp_soft"],
-                 files["exp_desc"].read_text().splitlines(), kept)
+                 first_alternatives(files["exp_desc"].read_text().splitlines()), kept)
     convert_stream(vectors / "expected_stream.txt", files["exp_stream"],
                    files["exp_desc"].read_text().splitlines())
     convert_states(vectors / "expected_states.txt", files["states"], len(kept))
