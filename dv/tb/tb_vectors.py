@@ -209,16 +209,17 @@ STREAM_KINDS = {"none": 0, "data": 1, "abort": 2, "marker": 3}
 
 def convert_stream(source, target, desc_lines):
     """One line per window in command order: 'index carrier tag kinds', where kinds has bit 'kind'
-    set for each way in which one of the window's alternatives ends on the soft stream (0 no stream,
-    1 data ending in tlast, 2 abort beat, 3 no-data marker). The model gives data or a marker. A test
-    expectation that the window is not found gives an abort beat with 'abort 1', the full data
-    with 'abort 0' and a marker otherwise."""
+    set for each way in which one of the window's alternatives ends on the soft stream (0 no
+    stream, 1 data ending in tlast, 2 abort beat, 3 no-data marker). The model gives data or a
+    marker. A test expectation that the window is not found gives an abort beat with 'abort 1',
+    the full data with 'abort 0' and a marker otherwise."""
     rows = list(data_lines(source))
     windows = {}
     for desc in desc_lines:
         windows.setdefault(desc.split()[0], []).append(desc.split())
     if len(rows) != len(windows):
-        raise VectorError(f"{source.name}: {len(rows)} windows, the descriptors have {len(windows)}")
+        raise VectorError(f"{source.name}: {len(rows)} windows, the descriptors have "
+                          f"{len(windows)}")
     lines = []
     for (number, words), alternatives in zip(rows, windows.values()):
         if len(words) != 4 or words[2] not in STREAM_KINDS:
