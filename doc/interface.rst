@@ -81,10 +81,11 @@ unit radius. Below it the gain word stays at its largest value (16 - 2^-12) and 
 radius. The false-alarm figure is measured on noise of 24 and 64 LSB rms per rail at the input.
 
 A beat whose ``tuser`` differs from the expected slot is dropped and counted in STAT_DROPS. The carrier of the
-expected slot then receives a zero sample, and the gap flag is set in the descriptor of any window or burst of
-that carrier that is open. The block re-aligns only when software writes the realign bit of CONTROL. It then
-takes the next valid beat as the new alignment, the frame index keeps counting, and every unreported window of
-every carrier ends aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
+expected slot then receives a zero sample, and the gap flag is set in the descriptor of every window of that
+carrier whose search or burst uses that sample (see the gap field under Descriptors). The block re-aligns
+only when software writes the realign bit of CONTROL. It then takes the first valid beat after the apply cycle
+as the new alignment, the frame index keeps counting, and every unreported window of every carrier ends
+aborted with reason REALIGN (14). That beat opens a new frame only if its slot is below the
 expected slot or the expected slot is 0, so a stream that kept its alignment keeps its frame index. A flush through the registers ends the unreported windows
 of its carrier, or of every carrier, aborted with reason FLUSH (13). A flush takes effect in the apply cycle of
 its CONTROL write, and a realignment in the cycle after the beat that it aligns to.
@@ -102,7 +103,8 @@ Bits             Field       Meaning
 [73:72]          modulation  0 BPSK, 1 QPSK, 2 8PSK
 [78:76]          pilot_len   pilot block length P, 0 to 4 (0 means no pilots)
 [92:80]          payload     data symbols N, 1 to 4096
-[104:96]         spacing     data symbols between pilot blocks, 16 to 256 (ignored when P is 0)
+[104:96]         spacing     data symbols between pilot blocks, 16 to 256 (ignored, and not checked, when
+                             P is 0)
 [127:112]        tag         software tag, returned in the descriptor
 other            reserved    must be zero
 ================ =========== ========================================================================
@@ -115,7 +117,10 @@ Gray mapping.
 
 The window [S, S+W) covers the candidate instants of preamble symbol 0's pulse centre at the matched-filter
 input. It opens at the carrier's first valid sample with frame index at or after S and covers that sample and
-the next 2W - 1 valid samples of the carrier.
+the next 2W - 1 valid samples of the carrier. The carrier's search reaches a window at the carrier's first
+valid sample after the previous window has opened or ended LATE, or after the window was accepted if the
+search was already waiting for it. Idle slots take no part in this. On a carrier with idle slots a window can
+therefore start at any frame after the previous window's last candidate.
 
 A command is accepted when its carrier's queue has room. While the addressed queue is full, ``tready`` stays
 low, which also holds commands for other carriers. An accepted command that fails a check still takes a queue
@@ -129,12 +134,16 @@ CARRIER_RANGE     11              carrier >= NUM_CARRIERS. No queue entry is use
 FIELD             8               a field out of range or a reserved bit set
 DISABLED          15              the carrier is disabled in CARRIER_CFG
 TOO_CLOSE         9               the internal start is earlier than the current frame plus MIN_LEAD
-ORDER             10              the window starts before the end of the carrier's latest accepted window
+ORDER             10              the window starts before the end of the carrier's latest accepted window.
+                                  That end is S + 2W on the frame count, whatever the carrier's rate. On a
+                                  slower carrier a later window whose first candidate falls before the
+                                  earlier window's last ends LATE
 ================= =============== ===========================================================================
 
 Commands for one carrier must therefore come in time order. A command whose start is at least MIN_LEAD + 1
 frames ahead of the sample counter at the handshake is never TOO_CLOSE or LATE. ``s_axis_cmd_tready`` is low
-during reset and for one cycle after a command for the same carrier is accepted. The carrier's enable bit is sampled at the handshake.
+in the reset cycles (see Reset) and for one cycle after a command for the same carrier is accepted. The
+carrier's enable bit is sampled at the handshake.
 
 A window ends aborted with reason LATE (12) in three cases: its start has already passed when the carrier's
 search reaches it, its first candidate has passed before the carrier's previous window finishes, or its search
@@ -196,7 +205,8 @@ soft I     tdata[7:0]   floor(32 z_I + 1/2) saturated to -128..127, z the equali
 soft Q     tdata[15:8]  floor(32 z_Q + 1/2) saturated to -128..127
 carrier    tuser[5:0]   carrier index
 erasure    tuser[6]     the symbol was lost to a full buffer or to truncation, soft values are zero
-abort      tuser[7]     the beat closes a flushed burst, soft values zero, erasure clear, tlast set
+abort      tuser[7]     the beat closes a burst cut by a flush or realignment, soft values zero, erasure
+                        clear, tlast set
 no_data    tuser[8]     marker of a window without data symbols, soft values zero, erasure and abort
                         clear, tlast set
 tag        tuser[24:9]  tag of the window's command (command bits [127:112])
@@ -204,8 +214,12 @@ tlast      tlast        last beat of the window: the last data symbol, the abort
 ========== ============ ===============================================================================
 
 Every window of a carrier in range ends in exactly one ``tlast`` beat, and per carrier these beats leave in
-command order. The beat is the last data symbol of a found burst, the abort beat of a burst flushed in its
-payload, or one no-data marker beat for a window that delivered no data symbol. That covers a window missed
+command order. The beat is the last data symbol of a burst that formed all N data symbols, the abort beat of
+a burst cut in its payload, or one no-data marker beat for a window that delivered no data symbol. A flush or
+realignment that takes effect in a burst's payload before its last data symbol is formed cuts the burst with
+an abort beat. One that takes effect after the last data symbol is formed lets the burst deliver all N data
+symbols with ``tlast`` on the last, and the descriptor is then aborted with count N unless the burst still
+counts as holding its ``tlast`` beat (Meeting requests). That covers a window missed
 at the search or before the payload, one that ended LATE or OVERLAP, one rejected at intake and one flushed
 or realigned before it delivered a data symbol. A marker carries its window's carrier and tag. Every beat of
 a window, whether data, erasure, abort or marker, carries that window's tag, and a window's beats all leave
@@ -215,7 +229,9 @@ stream and therefore no marker.
 Beats of one carrier leave in symbol order. Carriers are served round robin, so bursts of different carriers
 interleave on the stream. Each carrier has a soft buffer of 64 data symbols. A data symbol that arrives while its
 carrier's buffer holds 64 symbols becomes an erasure. Erasures take no buffer space and keep their place in
-symbol order, so the burst still delivers exactly N beats and its ``tlast``.
+symbol order, so the burst still delivers exactly N beats and its ``tlast``. Up to four beats that have left
+the buffers wait in the output stage, so a stalled sink can still receive up to four more symbols of a
+carrier before its first erasure.
 
 Descriptors
 -----------
@@ -224,9 +240,20 @@ Every window ends in exactly one descriptor. Per carrier, descriptors leave in c
 descriptor of every window leaves after the window's ``tlast`` beat has been taken on ``m_axis_soft``, so a
 soft sink that stalls also holds the descriptors of windows without data. Across carriers the order is free.
 
+With both sinks ready, a window's descriptor leaves within a bounded time of the latest of three events: the
+end of the window (frame S + 2W of the internal frame index), the end of every window commanded earlier on its
+carrier, and the handshake of its command. The time is the datapath's answer to the window plus that of burst
+control and the output unit. The datapath answers after the search delay of 2 MAX_PREAMBLE - 1 valid samples
+of the carrier and, for a launched burst, after its replay D valid samples later and its 2(T - 1) + 5 samples
+from the peak to the end of its footprint. The window checker (``rtl/sva/cnr_window_sva.sv``) holds the bound
+as 96 cycles in the window proof's build of 4 carriers, with a replay depth of 12 frames and bursts of up to 4
+data symbols, where it is checked under random stimulus and not proved (doc/known_issues.rst).
+
 A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
 released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
-the only one released, and every later window still has its outcome open to a flush or realignment.
+the only one released, and every later window still has its outcome open to a flush or realignment. A flush
+or realignment reaches descriptor release one cycle after it takes effect, so a descriptor released in that
+cycle keeps its outcome.
 
 ============ ========= ==============================================================================
 Bits         Field     Meaning
@@ -245,7 +272,9 @@ Bits         Field     Meaning
 [200]        tlock     timing loop locked at the end of the burst
 [201]        clock     carrier loop locked at the end of the burst
 [202]        frozen    the equalizer froze at least once during the burst
-[203]        gap       a dropped beat fell into the window or the burst
+[203]        gap       a dropped beat fell on a sample of the window's search, from its first
+                       candidate to 2(L - 1) samples after its last candidate, or into the burst's
+                       footprint
 [204]        overflow  at least one symbol became an erasure for a full buffer
 [205]        truncated the burst was ended by the next burst's start and padded with erasures
 [211:208]    slips     phase slips detected and undone, saturating
@@ -255,7 +284,8 @@ other        \-        zero
 ============ ========= ==============================================================================
 
 The arrival time is the command's own start count plus the measured distance from the window's start on the
-internal index, so a counter load between command and descriptor never shifts it. For a carrier with idle
+internal index, so a counter load between command and descriptor never shifts it. The distance is signed, and
+a pulse centre before the window's first frame gives an arrival before the start count. For a carrier with idle
 slots the fraction is a fraction of the carrier's sample interval after the frame of the sample at or before
 the pulse centre. Fields that were never measured are zero: the arrival, frequency and gain of a window with no peak, and
 the status fields (tlock, clock, frozen, gap, overflow, truncated, slips, count and erasures) of an aborted
@@ -270,12 +300,21 @@ Registers
 Reset
 -----
 
-``rst_n`` resets the single clock domain, which is the whole block. While it is low, ``s_axis_cmd_tready``,
-``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``m_axis_soft_tvalid`` and
-``m_axis_desc_tvalid`` are low, and the sample input is ignored. Reset clears every queue, buffer and context,
+``rst_n`` resets the single clock domain, which is the whole block. It is registered at the top before it
+reaches the units, so the logic behind the ports enters reset one cycle after ``rst_n`` falls and leaves it one
+cycle after ``rst_n`` rises. The ports are quiet in every cycle in which ``rst_n`` is low and in the first cycle
+after it rises:
+
+* ``s_axis_cmd_tready``, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+* ``m_axis_soft_tvalid``, ``m_axis_desc_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
+* the sample input is ignored.
+
+No transfer is taken on any port in these cycles, so none meets logic that is in reset or about to be reset. A
+transfer that has not completed when ``rst_n`` falls is dropped. Reset clears every queue, buffer and context,
 so no descriptor, soft beat or marker is sent for a window commanded before it, and the registers return to
-their reset values. In the first cycle after ``rst_n`` rises every port accepts a transfer. The first valid
-sample beat after reset aligns the time base.
+their reset values. From the second cycle after ``rst_n`` rises every port accepts a transfer, so an access
+offered in the first cycle is taken in the second. The first valid sample beat from that cycle on aligns the
+time base.
 
 Meeting requests
 ----------------
@@ -287,22 +326,28 @@ commands for several carriers, one queue     ``tready`` low holds all of them un
 full
 counter load and a command in one frame      the command is converted with the offset in force in the cycle
                                              it is accepted. The new offset applies from the next frame
-counter load and a COUNT_LO read             the read returns the counter of that cycle, before the load
+counter load and a COUNT_LO read             the read returns the counter of the frame five cycles before
+                                             its sampling cycle, before the load
 table write and a command for that carrier   a write while the carrier has an unreported window gets SLVERR;
                                              the command is accepted as usual
 flush and a command for the same carrier     a command accepted in the cycle of the flush or later is not
 in one cycle                                 flushed
 realign and a window being searched          the window ends aborted (REALIGN), even if a peak was found
-flush or realign and a window with an        every window accepted before the flush cycle and not yet
-outcome                                      released ends aborted with FLUSH (or REALIGN), and the later
+flush or realign and a window with an        every window accepted before the flush cycle and not
+outcome                                      released by the cycle after the request takes effect ends
+                                             aborted with FLUSH (or REALIGN), and the later
                                              of two such requests gives the reason. The one exception is
                                              the next row. A launched burst still delivers its soft
                                              symbols or abort beat before its descriptor, and a window
                                              without a data symbol its marker
-flush or realign and a burst's last symbol   a found burst whose tlast beat is in the soft buffer and not
-                                             yet sent when the request takes effect is not cut, it ends
-                                             found. A later request that finds its tlast sent and its
-                                             descriptor not released ends it aborted like any other window
+flush or realign and a burst's last symbol   a request before the last data symbol is formed cuts the burst
+                                             with an abort beat. After it, and before the tlast beat is in
+                                             the soft buffer, the burst sends all N symbols and ends
+                                             aborted with count N. A found burst whose tlast beat is in
+                                             the soft buffer, or was transferred at most two cycles before,
+                                             when the request takes effect is not cut, it ends found. A
+                                             later request that finds its tlast sent and its descriptor
+                                             not released ends it aborted like any other window
 two windows ending in one clock              acquisition estimates are pipelined, each window keeps its own
                                              results
 descriptors of several carriers ready        released round robin, order between carriers is free

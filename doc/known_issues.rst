@@ -2,8 +2,9 @@ Known issues
 ============
 
 Every failing test, missed target and missing feature is listed here with its reason. A failing test named in
-``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported, but does not fail the
-run. The figures name the make target that measured them.
+``dv/known_failures.txt`` still runs in ``make test`` or ``make signoff`` and is reported. Its entry there names
+the failing check lines of its output, and its failure is excused only when the test ran to its end with
+exactly those lines failing. The figures name the make target that measured them.
 
 Missed targets
 --------------
@@ -237,17 +238,10 @@ Failing tests
        RTL's first-symbol roundings, and the RTL seeds it in the other sector. The bench reports 9 soft
        values outside the bound, all in that burst, which has a differing decision. See Rotation phase
        resolution, below.
-   * - ``test-timing-strong``
-     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
-       saturation, below). Every burst locks and is found, and every arrival lies within its bound. The
-       burst at 3.0 times (carrier 12) has a symbol error power of 0.0124 against the bench's 0.01, a bound
-       that holds at the unit radius. The Gardner error, and with it the gain of the loop, grows with the
-       square of the amplitude. With the four loop gains divided by 9 (plusargs ``+kp_acq=146 +ki_acq=178
-       +kp_trk=36 +ki_trk=23`` on the bench binary) every burst passes, with a worst symbol error power of
-       0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
-       model does on the same bursts, and every 64- and 128-symbol one. The full run's figures are above.
+       model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
+       run's figures are above.
    * - ``test-top-training_end_top``
      - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
        preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
@@ -263,7 +257,10 @@ Failing tests
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.419 at +2 % and
        0.267 at -2 % against 0.174 (the model 0.416 and 0.267 on the same bursts). With the fit error of e
        alone they decoded at 0.368 and 0.252 (the model 0.372 and 0.252), and with the earlier equalizer
-       steps the +2 % bursts at 0.433 (the model 0.436).
+       steps the +2 % bursts at 0.433 (the model 0.436). Both fail the two SER checks at 3 dB.
+   * - ``test-model-detect-32``
+     - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
+       carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
 
 Missing features and weaknesses
 -------------------------------
@@ -317,9 +314,13 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 23 ps to spare by the layout estimate of
-       synthesis on the RTL of commit b9b4439, on a path in the timing unit's estimator
-       (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
+     - The whole block meets 600 MHz at the slow corner with 29 ps to spare by the layout estimate of
+       synthesis on the RTL of commit 715a0d7, which times every path, the reset included. The worst path is
+       a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_ir_reg[4][1]`` to ``tail_im_reg[34]``).
+       The runs on the RTL of commits 9f5c8ca and 504b069 missed by 68 ps and 80 ps on a step of the
+       acquisition estimator's restoring divider, which has since been made non-restoring. The earlier runs
+       met the clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
+       estimator (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
        eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
        that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
        of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
@@ -412,18 +413,6 @@ Missing features and weaknesses
        history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
        other sector. The test keeps its stimulus and fails (9 soft values outside the bound, all in the burst
        whose seed sector differs), and it is listed among the failing tests above.
-   * - Gardner error saturation
-     - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
-       full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
-       Gardner error, and with it the gain of the timing loop, grows with the square of the amplitude. The
-       error and each rail of the Gardner difference saturate to a sample word (doc/units.rst), in the RTL and
-       the model. A copy of the RTL that counted the error's saturations found 1,954 in ``test-timing-strong``
-       and none in the bench's arrival case at the unit radius. A copy without either saturation raised the
-       worst symbol error power of ``test-timing-strong`` from 0.0124 to 0.046, so the saturation is kept.
-       The gain now brings every burst of the input level range to the unit radius (``make
-       test-model-strong``, ``test-top-strong_top``), but ``test-timing-strong`` still drives the timing unit
-       at those amplitudes, and passing it needs a loop gain that follows the amplitude, which is a change of
-       the algorithm that has not been made.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the

@@ -20,7 +20,9 @@ A launch record can also carry the last symbol or the end of the burst that it e
 reason, lock and state then belong to the ending burst, whose state is training once its timing lock has
 asserted, and the launched burst's state starts at its next record. A launch record that ends no burst, or that
 also carries a flush, is in the timing state. A downstream unit therefore checks the ending burst's last
-preamble symbol against that burst's own lock, also when the next launch comes one symbol after it.
+preamble symbol against that burst's own lock, also when the next launch comes one symbol after it. A timing
+record that carries an abort has its last-symbol and preamble-end labels clear, and a preamble end is set only
+on a record that sends its symbol.
 
 The retire interface carries two kinds of report. A status report gives a burst's outcome, reason and status
 fields. A tlast report (``ret_tlast`` high) names the burst by carrier and queue index alone, its outcome is
@@ -107,13 +109,32 @@ of floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the
 evaluated as floor(Re(C) / 32)^2 + floor(Im(C) / 32)^2 >= floor(W floor(E / 16) / 256) for every value that the
 sample words allow.
 
-The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) is formed on sample words. Each rail of the difference
-y(k - 1) - y(k) and the error itself saturate to the range of a sample word, -8 to 8 - 2^-12 of the unit radius.
-A noise-free burst at the unit radius that its gain sets keeps the error below 5, so the limits act only on
-large noise peaks and on bursts whose gain is too high. Such a burst reaches the timing unit at two to three
-times the unit radius, where the error, and with it the gain of the loop, grows with the square of the
-amplitude. The saturation is kept because it bounds that growth. Without it the strong bursts of the timing
-bench (``make test-timing-strong``) showed more symbol error power, not less (doc/known_issues.rst).
+The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) / 2^s is formed on sample words. The product grows
+with the square of the burst's amplitude, and the error shift s, which follows the coherent power of the
+preamble, holds the gain of the loop within a factor of two of the register gains at every level. A burst
+whose gain word is not exact (an estimate far off, or a gain word at its largest value) therefore keeps the
+loop's bandwidth. The shift is measured on the sum C = sum a y of the current lock block over its n symbols so
+far (n = 1, 2, 4, 8 or 16), in sample LSB, as
+
+  Q = floor(Re(C) / n)^2 + floor(Im(C) / n)^2,
+
+which is 2^24 at the unit radius. s is the position of Q's leading one less 24 where Q >= 2^24, 0 where
+2^23 <= Q < 2^24, -1 where 2^22 <= Q < 2^23, and -2 below 2^22. The power P = Q / 2^24 then lies in
+[1/2, 2) x 2^s for every P from 1/8 up to the input's full scale, and a burst with P in [1/2, 2) runs on the
+register gains exactly. The sum is divided by n, not by the lock test's 32, because with a coarser word a
+one-LSB difference in a single interpolant can select another shift for a burst near a threshold, and the
+model and the RTL would then part. A launch sets s to 0. The shift is measured after preamble symbols 0, 1, 3
+and 7 (n = 1, 2, 4 and 8) and at the end of every block of 16 preamble symbols up to and including the one on
+which the lock asserts, and it holds from then to the end of the burst. Each visit's error uses the shift in
+force before that visit. The early measurements bring a strong or weak burst to its shift before the acquisition gains
+can pull the integrator far off, while later blocks of an unlocked burst correct a shift that noise set.
+
+Each rail of the difference y(k - 1) - y(k) saturates to the range of a sample word, -8 to 8 - 2^-12 of the
+unit radius, and the divided error, rounded down to 2^-12, saturates to the same range. With an ideal
+raised-cosine pulse a noise-free burst at the unit radius keeps the error below 3.5 and each rail of the
+difference below 3.1, at any timing offset and for every roll-off and modulation. The divided error is at
+most twice the error at the unit radius, so the error limit acts only on noise peaks, and the rail limit also
+on bursts above about 2.6 times the unit radius, whose Gardner products it caps.
 
 The NCO keeps the position of the next interpolant, relative to the carrier's next input sample, in its
 context. A visit forms at most two interpolants. When a symbol strobe and the midpoint after it fall in the
@@ -147,18 +168,19 @@ that drift adds more error than the drift itself.
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
 ========= ============================================================================================
-0         read the NCO, sample line, sequencer, loop and arrival contexts
+0         read the NCO, sample line, sequencer, loop, error shift and arrival contexts
 1         NCO adds p + v and p + 2v, shift the sample line, read the preamble table
 2         strobe select and next phase, write the NCO and line contexts
 3         sequencer labels, Farrow coefficient sums, mu/6 and mu^2/2
 4         write the sequencer context, mu^3/6
 5 to 7    Farrow products, partial sums, final sum with saturation
 8         symbol interpolant, Gardner difference, correlation sums
-9         Gardner products, energy sum
-10        Gardner error, lock products
-11        Kp e and Ki e, lock sum
-12        omega + Ki e and omega + Ki e + Kp e, lock compare, derivative output and sums
-13        saturate, write the loop and arrival contexts
+9         Gardner products, energy sum, block sum divided by n
+10        Gardner error divided by 2^s, lock products, block power products
+11        Kp e and Ki e, lock sum, block power
+12        omega + Ki e and omega + Ki e + Kp e, lock compare, error shift from the block power, derivative
+          output and sums
+13        saturate, write the loop, error shift and arrival contexts
 13 to 36  arrival tail: normalise, Re(C^* D) and abs(C)^2 abs(kappa), divide, round, pick the frame
 ========= ============================================================================================
 
@@ -173,7 +195,8 @@ Module                   Content
 ``cnr_timing_nco``       interpolation NCO and its context
 ``cnr_timing_seq``       symbol sequencer and its context (written at stage 4)
 ``cnr_farrow``           cubic interpolator, stages 3 to 8
-``cnr_timing_loop``      Gardner detector, loop filter, lock detector (``cnr_timing_lock``), loop context
+``cnr_timing_loop``      Gardner detector, loop filter, lock detector (``cnr_timing_lock``), loop context and
+                         the error shift context
 ``cnr_timing_estimator`` preamble sums, differentiator (``cnr_timing_diff``, stages 2 to 12), arrival tail
                          (``cnr_timing_arrival``), arrival context
 ======================== ================================================================================
@@ -184,7 +207,9 @@ Equalizer
 The feed-forward filter has FF_TAPS taps at T/2 with its centre at index 2, and two decision-feedback taps.
 Symbol k leaves at the strobe of symbol k+1, and the last symbol at the visit after its end record, with
 zeros in its window in place of the interpolants that its burst did not produce. A burst that runs to its end
-produces none after its last strobe, and a burst ended by a launch keeps those of the launch visit. At a launch
+produces none after its last strobe, and a burst ended by a launch keeps those of the launch visit. A flush or
+realignment that reaches the equalizer in the visit after the end record finds the last symbol already formed,
+so that symbol still leaves with its end and the burst delivers all its data symbols. At a launch
 the centre tap is 1 and every other tap 0, and the centre tap's imaginary part is never adapted. The carrier
 rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The LMS error
 e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated back for the
@@ -383,6 +408,23 @@ the open head ends LATE, and its position is written with a late mark instead. T
 candidate per valid sample, from 2 MAX_PREAMBLE - 1 samples after the first sample on, and passes a position
 with the late mark in one visit without a candidate. Every position that the evaluation head reads therefore
 holds a word written for its own window, which the bound checker of the queue asserts.
+
+Only a record with a sample opens a window, ends it LATE or arms the open head. The matched filter gives a
+record with a sample the frame of its centre-tap sample, eight samples of the carrier back, and a record
+without one the live frame, which on a slow carrier can already lie past the start of a window that the next
+valid sample still reaches in time.
+
+The search part of a window's gap flag covers the samples from its first candidate to 2(L - 1) samples after
+its last one. The burst's part is gathered in band and comes with the output unit's status report. Each list
+position has a drop word, the sample number of the first drop at or after its window's first candidate. A
+drop is written only to the oldest window opened since the drop before it, which the search context keeps as
+the waiting position. A later window opened before that drop has no word of its own and takes, at its
+evaluation, the word of the latest position before it that has one, which the context carries from one
+evaluation to the next. The evaluation sets the flag when that word lies within the span. The carry is
+dropped 2^11 samples after its drop, well after the last window that can use it has been evaluated.
+
+A flush or realignment that takes a launched burst sends its abort in band on the carrier's next record with a
+sample, as a launch is sent, because the replay lane advances only on those.
 
 A flush or realignment marks every entry from the report pointer to the intake pointer as cut. The request
 arrives one cycle after it takes effect, so a command taken in that cycle is left out of the count. An entry
