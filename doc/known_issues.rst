@@ -254,10 +254,10 @@ Failing tests
        explained difference and were not traced.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.419 at +2 % and
-       0.267 at -2 % against 0.174 (the model 0.416 and 0.267 on the same bursts). With the fit error of e
-       alone they decoded at 0.368 and 0.252 (the model 0.372 and 0.252), and with the earlier equalizer
-       steps the +2 % bursts at 0.433 (the model 0.436). Both fail the two SER checks at 3 dB.
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.462 at +2 % and
+       0.267 at -2 % against 0.174 (the model 0.413 and 0.268 on the same bursts), which fails the two SER
+       checks at 3 dB. With the fit error of e alone they decoded at 0.368 and 0.252 (the model 0.372 and
+       0.252), and with the earlier equalizer steps the +2 % bursts at 0.433 (the model 0.436).
    * - ``test-model-detect-32``
      - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
