@@ -26,22 +26,23 @@ Missed targets
        conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak, which
        leaves nothing for the checks after the detector. This target therefore stays missed with the
        false-alarm point unchanged.
-   * - Capture limit at 3 dB (``make targets-capture`` on commit 0300b8e)
+   * - Capture limit at 3 dB (``make targets-capture`` on commit c448404)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
-       with the frequency reason (200 bursts each). In a run of 1,000 bursts a point (``run_targets.py --full
-       --size 1000 --seed 107 capture``) it finds 99.8 and 99.9 % at +-2.0 % and 1 of the 2,000 bursts at
-       +-2.5 % (at +2.5 %, estimate 2.228 %, SER 0.887), which fails the rule. The RTL before the sector fit
-       error and the coarse test after a late lock (doc/units.rst, carrier) found 6 of those 2,000. The
+       with the frequency reason (200 bursts each). In a run of 1,000 bursts a point on commit 0300b8e, before
+       the Gardner error shift (``run_targets.py --full --size 1000 --seed 107 capture``), it finds 99.8 and 99.9 % at +-2.0 % and 1 of the 2,000 bursts at
+       +-2.5 % (at +2.5 %, estimate 2.228 %, SER 0.887), which fails the rule. The RTL of commit fa6a512, before the
+       sector fit error and the coarse test after a late lock (doc/units.rst, carrier), found 6 of those 2,000. The
        descriptor's frequency has 0.066 to 0.069 % RMS error against the 0.054 % of the architecture's budget,
        and the fit takes up only about 0.8 of a residual frequency at 3 dB, because the equalizer's training
        turns its taps with part of it. The model on 8,000 bursts a point over the preambles of all carriers
-       (``capture.py --cases 64:3 --spread --bursts 8000``) finds 99.48 and 99.62 % at +-2.0 % and 1 and 2
-       bursts at +2.5 and -2.5 % (19 and 17 with the earlier rule), and its own runs (``make
-       test-model-capture`` and ``make model-full``) find none. The found bursts at 2.0 % decode at SER 0.253
-       and 0.245, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
+       (``capture.py --cases 64:3 --spread --bursts 8000``, commit c448404) finds 99.45 and 99.64 % at +-2.0 %
+       and 2 bursts at each sign of 2.5 % (on commit 0300b8e 1 and 2, and 19 and 17 with the earlier rule),
+       and its own runs (``make
+       test-model-capture`` and ``make model-full``) find none. The found bursts at 2.0 % decode at SER 0.255
+       and 0.247, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
        check. At 10 dB every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
-       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 74.5 % and 74.0 % are found at +-2.0 % and
-       7.5 % and 5.5 % at +-2.5 % (fine frequency 0.17 to 0.18 % RMS). Before the whole-preamble fit the RTL
+       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 72.5 % and 72.0 % are found at +-2.0 % and
+       7.5 % and 5.0 % at +-2.5 % (fine frequency 0.17 to 0.18 % RMS). Before the whole-preamble fit the RTL
        found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB. The decoding loss does not come from the offset.
        In the model on the same 400 bursts at 3 dB the SER is 0.247 at 0 % and 0.245 to 0.259 at +-1 and
        +-2 %, and 14 to 15 % of the bursts slip by a quarter cycle in the payload. With the true frequency

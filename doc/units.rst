@@ -352,10 +352,13 @@ plain  99.34 / 99.48 %          19 / 17 of 8,000         0.069 to 0.072 %
 both   99.48 / 99.62 %          1 / 2 of 8,000           0.067 to 0.069 %
 ====== ======================== ======================== ==================
 
+With the Gardner error shift of the timing loop the rule in force gives 99.45 / 99.64 % and 2 / 2 of 8,000
+on the same bursts.
+
 With e in the fit, a burst whose seed lands two or three sectors off gets a fine frequency 0.25 to 0.5 % off
 in either direction. Such bursts make most of the passes at 2.5 % and most of the frequency misses at 2.0 %.
 The sector error alone still leaves the bursts with an error past 3 pi/8 for most of the preamble, whose lock
-comes after symbol 40, and the coarse test catches those. The three bursts still found at 2.5 % locked at
+comes after symbol 40, and the coarse test catches those. The three bursts still found at 2.5 % before that shift locked at
 symbols 14 to 20, and their estimate lies within 0.035 % inside the limit. A periodogram of the same noisy
 preambles at the true timing gives 2.29 to 2.41 %, so the fit rather than the preamble carries them inside.
 The fit takes up about 0.8 of a residual frequency at 3 dB and 0.9 at 10 dB and above, because the
