@@ -302,8 +302,8 @@ module cnr_carrier_loop #(
       loop_next[M_T+:TRI_W]      = loop13[M_T+:TRI_W] + fit_r_tri + phase_point_tri;
     end
     if (amb13) begin
-      loop_next[M_AR+:AMB_W]       = amb_re_pipe_reg[13];
-      loop_next[M_AI+:AMB_W]       = amb_im_pipe_reg[13];
+      loop_next[M_AR+:AMB_W]      = amb_re_pipe_reg[13];
+      loop_next[M_AI+:AMB_W]      = amb_im_pipe_reg[13];
       loop_next[M_NLOCK+:FIT_N_W] = loop13[M_NLOCK+:FIT_N_W] + 1'b1;
     end
 
