@@ -84,7 +84,10 @@ beat in slot 0, so the slot counter aligns on clock 0 and frame 0 is the first
 line. Two input faults can be injected. A dropped beat turns a valid slot into
 an idle one, and the carrier loses that sample. A beat with a wrong slot index
 is dropped by ingest, and the expected slot's carrier receives a zero sample
-with the gap flag.
+with the gap flag. A found or missed window reports gap when such a sample
+lies between its first candidate and 2(L - 1) samples after its last, or in
+the footprint of its launched burst, as doc/interface.rst defines them. A
+window rejected at intake reports it clear.
 
 Receiver
 --------

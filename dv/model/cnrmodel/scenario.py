@@ -340,7 +340,8 @@ def expected_results(scenario, stream, truths, preambles):
             results.append(Expected(command, expect["outcome"], expect["reason"]))
             continue
         if reason:
-            results.append(Expected(command, receiver.OUTCOME_ABORTED, reason))
+            results.append(Expected(command, receiver.OUTCOME_ABORTED, reason,
+                                    detail={"gap": False}))
             continue
         last_end[command.carrier] = command.start + command.window * params.SPS
         results.append(_receive_window(command, scenario, fronts, truths, preambles))
@@ -421,9 +422,20 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
         expected.count = command.payload
         expected.soft = result.detail.soft[0]
         expected.detail["slips"] = int(result.detail.slips[0])
-        gap_span = samples.gap[max(0, first_sample):result.launch[0] + 2 * layout.kinds.size + 64]
-        expected.detail["gap"] = bool(np.any(gap_span))
+    expected.detail["gap"] = _gap(samples.gap, first_sample, count, length,
+                                  int(result.search.peak[0]) - params.MF_DELAY
+                                  if result.search.found[0] else None, layout.kinds.size)
     return expected
+
+
+def _gap(drops, first, count, length, peak, symbols):
+    """Gap flag of a window: a dropped beat from its first candidate to 2 (L - 1) samples
+    after its last one, or in the footprint of its launched burst, peak - 5 to
+    peak + 2 (T - 1) + 5, all in the carrier's input samples."""
+    spans = [(first, first + count - 1 + params.SPS * (length - 1))]
+    if peak is not None:
+        spans.append((peak - 5, peak + params.SPS * (symbols - 1) + 5))
+    return any(bool(np.any(drops[max(0, low):max(0, high + 1)])) for low, high in spans)
 
 
 STATE_DIGITS = 64
