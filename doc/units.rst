@@ -369,6 +369,8 @@ the waiting position. A later window opened before that drop has no word of its 
 evaluation, the word of the latest position before it that has one, which the context carries from one
 evaluation to the next. The evaluation sets the flag when that word lies within the span. The carry is
 dropped 2^11 samples after its drop, well after the last window that can use it has been evaluated.
+The release logic reports the search part only for a window that has a status report or was missed at its
+search, so a window that ends aborted without a launch reports the flag clear, like its other status fields.
 
 A flush or realignment that takes a launched burst sends its abort in band on the carrier's next record with a
 sample, as a launch is sent, because the replay lane advances only on those.

@@ -329,7 +329,10 @@ module cnr_bc_release #(
   assign rel_count = status_ok ? st_count : {`CNR_COUNT_W{1'b0}};
   assign rel_overflow = status_ok && st_overflow;
   assign rel_erasures = status_ok ? st_erasures : {`CNR_COUNT_W{1'b0}};
-  assign rel_gap = entry && (out_gap_reg || (status_ok && st_gap));
+  // the search part of the gap counts for a window with a status report or a missed search, and
+  // never for an aborted window that was not launched
+  wire search_gap = out_gap_reg && (status_ok || (outcome != `CNR_OUT_ABORTED));
+  assign rel_gap = entry && (search_gap || (status_ok && st_gap));
   assign rel_trunc = status_ok && st_trunc;
 
 endmodule
