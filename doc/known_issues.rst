@@ -26,19 +26,23 @@ Missed targets
        conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak, which
        leaves nothing for the checks after the detector. This target therefore stays missed with the
        false-alarm point unchanged.
-   * - Capture limit at 3 dB (``make targets-capture`` on commit eddac5e)
+   * - Capture limit at 3 dB (``make targets-capture`` on commit c448404)
      - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
-       with the frequency reason (200 bursts each), and the descriptor's frequency has 0.059 to 0.066 % RMS
-       error against the 0.054 % of the architecture's budget. The found bursts at 2.0 % decode at SER 0.252
-       and 0.237 (0.250 and 0.241 with the present equalizer steps, in the same run on the RTL of commit
-       b9b4439), above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
-       check. The model misses the same rule on 1,000 bursts a point of its own (``make model-full``), where
-       it finds 99.3 and 99.4 % at +-2.0 % with SER 0.242 and 0.246, and 0.2 and 0.5 % at +-2.5 %, and its
-       reduced run (``make test-model-capture``) finds 1 burst at -2.5 %, misses 3 at +2.5 % for another reason
-       than frequency and misses 1 at each sign of 2.0 %. At 10 dB
-       every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
-       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 77.5 % and 75.5 % are found at +-2.0 % and
-       5.5 % and 6.0 % at +-2.5 % (fine frequency 0.16 to 0.18 % RMS). Before the whole-preamble fit the RTL
+       with the frequency reason (200 bursts each). In a run of 1,000 bursts a point on commit 0300b8e, before
+       the Gardner error shift (``run_targets.py --full --size 1000 --seed 107 capture``), it finds 99.8 and 99.9 % at +-2.0 % and 1 of the 2,000 bursts at
+       +-2.5 % (at +2.5 %, estimate 2.228 %, SER 0.887), which fails the rule. The RTL of commit fa6a512, before the
+       sector fit error and the coarse test after a late lock (doc/units.rst, carrier), found 6 of those 2,000. The
+       descriptor's frequency has 0.066 to 0.069 % RMS error against the 0.054 % of the architecture's budget,
+       and the fit takes up only about 0.8 of a residual frequency at 3 dB, because the equalizer's training
+       turns its taps with part of it. The model on 8,000 bursts a point over the preambles of all carriers
+       (``capture.py --cases 64:3 --spread --bursts 8000``, commit c448404) finds 99.45 and 99.64 % at +-2.0 %
+       and 2 bursts at each sign of 2.5 % (on commit 0300b8e 1 and 2, and 19 and 17 with the earlier rule),
+       and its own runs (``make
+       test-model-capture`` and ``make model-full``) find none. The found bursts at 2.0 % decode at SER 0.255
+       and 0.247, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
+       check. At 10 dB every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
+       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 72.5 % and 72.0 % are found at +-2.0 % and
+       7.5 % and 5.0 % at +-2.5 % (fine frequency 0.17 to 0.18 % RMS). Before the whole-preamble fit the RTL
        found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB. The decoding loss does not come from the offset.
        In the model on the same 400 bursts at 3 dB the SER is 0.247 at 0 % and 0.245 to 0.259 at +-1 and
        +-2 %, and 14 to 15 % of the bursts slip by a quarter cycle in the payload. With the true frequency
@@ -235,14 +239,6 @@ Failing tests
        RTL's first-symbol roundings, and the RTL seeds it in the other sector. The bench reports 9 soft
        values outside the bound, all in that burst, which has a differing decision. See Rotation phase
        resolution, below.
-   * - ``test-timing-strong``
-     - Sixteen bursts at 2.2 to 3.2 times the unit radius on the timing unit's own stimulus (see Gardner error
-       saturation, below). Every burst locks and is found, and every arrival lies within its bound. The
-       burst at 3.0 times (carrier 12) has a symbol error power of 0.0124 against the bench's 0.01, a bound
-       that holds at the unit radius. The Gardner error, and with it the gain of the loop, grows with the
-       square of the amplitude. With the four loop gains divided by 9 (plusargs ``+kp_acq=146 +ki_acq=178
-       +kp_trk=36 +ki_trk=23`` on the bench binary) every burst passes, with a worst symbol error power of
-       0.0023, so the failure is that of a burst whose gain is too high.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
@@ -259,17 +255,13 @@ Failing tests
        explained difference and were not traced.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.368 at +2 % and
-       0.252 at -2 % against 0.174 (the model 0.372 and 0.252 on the same bursts), which fails the two SER
-       checks at 3 dB. With the earlier equalizer steps the +2 % bursts decoded at 0.433 (the model 0.436).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.462 at +2 % and
+       0.267 at -2 % against 0.174 (the model 0.413 and 0.268 on the same bursts), which fails the two SER
+       checks at 3 dB. With the fit error of e alone they decoded at 0.368 and 0.252 (the model 0.372 and
+       0.252), and with the earlier equalizer steps the +2 % bursts at 0.433 (the model 0.436).
    * - ``test-model-detect-32``
      - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
-   * - ``test-model-capture``
-     - At L = 64 and 3 dB the model's reduced run (200 bursts per point) finds 1 burst at -2.5 % and misses 3
-       at +2.5 % for another reason than frequency, which fails the two 2.5 % checks at 3 dB. It also misses
-       1 burst at each sign of 2.0 %, within the 99 % found there. Capture limit at 3 dB, above, gives the
-       cause.
    * - ``test-top-guard_top``
      - A QPSK burst of 5,180 symbols (L = 64, 4,096 data symbols, 4 pilots every 16) from a transmitter at
        +100 ppm, followed by a burst 4 guard symbols after its last symbol at the nominal period. The later
@@ -344,12 +336,12 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block misses 600 MHz at the slow corner by 68 ps by the layout estimate of synthesis on the
-       RTL of commit 9f5c8ca, which times every path, the reset included. The path is a step of the
-       acquisition estimator's restoring divider (``u_acq/u_est.divisor_reg[1]`` to ``rem_reg[42]``). The
-       RTL before it (504b069), whose run took the false path from ``rst_n``, missed by 80 ps on the same
-       path, so the miss comes from the acquisition unit and not from the reset. The earlier runs met the
-       clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
+     - The whole block meets 600 MHz at the slow corner with 29 ps to spare by the layout estimate of
+       synthesis on the RTL of commit 715a0d7, which times every path, the reset included. The worst path is
+       a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_ir_reg[4][1]`` to ``tail_im_reg[34]``).
+       The runs on the RTL of commits 9f5c8ca and 504b069 missed by 68 ps and 80 ps on a step of the
+       acquisition estimator's restoring divider, which has since been made non-restoring. The earlier runs
+       met the clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
        estimator (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
        eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
        that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
@@ -443,18 +435,6 @@ Missing features and weaknesses
        history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
        other sector. The test keeps its stimulus and fails (9 soft values outside the bound, all in the burst
        whose seed sector differs), and it is listed among the failing tests above.
-   * - Gardner error saturation
-     - Before the acquisition history was widened to 10-bit rails, bursts from about 18 dB below the input's
-       full scale reached the timing unit at two to four times the unit radius. At such amplitudes the
-       Gardner error, and with it the gain of the timing loop, grows with the square of the amplitude. The
-       error and each rail of the Gardner difference saturate to a sample word (doc/units.rst), in the RTL and
-       the model. A copy of the RTL that counted the error's saturations found 1,954 in ``test-timing-strong``
-       and none in the bench's arrival case at the unit radius. A copy without either saturation raised the
-       worst symbol error power of ``test-timing-strong`` from 0.0124 to 0.046, so the saturation is kept.
-       The gain now brings every burst of the input level range to the unit radius (``make
-       test-model-strong``, ``test-top-strong_top``), but ``test-timing-strong`` still drives the timing unit
-       at those amplitudes, and passing it needs a loop gain that follows the amplitude, which is a change of
-       the algorithm that has not been made.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the

@@ -160,7 +160,9 @@ RTL     cells   registers area um2   slack   worst path
 
 Both runs miss the clock on the same path, a step of the acquisition estimator's restoring divider, in which
 a trial subtraction selects the remainder. It lies inside the acquisition unit and does not involve the reset
-(doc/known_issues.rst). In the run on 9f5c8ca the layout estimate gives these paths of the reset:
+(doc/known_issues.rst). The divider has since been made non-restoring (see Failing paths), and the run on the RTL
+of commit 715a0d7 (``make synth SYNTH_THREADS=3``) met the clock with +29 ps, at 532,407 cells, 120,931
+registers and 164,595.2 um2. In the run on 9f5c8ca the layout estimate gives these paths of the reset:
 
 * from ``rst_n`` to a unit register through a port gate +1,102 ps (``rst_n`` through the gate of
   ``m_axis_soft_tready`` to ``u_output/u_arb.u_out_fifo.count_reg[0]``) and to the reset registers
@@ -188,9 +190,16 @@ timing lock test. On the current RTL those two unit runs met the clock with +4 p
 ``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
 now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
 arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
-followed by a select on the pending flag, is not among the worst paths of that run. The burst control and output
-rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds the
-marker bits, the closed bit of every queue entry and the tag table.
+followed by a select on the pending flag, is not among the worst paths of that run. With the Gardner error shift
+(doc/units.rst) the same unit run gives 103,759 cells, 30,050 registers and +29 ps, from
+``u_loop.s9_sq_i_reg`` to ``u_loop.u_lock.s1_eb_reg`` (the lock test's energy sum, which the shift does not
+change), against 101,416 cells, 29,572 registers and +9 ps on the RTL just before it. Of the shift's own
+stages only the squares of the block sum at stage 10, a 16x16 multiply like the Gardner products beside it,
+end one of the 200 worst endpoints. The block sum is divided at stage 9 from its register, because with the
+select behind the stage-8 sum the same run missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to
+``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops. The burst control
+and output rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds
+the marker bits, the closed bit of every queue entry and the tag table.
 
 Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit 1911ecf:
 
@@ -328,6 +337,21 @@ Arrival divider in timing
   The divider has since been made non-restoring. Each step adds or subtracts the divisor by the sign of the
   registered remainder, and the quotient is corrected once after the last step. No divider step is among
   the worst paths that the layout estimate reports for the current RTL, alone or in the whole block.
+
+Fraction divider in acquisition
+  From ``u_acq/u_est.divisor_reg[1]`` to ``u_acq/u_est.rem_reg[41]``, -80 ps in the whole-block run on the RTL
+  of commit 504b069 and -68 ps (to ``rem_reg[42]``) on 9f5c8ca (``make synth SYNTH_THREADS=2``). Each step of
+  the restoring divider that forms the parabola vertex in ``cnr_acq_est`` was a 32-bit trial subtraction whose
+  sign then selected the remainder. The divider has since been made non-restoring. Each step adds or subtracts
+  the divisor by the sign of the registered remainder, and its quotient bit is the sign of the new remainder.
+  That bit equals the restoring one wherever the denominator is positive and larger than the numerator, and
+  elsewhere the estimator reports a fraction of zero or half a sample instead of the vertex, so no correction
+  step follows and the latency is unchanged. The unit run (``make synth-unit-cnr_acq SYNTH_THREADS=2``) gave
+  +14 ps on the RTL of commit def3d50, with eleven remainder registers among its 200 worst endpoints (the
+  worst at -65 ps before repair, by ideal clocks and fan-out wires), and +22 ps on the RTL of commit 715a0d7,
+  from ``u_track.end_peak[0]`` to ``u_est.fall1_reg[29]``, with none. The whole-block run on 715a0d7 (``make
+  synth SYNTH_THREADS=3``) met the clock with +29 ps, from ``u_eq/u_ffsum.ff_ir_reg[4][1]`` to
+  ``u_eq/u_ffsum.tail_im_reg[34]``, and no remainder register is among its 200 worst endpoints.
 
 Layout
 ------

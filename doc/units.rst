@@ -109,13 +109,32 @@ of floor((Re(y)^2 + Im(y)^2) / 2^10) over the block and W the TM_LOCK field (the
 evaluated as floor(Re(C) / 32)^2 + floor(Im(C) / 32)^2 >= floor(W floor(E / 16) / 256) for every value that the
 sample words allow.
 
-The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) is formed on sample words. Each rail of the difference
-y(k - 1) - y(k) and the error itself saturate to the range of a sample word, -8 to 8 - 2^-12 of the unit radius.
-A noise-free burst at the unit radius that its gain sets keeps the error below 5, so the limits act only on
-large noise peaks and on bursts whose gain is too high. Such a burst reaches the timing unit at two to three
-times the unit radius, where the error, and with it the gain of the loop, grows with the square of the
-amplitude. The saturation is kept because it bounds that growth. Without it the strong bursts of the timing
-bench (``make test-timing-strong``) showed more symbol error power, not less (doc/known_issues.rst).
+The Gardner error e = Re(y(k - 1/2)^* (y(k - 1) - y(k))) / 2^s is formed on sample words. The product grows
+with the square of the burst's amplitude, and the error shift s, which follows the coherent power of the
+preamble, holds the gain of the loop within a factor of two of the register gains at every level. A burst
+whose gain word is not exact (an estimate far off, or a gain word at its largest value) therefore keeps the
+loop's bandwidth. The shift is measured on the sum C = sum a y of the current lock block over its n symbols so
+far (n = 1, 2, 4, 8 or 16), in sample LSB, as
+
+  Q = floor(Re(C) / n)^2 + floor(Im(C) / n)^2,
+
+which is 2^24 at the unit radius. s is the position of Q's leading one less 24 where Q >= 2^24, 0 where
+2^23 <= Q < 2^24, -1 where 2^22 <= Q < 2^23, and -2 below 2^22. The power P = Q / 2^24 then lies in
+[1/2, 2) x 2^s for every P from 1/8 up to the input's full scale, and a burst with P in [1/2, 2) runs on the
+register gains exactly. The sum is divided by n, not by the lock test's 32, because with a coarser word a
+one-LSB difference in a single interpolant can select another shift for a burst near a threshold, and the
+model and the RTL would then part. A launch sets s to 0. The shift is measured after preamble symbols 0, 1, 3
+and 7 (n = 1, 2, 4 and 8) and at the end of every block of 16 preamble symbols up to and including the one on
+which the lock asserts, and it holds from then to the end of the burst. Each visit's error uses the shift in
+force before that visit. The early measurements bring a strong or weak burst to its shift before the acquisition gains
+can pull the integrator far off, while later blocks of an unlocked burst correct a shift that noise set.
+
+Each rail of the difference y(k - 1) - y(k) saturates to the range of a sample word, -8 to 8 - 2^-12 of the
+unit radius, and the divided error, rounded down to 2^-12, saturates to the same range. With an ideal
+raised-cosine pulse a noise-free burst at the unit radius keeps the error below 3.5 and each rail of the
+difference below 3.1, at any timing offset and for every roll-off and modulation. The divided error is at
+most twice the error at the unit radius, so the error limit acts only on noise peaks, and the rail limit also
+on bursts above about 2.6 times the unit radius, whose Gardner products it caps.
 
 The NCO keeps the position of the next interpolant, relative to the carrier's next input sample, in its
 context. A visit forms at most two interpolants. When a symbol strobe and the midpoint after it fall in the
@@ -149,18 +168,19 @@ that drift adds more error than the drift itself.
 ========= ============================================================================================
 Stage     Timing loop (read at stage 0, written at stage 13)
 ========= ============================================================================================
-0         read the NCO, sample line, sequencer, loop and arrival contexts
+0         read the NCO, sample line, sequencer, loop, error shift and arrival contexts
 1         NCO adds p + v and p + 2v, shift the sample line, read the preamble table
 2         strobe select and next phase, write the NCO and line contexts
 3         sequencer labels, Farrow coefficient sums, mu/6 and mu^2/2
 4         write the sequencer context, mu^3/6
 5 to 7    Farrow products, partial sums, final sum with saturation
 8         symbol interpolant, Gardner difference, correlation sums
-9         Gardner products, energy sum
-10        Gardner error, lock products
-11        Kp e and Ki e, lock sum
-12        omega + Ki e and omega + Ki e + Kp e, lock compare, derivative output and sums
-13        saturate, write the loop and arrival contexts
+9         Gardner products, energy sum, block sum divided by n
+10        Gardner error divided by 2^s, lock products, block power products
+11        Kp e and Ki e, lock sum, block power
+12        omega + Ki e and omega + Ki e + Kp e, lock compare, error shift from the block power, derivative
+          output and sums
+13        saturate, write the loop, error shift and arrival contexts
 13 to 36  arrival tail: normalise, Re(C^* D) and abs(C)^2 abs(kappa), divide, round, pick the frame
 ========= ============================================================================================
 
@@ -175,7 +195,8 @@ Module                   Content
 ``cnr_timing_nco``       interpolation NCO and its context
 ``cnr_timing_seq``       symbol sequencer and its context (written at stage 4)
 ``cnr_farrow``           cubic interpolator, stages 3 to 8
-``cnr_timing_loop``      Gardner detector, loop filter, lock detector (``cnr_timing_lock``), loop context
+``cnr_timing_loop``      Gardner detector, loop filter, lock detector (``cnr_timing_lock``), loop context and
+                         the error shift context
 ``cnr_timing_estimator`` preamble sums, differentiator (``cnr_timing_diff``, stages 2 to 12), arrival tail
                          (``cnr_timing_arrival``), arrival context
 ======================== ================================================================================
@@ -186,7 +207,9 @@ Equalizer
 The feed-forward filter has FF_TAPS taps at T/2 with its centre at index 2, and two decision-feedback taps.
 Symbol k leaves at the strobe of symbol k+1, and the last symbol at the visit after its end record, with
 zeros in its window in place of the interpolants that its burst did not produce. A burst that runs to its end
-produces none after its last strobe, and a burst ended by a launch keeps those of the launch visit. At a launch
+produces none after its last strobe, and a burst ended by a launch keeps those of the launch visit. A flush or
+realignment that reaches the equalizer in the visit after the end record finds the last symbol already formed,
+so that symbol still leaves with its end and the burst delivers all its data symbols. At a launch
 the centre tap is 1 and every other tap 0, and the centre tap's imaginary part is never adapted. The carrier
 rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The LMS error
 e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated back for the
@@ -213,8 +236,17 @@ top of the seed. A lock metric L, which starts at 65535 / 2^16, is smoothed as L
 L holds, so a larger squared error counts as that value. The burst moves from timing to training on the symbol
 at which the timing lock asserts, and the equalizer's error power runs from the training state on. The fine
 frequency is the least-squares slope of the measured phase, which is the loop's unwrapped phase before the
-symbol's update plus the detector error e. The fit runs over preamble symbols 1 to L - 1, because the error of
+symbol's update plus the fit error. The fit runs over preamble symbols 1 to L - 1, because the error of
 symbol 0 is taken before the seed, and the result replaces the loop frequency at the first payload symbol.
+
+The fit error is taken from w = z a. It equals Im(w) while abs(Im(w)) x 128 <= 53 Re(w), that is while w lies
+within pi/8 (tan(pi/8) taken as 53 / 128) of the real axis. Otherwise it is s pi/4 + Im(w exp(-j s pi/4)),
+with s the sign of Im(w) (+1 for zero), so it grows past pi/4 like the phase of w instead of turning back like
+its sine. Both are in radians at unit radius, pi/4 as 3217 / 4096. A seed taken from one symbol at 3 dB can
+land two or three sectors off, and the loop then pulls in an error of up to 2.7 rad over the whole preamble.
+With e in the fit those early phases were compressed, and the fine frequency of such a burst lay 0.25 to
+0.5 % of the symbol rate short of the truth or past it, enough to carry a burst at 2.5 % inside CAPTURE. The
+loop itself keeps e, whose sine shape limits the pull of a single noisy symbol.
 
 End-of-preamble checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +256,8 @@ At the last preamble symbol the burst needs, in order:
 * the tracking state, reached at that symbol at the latest,
 * carrier lock, which holds when the lock metric fell below CR_LOCK at any preamble symbol (the gear switch
   latches it),
-* abs(coarse + fine) <= CAPTURE,
+* abs(coarse + fine) <= CAPTURE, and abs(coarse) <= CAPTURE as well when fewer than L / 2 preamble symbols
+  lie from the first lock to the last preamble symbol, both counted (the lock came in the second half),
 * the phase of sum z a, summed from the symbol at which the lock first asserts to the last preamble symbol,
   rounded to a multiple of 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK), equal to zero.
 
@@ -294,7 +327,7 @@ find 14 more bursts at L = 32 with no more wrong sectors in this run, but the sp
 explicit lock criterion at every handoff, so the latched lock stays. Lengths above 128 were not run and
 follow the rule of 128.
 
-``make model-fine-freq`` compares the two fit spans of the same detector error over the same QPSK bursts at
+``make model-fine-freq`` compares the two fit spans of the same fit error over the same QPSK bursts at
 Es/N0 3 dB (2,000 per length, the other conditions as above). The whole-preamble fit is taken over every
 located burst, and both fits over the bursts with at least 8 symbols from the first lock.
 
@@ -302,10 +335,35 @@ located burst, and both fits over the bursts with at least 8 symbols from the fi
 Preamble  Located      Whole preamble  With 8 from    Whole preamble  From the lock
                        RMS             the lock       RMS             RMS
 ========= ============ =============== ============== =============== ===============
-32        1,887        0.182 %         1,696          0.172 %         0.454 %
-64        2,000        0.068 %         2,000          0.068 %         0.087 %
-128       2,000        0.030 %         2,000          0.030 %         0.031 %
+32        1,875        0.187 %         1,694          0.183 %         0.534 %
+64        2,000        0.066 %         2,000          0.066 %         0.100 %
+128       2,000        0.025 %         2,000          0.025 %         0.029 %
 ========= ============ =============== ============== =============== ===============
+
+The fit error and the coarse test after a late lock were measured with ``capture.py --cases 64:3 --spread
+--bursts 8000``, once with ``--rule plain`` (the fit on e and no coarse test) and once with ``--rule both``
+(the rule in force), on the same QPSK bursts at Es/N0 3 dB, L = 64, 256 data symbols, +-100 ppm and the
+preambles of all 32 carriers.
+
+====== ======================== ======================== ==================
+Rule   Found at +2.0 / -2.0 %   Found at +2.5 / -2.5 %   RMS error
+====== ======================== ======================== ==================
+plain  99.34 / 99.48 %          19 / 17 of 8,000         0.069 to 0.072 %
+both   99.48 / 99.62 %          1 / 2 of 8,000           0.067 to 0.069 %
+====== ======================== ======================== ==================
+
+With the Gardner error shift of the timing loop the rule in force gives 99.45 / 99.64 % and 2 / 2 of 8,000
+on the same bursts.
+
+With e in the fit, a burst whose seed lands two or three sectors off gets a fine frequency 0.25 to 0.5 % off
+in either direction. Such bursts make most of the passes at 2.5 % and most of the frequency misses at 2.0 %.
+The sector error alone still leaves the bursts with an error past 3 pi/8 for most of the preamble, whose lock
+comes after symbol 40, and the coarse test catches those. The three bursts still found at 2.5 % before that shift locked at
+symbols 14 to 20, and their estimate lies within 0.035 % inside the limit. A periodogram of the same noisy
+preambles at the true timing gives 2.29 to 2.41 %, so the fit rather than the preamble carries them inside.
+The fit takes up about 0.8 of a residual frequency at 3 dB and 0.9 at 10 dB and above, because the
+equalizer's training turns its taps with part of the residual (with the training step at zero it takes up
+all of it), and these bursts also have a coarse error of 0.13 to 0.21 % towards the limit.
 
 At each pilot block the running sum of z p over the block is taken, and its phase is rounded to a multiple of
 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK). A slip is declared when that multiple is non-zero and the same
@@ -325,8 +383,8 @@ Stage     Equalizer and carrier loop (phase read at 0, written at 14)
 7         slicer boundary products
 8         slicer decision, record to the carrier unit
 9         detector inputs, pilot and ambiguity sums
-10        error select, sector products
-11        kp e, ki e, e^2, e / 2 pi, sectors, slip test, seed
+10        error select, sector products, fit error
+11        kp e, ki e, e^2, fit error / 2 pi, sectors, slip test, seed
 12        theta, f and unwrapped phase update, lock metric
 13        snap, lock compare, fit sums
 14        context writes
@@ -353,6 +411,25 @@ the open head ends LATE, and its position is written with a late mark instead. T
 candidate per valid sample, from 2 MAX_PREAMBLE - 1 samples after the first sample on, and passes a position
 with the late mark in one visit without a candidate. Every position that the evaluation head reads therefore
 holds a word written for its own window, which the bound checker of the queue asserts.
+
+Only a record with a sample opens a window, ends it LATE or arms the open head. The matched filter gives a
+record with a sample the frame of its centre-tap sample, eight samples of the carrier back, and a record
+without one the live frame, which on a slow carrier can already lie past the start of a window that the next
+valid sample still reaches in time.
+
+The search part of a window's gap flag covers the samples from its first candidate to 2(L - 1) samples after
+its last one. The burst's part is gathered in band and comes with the output unit's status report. Each list
+position has a drop word, the sample number of the first drop at or after its window's first candidate. A
+drop is written only to the oldest window opened since the drop before it, which the search context keeps as
+the waiting position. A later window opened before that drop has no word of its own and takes, at its
+evaluation, the word of the latest position before it that has one, which the context carries from one
+evaluation to the next. The evaluation sets the flag when that word lies within the span. The carry is
+dropped 2^11 samples after its drop, well after the last window that can use it has been evaluated.
+The release logic reports the search part only for a window that has a status report or was missed at its
+search, so a window that ends aborted without a launch reports the flag clear, like its other status fields.
+
+A flush or realignment that takes a launched burst sends its abort in band on the carrier's next record with a
+sample, as a launch is sent, because the replay lane advances only on those.
 
 A flush or realignment marks every entry from the report pointer to the intake pointer as cut. The request
 arrives one cycle after it takes effect, so a command taken in that cycle is left out of the count. An entry

@@ -47,6 +47,8 @@ class Settings:
     carrier_lock_rule: str = "first"      # "first": locked at any preamble symbol, "end": at the last
     fit_span: str = "preamble"            # "preamble": symbols 1 to L-1, "lock": from the first lock
     ambiguity_span: str = "lock"          # as fit_span, for the sum of z a, or "half": the last L/2 symbols
+    fit_error: str = "sector"             # "sector": the fit's error reaches past pi/8, "plain": Im(z a)
+    late_lock_coarse: bool = True         # a lock in the second half also needs abs(coarse) <= the limit
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
@@ -106,6 +108,20 @@ SAMPLE_MIN = -2 ** 15 / params.UNIT
 STEP_LIMIT = 2.0 ** -2
 OMEGA_LIMIT = 2.0 ** -5
 NCO_LSB = 2.0 ** -28
+
+# preamble symbols after which the first block's power sets the Gardner error shift
+SHIFT_SYMBOLS = (0, 1, 3, 7)
+
+
+def error_shift(block_sum, count):
+    """Gardner error shift from the coherent sum of count (1, 2, 4, 8 or 16) preamble symbols
+    in sample LSB, with the RTL's roundings: 0 while the power lies in [1/2, 2) of the unit
+    radius squared."""
+    power = np.floor(block_sum.real / count) ** 2 + np.floor(block_sum.imag / count) ** 2
+    _, exponent = np.frexp(power)
+    lead = exponent - 1
+    shift = np.where(lead >= 24, lead - 24, np.where(lead == 23, 0, -1))
+    return np.where(lead >= 22, shift, -2)
 
 
 def to_sample(value):
@@ -198,6 +214,20 @@ def estimator_gain(symbols, alpha, method):
     return gain
 
 
+# tan(pi / 8), as the RTL compares it
+SECTOR_SLOPE = 53 / 128
+
+
+def sector_error(product):
+    """Phase of product (z a on a preamble symbol) as the fit takes it: Im(product) within pi/8 of
+    zero, and beyond that pi/4 plus the error against exp(+-j pi/4), so that a large phase error
+    is not compressed to its sine."""
+    inside = np.abs(product.imag) <= SECTOR_SLOPE * product.real
+    diagonal = np.where(inside, 0.0, np.where(product.imag >= 0, 1.0, -1.0))
+    rotated = product * np.exp(-1j * diagonal * np.pi / 4)
+    return diagonal * np.pi / 4 + rotated.imag
+
+
 def fine_fit(measured, lock_symbol):
     """Least-squares slope, in rad per symbol, of the measured preamble phases from
     each row's lock symbol on, and the number of points in the fit."""
@@ -259,6 +289,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     switch = -1
     omega = np.zeros(batch)
     lock_at = np.full(batch, -1)
+    shift = np.zeros(batch)
     span = settings.timing_lock_span
     for i in range(count):
         if i == 0:
@@ -289,7 +320,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
                 slope = to_sample(slope)
             slope_sum += known[:, k] * slope
         difference = saturate_sample(values[:, i - 2] - values[:, i])
-        error = saturate_sample(np.real(np.conj(values[:, i - 1]) * difference))
+        error = saturate_sample(np.real(np.conj(values[:, i - 1]) * difference) * 2.0 ** -shift)
         gardner[:, k] = error
         # symbol 0's error is formed but the loop starts at symbol 1
         if k >= 1:
@@ -300,6 +331,14 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             omega = np.clip(integrated, -OMEGA_LIMIT, OMEGA_LIMIT - NCO_LSB)
             next_step = 1.0 + np.clip(integrated + kp * error, -STEP_LIMIT, STEP_LIMIT - NCO_LSB)
             switch = i + 2
+        # the shift follows the first block's power after 1, 2, 4 and 8 symbols and
+        # every block end up to the one on which the lock asserts
+        within = k % span
+        if k < preamble and ((k < span and within in SHIFT_SYMBOLS) or within == span - 1):
+            index = pre + 2 * np.arange(k - within, k + 1)
+            block_sum = np.sum(known[:, k - within:k + 1] * values[:, index], axis=-1) * params.UNIT
+            measured = error_shift(block_sum, within + 1)
+            shift = np.where(lock_at < 0, measured, shift)
         if k < preamble and k % span == span - 1:
             index = pre + 2 * np.arange(k - span + 1, k + 1)
             block = known[:, k - span + 1:k + 1]
@@ -366,7 +405,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     order = ORDER[frame.modulation]
     slip_step = 2 * np.pi / order
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
-              "detector": [], "centre": []} if trace else None
+              "detector": [], "measured": [], "centre": []} if trace else None
 
     if "taps" in ideal:
         w, dfe = ideal["taps"]
@@ -433,11 +472,15 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         # carrier loop, seeded with the sector of the first preamble symbol
         # the seed replaces the phase, and the first update still applies on top
         phase_error = np.imag(z * np.conj(decision))
-        measured = theta + phase_error
+        if settings.fit_error == "sector":
+            measured = theta + sector_error(z * np.conj(decision))
+        else:
+            measured = theta + phase_error
         if traces is not None:
             centre_sample = x[:, oldest_centre] * rotation
             traces["loop_phase"].append(theta.copy())
             traces["detector"].append(phase_error)
+            traces["measured"].append(measured)
             traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
             sector = np.round(np.angle(z * np.conj(decision)) / sector_step)
@@ -506,6 +549,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
             freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)
+            # a lock in the second half of the preamble follows a long pull-in, so the fit must
+            # then agree with the coarse estimate on the limit
+            if settings.late_lock_coarse:
+                late_lock = 2 * (preamble - lock_symbol) < preamble
+                freq_fail |= ok & late_lock & (np.abs(coarse) > settings.capture_limit)
             reason = np.where(freq_fail & (reason == 0), REASON_FREQUENCY, reason)
             ok &= ~freq_fail
             if settings.ambiguity_sector == "modulation":
