@@ -272,17 +272,12 @@ Failing tests
        each followed by a burst 4 guard symbols later. The burst at +100 ppm whose last symbol lies 0.35 of a
        sample after its sample (carrier 20) loses its last data symbol to an erasure as above. The two whose
        last symbol lies 0.90 of a sample after it are delivered whole.
-   * - ``test-top-capture_limit_top``
-     - Ten QPSK bursts at +-2.5 % of the symbol rate and 3 dB (L = 64, 128 data symbols), taken from a model
-       screen of 3,840 such bursts as those whose frequency estimate falls inside CAPTURE. The RTL finds all
-       ten with a frequency of 654 to 733 units, and their data symbols decode at SER 0.59 to 0.86, as noise
-       does. The requirements ask for every burst at 2.5 % to be missed with reason FREQUENCY.
    * - ``test-top-capture_edge_top``
      - Three QPSK bursts at -2.5 % and 3 dB with the stimulus of ``test-top-capture_limit_top``, taken from
        a further screen of 7,680 bursts as those whose frequency estimate lies within 10 units of CAPTURE.
-       The RTL misses two with reason FREQUENCY and finds the one on carrier 30 with a frequency of -678
-       units, whose data symbols decode as noise. The requirements ask for every burst at 2.5 % to be
-       missed with reason FREQUENCY.
+       The RTL misses the one on carrier 12 with reason FREQUENCY and finds those on carriers 14 and 30 with
+       a frequency of -732 and -716 units, as the model does, and their data symbols decode as noise. The
+       requirements ask for every burst at 2.5 % to be missed with reason FREQUENCY.
 
 Missing features and weaknesses
 -------------------------------
