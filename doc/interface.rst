@@ -170,13 +170,24 @@ no-data marker beat. In the payload a burst always
 delivers exactly N data symbols. Loss of lock, a frozen equalizer and phase slips are reported in the
 descriptor but do not stop it.
 
-The footprint of a burst of T symbols (T = L + N + P floor((N - 1) / spacing)) runs from 5 samples before
-its peak candidate to 2(T - 1) + 5 samples after it. A later burst on the same carrier whose footprint would
-start more than two samples before the end of the last launched burst's footprint is reported missed with
-reason OVERLAP (7). Otherwise the later burst's start always ends the
-earlier burst. If the earlier burst has delivered fewer than N data symbols at that moment, the missing ones
-are sent as erasures with its ``tlast``, before any symbol of the later burst, and its descriptor has the
-truncated bit set.
+A found burst is launched at its launch sample, the replayed sample 7 samples before its peak candidate. The
+footprint of a burst of T symbols (T = L + N + P floor((N - 1) / spacing)) runs from its launch sample to
+2(T - 1) + 3 samples after its peak candidate. With symbol 0 on the peak candidate at the nominal symbol
+period, that is the sample after the newest interpolation point of the last symbol, at which the last symbol
+leaves the equalizer. A later burst on the same carrier whose footprint would start more than one sample
+before the end of the last launched burst's footprint is reported missed with reason OVERLAP (7). Otherwise
+the later burst's launch always ends the earlier burst, which keeps exactly the symbols whose strobes lie more
+than one sample before the later launch sample. If the earlier burst has delivered fewer than N data symbols
+at that moment, the missing ones are sent as erasures with its ``tlast``, before any symbol of the later
+burst, and its descriptor has the truncated bit set.
+
+A guard of 4 symbols, with the later symbol 0 at least 2(T - 1) + 10 samples after the earlier one, is never
+OVERLAP. It leaves the earlier burst all its symbols for any fractional timing of either burst and a clock
+offset of the earlier burst within +-100 ppm, up to the longest burst (MAX_PREAMBLE + 4,096 + 1,020 symbols,
+5,372 at a MAX_PREAMBLE of 256). Each peak candidate lies within half a sample of its symbol 0, so the later
+launch sample lies at least 2(T - 1) + 2.5 samples after the earlier symbol 0, and the earlier burst keeps
+every strobe up to 2(T - 1) + 1.5 samples after it. Its last strobe lies at most 2(T - 1)(1 + 10^-4) samples
+after it, less than 2(T - 1) + 1.08, which leaves 0.42 sample for the timing loop's error.
 
 Soft symbols
 ------------

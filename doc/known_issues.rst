@@ -330,7 +330,7 @@ Missing features and weaknesses
        on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and
        ready sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step
        48) but no second launch on that carrier. Without a flush the overlap rule puts the next peak at least
-       2 (T - 1) + 8 samples after the previous one (72 frames, 288 cycles, at L = 32 and N = 1). A flush
+       2 (T - 1) + 9 samples after the previous one (73 frames, 292 cycles, at L = 32 and N = 1). A flush
        clears that history, and the ``next`` task of ``dv/formal/bc_out`` reaches a second launch on one
        carrier after a flush at step 55 of a bounded run, where no property is checked beyond depth 52. An
        unbounded proof with commands on one carrier was attempted by k-induction at depth 6 with strengthening

@@ -142,7 +142,7 @@ does not use it.
 Replay and timing
 ~~~~~~~~~~~~~~~~~
 
-A found burst is launched 8 samples ahead of the peak candidate. The
+A found burst is launched 7 samples ahead of the peak candidate. The
 derotator starts at phase 0 on the launch sample and advances by the 16-bit
 coarse frequency word per sample. The gain word scales the samples to unit
 radius.
@@ -157,7 +157,7 @@ later data symbols are exported as zero, and the testbench expects erasures
 there.
 
 The interpolator is a cubic Lagrange polynomial. The NCO starts 7 samples before
-preamble symbol 0's strobe (launch + 8 + fraction) and places seven interpolants
+preamble symbol 0's strobe (launch + 7 + fraction) and places seven interpolants
 before it, the midpoints and symbols -3 to -1, one sample apart. Each
 interpolant then advances by 1 + v samples. At every symbol from preamble symbol
 1 on, the Gardner error e = Re(y(k - 1/2)* (y(k - 1) - y(k))) updates the loop

@@ -4,8 +4,7 @@ module cnr_bc_intake #(
     parameter integer NUM_CARRIERS = 32,
     parameter integer MAX_PREAMBLE = 128,
     parameter integer CIDX_W = 5,
-    parameter integer QBITS = 4,
-    parameter integer FOOT_HALF = 5
+    parameter integer QBITS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,9 +64,8 @@ module cnr_bc_intake #(
   localparam integer RNG_W = 8 + `CNR_FRAME_W + `CNR_TAG_W;
   localparam [7:0] CARRIER_LIMIT = NUM_CARRIERS[7:0];
   localparam integer SEG_MAX = MAX_PREAMBLE / 8;
-  localparam integer SPAN_EDGE = FOOT_HALF - 2;
   localparam [7:0] SEG_LIMIT = SEG_MAX[7:0];
-  localparam [15:0] SPAN_ADJUST = SPAN_EDGE[15:0];
+  localparam [15:0] SPAN_ADJUST = 16'd1;
 
   integer c;
 
@@ -453,7 +451,7 @@ module cnr_bc_intake #(
     end
   end
 
-  // nominal footprint from preamble symbol 0 to the last symbol plus the edge reach
+  // footprint end: the visit after the last symbol's newest Farrow point at the nominal period
   localparam integer LAST = DIV_STEPS - 1;
   wire [DIV_STEPS-1:0] dv_blocks = (dv_pilot_len_reg[LAST] == {`CNR_PLEN_W{1'b0}}) ?
       {DIV_STEPS{1'b0}} : dv_quotient_reg[LAST];

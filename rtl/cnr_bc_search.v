@@ -6,7 +6,6 @@ module cnr_bc_search #(
     parameter integer SEARCH_DELAY = 255,
     parameter integer CIDX_W = 5,
     parameter integer QBITS = 4,
-    parameter integer FOOT_HALF = 5,
     parameter integer GAP_HOLD_W = 11
 ) (
     input wire clk,
@@ -114,7 +113,7 @@ module cnr_bc_search #(
   localparam [SNUM_W-1:0] DELAY = SEARCH_DELAY[SNUM_W-1:0];
   localparam [SNUM_W-1:0] DEPTH = REPLAY_DEPTH[SNUM_W-1:0];
   localparam [SNUM_W-1:0] LEAD = `CNR_LAUNCH_LEAD;
-  localparam integer SLACK = FOOT_HALF - 2;
+  localparam integer SLACK = `CNR_LAUNCH_LEAD - 1;
   localparam [SNUM_W-1:0] OVERLAP_SLACK = SLACK[SNUM_W-1:0];
   localparam [QBITS-1:0] QIDX_ZERO = {QBITS{1'b0}};
 

@@ -131,7 +131,6 @@ module cnr_burst_ctrl #(
   localparam integer QBITS = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
   localparam integer PTR_W = QBITS + 1;
   localparam integer ADDR_W = CIDX_W + QBITS;
-  localparam integer FOOT_HALF = 5;
   localparam integer GAP_HOLD_W = 11;
 
   // read at the record, written two cycles later, read again at the next visit
@@ -201,8 +200,7 @@ module cnr_burst_ctrl #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .MAX_PREAMBLE(MAX_PREAMBLE),
       .CIDX_W      (CIDX_W),
-      .QBITS       (QBITS),
-      .FOOT_HALF   (FOOT_HALF)
+      .QBITS       (QBITS)
   ) u_intake (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -309,7 +307,6 @@ module cnr_burst_ctrl #(
       .SEARCH_DELAY(SEARCH_DELAY),
       .CIDX_W      (CIDX_W),
       .QBITS       (QBITS),
-      .FOOT_HALF   (FOOT_HALF),
       .GAP_HOLD_W  (GAP_HOLD_W)
   ) u_search (
       .clk              (clk),

@@ -20,7 +20,7 @@
 `define CNR_SOFT_W 8
 `define CNR_SOFT_SCALE 32
 `define CNR_METRIC_W 24
-`define CNR_LAUNCH_LEAD 8
+`define CNR_LAUNCH_LEAD 7
 `define CNR_QIDX_W 5
 `define CNR_CAND_W 7
 `define CNR_ETA_W 16

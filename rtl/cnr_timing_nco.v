@@ -41,10 +41,15 @@ module cnr_timing_nco #(
   localparam integer STATE_W = PHASE_W + 4;
   localparam integer SPAN = 2;
   localparam integer CTX_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+  localparam integer LAUNCH_BASE = `CNR_LAUNCH_LEAD - 6;
+  localparam [1:0] LAUNCH_WHOLE = LAUNCH_BASE[1:0];
 
   generate
     if (SPAN > `CNR_LOOP_SPAN) begin : g_bad_span
       cnr_elab_error_nco_span u_error ();
+    end
+    if (LAUNCH_BASE < 1 || LAUNCH_BASE > 2) begin : g_bad_lead
+      cnr_elab_error_nco_launch_lead u_error ();
     end
   endgenerate
 
@@ -161,9 +166,10 @@ module cnr_timing_nco #(
     s2_after_two_reg    <= s1_plus_two;
   end
 
-  // the first interpolant of a burst lies 1 + frac samples after the launch sample,
-  // which is 2 + frac after the base of the visit that follows the launch
-  assign launch_phase = {2'b10, {PHASE_F{1'b0}}} +
+  // the first interpolant of a burst, seven interpolants ahead of preamble symbol 0, lies
+  // LAUNCH_LEAD - 7 + frac samples after the launch sample, which is one sample more after the
+  // base of the visit that follows the launch
+  assign launch_phase = {LAUNCH_WHOLE, {PHASE_F{1'b0}}} +
       {{(PHASE_W - PHASE_F + 7 - `CNR_FRAC_W) {s2_frac_reg[`CNR_FRAC_W-1]}}, s2_frac_reg, {(PHASE_F - 7) {1'b0}}};
 
   assign s2_pos1 = s2_after_one_reg + {{(SUM_W - PHASE_F - 1) {1'b0}}, 1'b1, {PHASE_F{1'b0}}};

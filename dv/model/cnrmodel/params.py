@@ -30,7 +30,7 @@ ACQ_FRAC_W = 8                   # acquisition fraction, signed, 1/128 sample
 ETA_W = 16                       # eta_K as an unsigned 0.16 fraction
 METRIC_W = 24                    # descriptor peak, runner-up and threshold, saturated
 
-LAUNCH_LEAD = 8                  # samples ahead of the peak candidate
+LAUNCH_LEAD = 7                  # samples ahead of the peak candidate
 
 # ingest
 DC_SHIFT = 12                    # dc += (x - dc) * 2^-DC_SHIFT per valid sample

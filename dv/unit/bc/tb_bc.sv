@@ -9,7 +9,6 @@ module tb_bc;
   localparam int SD = 2 * MP - 1;
   localparam int LAT = `CNR_BC_LATENCY;
   localparam int LEAD = `CNR_LAUNCH_LEAD;
-  localparam int FOOT = 5;
   localparam int MF_AHEAD = 10;
   localparam int STREAM_LEAD_MIN = 8;
   localparam int STREAM_LEAD_MAX = 480;
@@ -565,9 +564,9 @@ module tb_bc;
         h = demod_list[c][0];
         if (wins[h].found && !wins[h].launched && wins[h].res_cycle <= cycle &&
             wrap16(snum[c] - D - wins[h].first - wins[h].plan_idx + LEAD) == 0) begin
-          if (last_launch[c] >= 0 && wrap16((wins[h].first + wins[h].plan_idx - FOOT) -
+          if (last_launch[c] >= 0 && wrap16((wins[h].first + wins[h].plan_idx - LEAD + 1) -
               (wins[last_launch[c]].first + wins[last_launch[c]].plan_idx +
-               2 * (symbols(wins[last_launch[c]]) - 1) + FOOT - 2)) < 0) begin
+               2 * (symbols(wins[last_launch[c]]) - 1) + 3)) < 0) begin
             finalize(h, `CNR_OUT_MISSED, `CNR_RSN_OVERLAP);
           end else begin
             exp_launch[r] = 1;
@@ -982,11 +981,13 @@ module tb_bc;
     finish_test();
     total_errors += errors;
 
-    // overlapping footprints and the 4-symbol guard
+    // overlapping footprints, the 4-symbol guard and the closest footprints admitted
     begin_test("overlap");
     send(6, 60, 1, 4, 1, 0, 16, 1, 0, `CNR_OUT_FOUND, 0, id);
     send(6, 60 + 2 * (33 + 4), 1, 4, 1, 0, 16, 1, 0, `CNR_OUT_FOUND, 0, id);
     send(6, 60 + 4 * (33 + 4) - 6, 1, 4, 1, 0, 16, 1, 0, `CNR_OUT_FOUND, 0, id);
+    send(6, 60 + 2 * (33 + 4) + 2 * 32 + 9, 1, 4, 1, 0, 16, 1, 0, `CNR_OUT_FOUND, 0, id);
+    send(6, 60 + 2 * (33 + 4) + 4 * 32 + 17, 1, 4, 1, 0, 16, 1, 0, `CNR_OUT_FOUND, 0, id);
     drain(2000);
     finish_test();
     total_errors += errors;

@@ -28,7 +28,7 @@ UNIT = 4096
 SW = 16
 MU_W = 15
 MF_TAPS = 17
-LAUNCH_LEAD = 8
+LAUNCH_LEAD = 7
 
 
 def wrap(value, bits):
