@@ -262,22 +262,12 @@ Failing tests
    * - ``test-model-detect-32``
      - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
-   * - ``test-top-guard_top``
-     - A QPSK burst of 5,180 symbols (L = 64, 4,096 data symbols, 4 pilots every 16) from a transmitter at
-       +100 ppm, followed by a burst 4 guard symbols after its last symbol at the nominal period. The later
-       burst's launch ends the earlier burst before its last data symbol is formed, so that symbol is sent
-       as an erasure and the truncated bit is set. The requirements' 4-symbol guard needs both whole.
-   * - ``test-top-guard_longest_top``
-     - The longest burst at MAX_PREAMBLE 128 (5,244 symbols with 4 pilots every 16) at +100 and -100 ppm,
-       each followed by a burst 4 guard symbols later. The burst at +100 ppm whose last symbol lies 0.35 of a
-       sample after its sample (carrier 20) loses its last data symbol to an erasure as above. The two whose
-       last symbol lies 0.90 of a sample after it are delivered whole.
    * - ``test-top-capture_edge_top``
      - Three QPSK bursts at -2.5 % and 3 dB with the stimulus of ``test-top-capture_limit_top``, taken from
        a further screen of 7,680 bursts as those whose frequency estimate lies within 10 units of CAPTURE.
-       The RTL misses the one on carrier 12 with reason FREQUENCY and finds those on carriers 14 and 30 with
-       a frequency of -732 and -716 units, as the model does, and their data symbols decode as noise. The
-       requirements ask for every burst at 2.5 % to be missed with reason FREQUENCY.
+       The RTL misses two with reason FREQUENCY and finds the one on carrier 14, as the model does, and its
+       data symbols decode as noise. The requirements ask for every burst at 2.5 % to be missed with reason
+       FREQUENCY.
 
 Missing features and weaknesses
 -------------------------------
