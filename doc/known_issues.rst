@@ -327,12 +327,12 @@ Missing features and weaknesses
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
-       on one carrier and free lanes and sinks, and depth 52 with commands on one carrier, fair lanes and
-       ready sinks. Depth 52 covers a found window from its command to its descriptor (first reached at step
-       48) but no second launch on that carrier. Without a flush the overlap rule puts the next peak at least
+       on one carrier and free lanes and sinks, and depth 56 with commands on one carrier, fair lanes and
+       ready sinks. Depth 56 covers a found window from its command to its descriptor (first reached at step
+       52) but no second launch on that carrier. Without a flush the overlap rule puts the next peak at least
        2 (T - 1) + 9 samples after the previous one (73 frames, 292 cycles, at L = 32 and N = 1). A flush
-       clears that history, and the ``next`` task of ``dv/formal/bc_out`` reaches a second launch on one
-       carrier after a flush at step 55 of a bounded run, where no property is checked beyond depth 52. An
+       clears that history, but the ``next`` task of ``dv/formal/bc_out`` found no second launch on one
+       carrier after a flush up to step 61 of a bounded run, past the depth of 56 to which properties hold. An
        unbounded proof with commands on one carrier was attempted by k-induction at depth 6 with strengthening
        invariants, which tie the checkers' shadows and windows to burst control's queue occupancy, range queue
        and release register and to the descriptor held in the output unit. The base case passes and the

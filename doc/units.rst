@@ -123,16 +123,17 @@ adds its own step to it before it selects its strobes. A pending visit never for
 the midpoint lies in the last quarter of its sample and the step differs from one sample by less than a
 quarter.
 
-A burst's first interpolant lies frac samples after its launch sample, 7 samples before its peak candidate,
-and an interpolant at t samples after the launch sample is formed in the visit of sample floor(t) + 2, the newest
-of its four Farrow points. The first interpolant that the burst uses, the oldest in the equalizer's window of
-preamble symbol 0, lies at least 1.5 samples after the launch sample, so its oldest Farrow point is the launch
-sample at the earliest. Every unit therefore switches to the later burst at the launch sample. A launch on a
-carrier ends the burst that is still running there. The ending burst keeps the strobes of every visit up to
-and including the launch visit, and no later ones. The launch sample is already turned and scaled for the later
-burst by the derotator, and it enters the last interpolants of the ending burst as their newest Farrow point.
-The equalizer and carrier units take the later burst from the launch record on. The last symbol strobe that the
-ending burst receives is its last symbol, and its later data symbols leave as erasures (doc/interface.rst).
+The launch sample lies 7 samples before the burst's peak candidate, and the burst's first interpolant lies frac
+samples after it. An interpolant at t samples after the launch sample is formed in the visit of sample floor(t)
++ 2, the newest of its four Farrow points. The first interpolant that the burst uses, the oldest in the
+equalizer's window of preamble symbol 0, lies at least 1.5 samples after the launch sample, so its oldest Farrow
+point is the launch sample at the earliest. Every unit therefore switches to the later burst at the launch
+sample. A launch on a carrier ends the burst that is still running there. The ending burst keeps the strobes of
+every visit up to and including the launch visit, and no later ones. The launch sample is already turned and
+scaled for the later burst by the derotator, and it can enter the last interpolants of the ending burst as their
+newest Farrow point. The equalizer and carrier units take the later burst from the launch record on. The last
+symbol strobe that the ending burst receives is its last symbol, and its later data symbols leave as erasures
+(doc/interface.rst).
 
 The arrival estimator accumulates the coherent correlation C = sum a_k y(t_k) and the derivative correlation
 D = sum a_k y'(t_k) over the preamble, and the curvature term kappa = g(0) + (2 / L) sum_{n=1..8} g(n) R(n),

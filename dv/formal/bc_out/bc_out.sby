@@ -13,9 +13,9 @@ free: depth 17
 steady: mode bmc
 steady: depth 30
 window: mode bmc
-window: depth 52
+window: depth 56
 reach: mode bmc
-reach: depth 52
+reach: depth 56
 next: mode bmc
 next: depth 96
 prove: mode prove
