@@ -28,6 +28,8 @@ A row whose severity is "none" records a claim that held under the checks it nam
      - One matched filter ahead of the replay ring. Derotation and gain at the ring read, switching at the
        later burst's first sample. Each unit switches at the first sample that only the later burst needs.
      - ``test-top-back_to_back_top`` (8PSK then QPSK, opposite offsets, 6 dB step, 4-symbol guard).
+       ``test-top-guard_top`` and ``test-top-guard_longest_top`` (the longest bursts at +-100 ppm, each
+       followed by a burst 4 guard symbols later, every data symbol kept).
    * - R2
      - A counter load of 1e5 while a found burst waits for its replay frame. The replay frame jumps past the
        trigger, the window never starts, the queue fills and commands stall for every carrier.
