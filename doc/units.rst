@@ -216,9 +216,12 @@ produces none after its last strobe, and a burst ended by a launch keeps those o
 realignment that reaches the equalizer in the visit after the end record finds the last symbol already formed,
 so that symbol still leaves with its end and the burst delivers all its data symbols. At a launch
 the centre tap is 1 and every other tap 0, and the centre tap's imaginary part is never adapted. The carrier
-rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The LMS error
-e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated back for the
-feed-forward update. The feed-forward step is 2^-LMS_MU, with the training shift on preamble symbols and the
+rotation is applied to the feed-forward sum, the feedback is subtracted, and the slicer decides. The slicer,
+which also gives the carrier unit's seed, pilot and ambiguity sectors, places its boundary lines at odd
+multiples of pi/8 with the products of the rails and cos(pi/8) and sin(pi/8) held as 3784 / 4096 and
+1567 / 4096, and a point whose product difference is exactly zero counts as lying on the non-negative side.
+The LMS error e = reference - z (the known symbol on preamble and pilots, the decision on data) is rotated
+back for the feed-forward update. The feed-forward step is 2^-LMS_MU, with the training shift on preamble symbols and the
 decision-directed shift on every payload symbol, pilots included, and the feedback step is twice it. Pilots
 keep the small step because a training step there lets the taps take up part of a carrier slip before the
 carrier unit's pilot check has measured it (the carrier bench's slip cases at its own steps show this). The error power starts at 1 and is smoothed with 1/16.

@@ -217,6 +217,64 @@ def estimator_gain(symbols, alpha, method):
 # tan(pi / 8), as the RTL compares it
 SECTOR_SLOPE = 53 / 128
 
+# slicer modes and its boundary lines at odd multiples of pi/8, cos(pi/8) and sin(pi/8) at 4096
+SLICE_BPSK = 0
+SLICE_QPSK = 1
+SLICE_8PSK = 2
+SLICE_AXES = 3
+SLICER_COS = 3784
+SLICER_SIN = 1567
+
+# the slicer's mode for the data and for the pilot and ambiguity sectors
+DATA_SLICE = {"bpsk": SLICE_BPSK, "qpsk": SLICE_QPSK, "8psk": SLICE_8PSK}
+SECTOR_SLICE = {"bpsk": SLICE_BPSK, "qpsk": SLICE_AXES, "8psk": SLICE_8PSK}
+
+# sign pattern of the four boundary lines against the position it selects
+EIGHTH_SIDES = {0b0000: 0, 0b0001: 1, 0b0011: 2, 0b0111: 3, 0b1111: 4, 0b1110: 5, 0b1100: 6, 0b1000: 7}
+
+
+def rails(value, shift=0):
+    """Integer rails of a sum of sample words, shifted right by shift bits as the slicer takes them."""
+    scale = float(params.UNIT)
+    real = np.rint(np.real(value) * scale).astype(np.int64) >> shift
+    imag = np.rint(np.imag(value) * scale).astype(np.int64) >> shift
+    return real, imag
+
+
+def saturate_word(value):
+    """Sample words saturated to 16 bits, as the equalizer's output register holds them."""
+    scale = float(params.UNIT)
+    return (np.clip(np.rint(value.real * scale), -2 ** 15, 2 ** 15 - 1)
+            + 1j * np.clip(np.rint(value.imag * scale), -2 ** 15, 2 ** 15 - 1)) / scale
+
+
+def slice_position(real, imag, mode):
+    """Position k (angle k pi/4) that the RTL's slicer gives for integer rails, on its boundary
+    products and with a product of zero on the upper side of its line."""
+    if mode == SLICE_BPSK:
+        return np.where(real < 0, 4, 0)
+    if mode == SLICE_QPSK:
+        return np.where(real < 0, np.where(imag < 0, 5, 3), np.where(imag < 0, 7, 1))
+    if mode == SLICE_AXES:
+        below = real - imag < 0
+        return np.where(real + imag < 0, np.where(below, 4, 6), np.where(below, 2, 0))
+    sides = ((imag * SLICER_COS - real * SLICER_SIN >= 0).astype(np.int64)
+             | (imag * SLICER_SIN - real * SLICER_COS >= 0) << 1
+             | (-imag * SLICER_SIN - real * SLICER_COS >= 0) << 2
+             | (-imag * SLICER_COS - real * SLICER_SIN >= 0) << 3)
+    table = np.zeros(16, dtype=np.int64)
+    for pattern, position in EIGHTH_SIDES.items():
+        table[pattern] = position
+    return table[sides]
+
+
+def position_index(points):
+    """Constellation index of each slicer position, -1 where the constellation has no point."""
+    table = np.full(8, -1, dtype=np.int64)
+    positions = np.round(np.angle(points) / (np.pi / 4)).astype(np.int64) % 8
+    table[positions] = np.arange(len(points))
+    return table
+
 
 def sector_error(product):
     """Phase of product (z a on a preamble symbol) as the fit takes it: Im(product) within pi/8 of
@@ -403,6 +461,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     smooth_lock = 2.0 ** -settings.carrier_lock_shift
     sector_step = np.pi / 4
     order = ORDER[frame.modulation]
+    point_index = position_index(points)
+    sector_mode = SECTOR_SLICE[frame.modulation]
     slip_step = 2 * np.pi / order
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
               "detector": [], "measured": [], "centre": []} if trace else None
@@ -430,7 +490,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         if settings.fixed_point:
             z = to_sample(z)
         kind = kinds[k]
-        if kind == KIND_DATA:
+        if kind == KIND_DATA and settings.fixed_point:
+            sliced = slice_position(*rails(saturate_word(z)), DATA_SLICE[frame.modulation])
+            index = point_index[sliced]
+            decision = points[index]
+        elif kind == KIND_DATA:
             index = np.argmin(np.abs(z[:, None] - points[None, :]), axis=-1)
             decision = points[index]
         else:
@@ -483,8 +547,13 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             traces["measured"].append(measured)
             traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
-            sector = np.round(np.angle(z * np.conj(decision)) / sector_step)
-            seed_sector = sector.astype(np.int64) % 8
+            if settings.fixed_point:
+                # the seed's slicer takes the one-symbol sum z a shifted right by one bit
+                sliced = slice_position(*rails(saturate_word(z) * np.conj(decision), 1), SLICE_8PSK)
+                sector = (sliced + 4) % 8 - 4
+            else:
+                sector = np.round(np.angle(z * np.conj(decision)) / sector_step).astype(np.int64)
+            seed_sector = sector % 8
             theta = sector * sector_step
         # the metric holds at most its start value, so a larger squared error counts as that value
         squared = np.minimum(phase_error ** 2, settings.carrier_lock_start)
@@ -509,7 +578,12 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             pilot_sum += z * np.conj(decision)
             pilot_count += 1
             if k + 1 == nsym or kinds[k + 1] != KIND_PILOT:
-                multiple = np.round(np.angle(pilot_sum) / slip_step).astype(np.int64)
+                if settings.fixed_point:
+                    # the block sum's top 16 of 18 bits
+                    sliced = slice_position(*rails(pilot_sum, 2), sector_mode)
+                    multiple = sliced // (8 // order)
+                else:
+                    multiple = np.round(np.angle(pilot_sum) / slip_step).astype(np.int64)
                 multiple = (multiple + order // 2) % order - order // 2
                 slip = (multiple != 0) & ((multiple == previous_multiple) | (pilot_count >= 2))
                 theta = theta + np.where(slip, multiple * slip_step, 0.0)
@@ -556,7 +630,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
                 freq_fail |= ok & late_lock & (np.abs(coarse) > settings.capture_limit)
             reason = np.where(freq_fail & (reason == 0), REASON_FREQUENCY, reason)
             ok &= ~freq_fail
-            if settings.ambiguity_sector == "modulation":
+            if settings.fixed_point:
+                # the ambiguity sum's top 16 of 24 bits
+                mode = sector_mode if settings.ambiguity_sector == "modulation" else SLICE_8PSK
+                ambiguity = slice_position(*rails(ambiguity_sum, 8), mode)
+            elif settings.ambiguity_sector == "modulation":
                 ambiguity = np.round(np.angle(ambiguity_sum) / slip_step).astype(np.int64) % order
             else:
                 ambiguity = np.round(np.angle(ambiguity_sum) / sector_step).astype(np.int64) % 8
