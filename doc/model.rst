@@ -259,13 +259,13 @@ when a block of at least two pilots gives a non-zero multiple. Then theta moves
 by that multiple of 2 pi / M, the slip count increments and the block history
 is cleared. The seed keeps its 1/8-cycle sectors for every modulation.
 
-With ``Settings.fixed_point`` every one of these decisions is the RTL slicer's
-(doc/units.rst, equalizer), taken on the words that the RTL slices: the data
-decision on the saturated z word, the seed sector on the one-symbol sum z a
-shifted right by one bit, and the pilot and ambiguity sectors on the top 16
-bits of the 18-bit block sum and of the 24-bit ambiguity sum, with the four
-sectors centred on the axes for QPSK. The float mode keeps the exact
-boundaries and rounds the phase.
+Every one of these decisions is the RTL slicer's (doc/units.rst, equalizer),
+with the four sectors centred on the axes for QPSK. The float model slices its
+own values. With ``Settings.fixed_point`` it slices the words that the RTL
+slices: the data decision is taken on the saturated z word, the seed sector on
+the one-symbol sum z a shifted right by one bit, and the pilot and ambiguity
+sectors on the top 16 bits of the 18-bit block sum and of the 24-bit ambiguity
+sum.
 
 Detection threshold
 -------------------
@@ -433,11 +433,11 @@ decision, lock, sector and handoff equal to the model's, and the acquisition
 words (peak, fraction, 16-bit frequency, Q4.12 gain) equal. The model
 quantizes those words exactly as the registers hold them, and it forms the
 DC blocker, matched-filter and history words as the RTL does, so the history
-and the acquisition words are equal. In the fixed-point mode its slicer
-places the boundary lines at odd multiples of pi/8 as the RTL does, with
-cos(pi/8) and sin(pi/8) held as 3784 / 4096 and 1567 / 4096 (up to 0.09 mrad
-from the exact angles) and a product difference of zero on the non-negative
-side, so equal words give equal decisions and sectors. Because the timing loop now runs over the preamble, its
+and the acquisition words are equal. Its slicer places the boundary lines at
+odd multiples of pi/8 as the RTL does, with cos(pi/8) and sin(pi/8) held as
+3784 / 4096 and 1567 / 4096 (up to 0.09 mrad from the exact angles) and a
+product difference of zero on the non-negative side, so equal words give equal
+decisions and sectors. Because the timing loop now runs over the preamble, its
 strobes depend on rounded samples too, and because the carrier phase is seeded
 from a sector of the first preamble symbol, a seed in a different sector is a
 differing decision. The budget, with unit radius equal to 32 soft LSBs, is:

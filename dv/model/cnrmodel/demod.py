@@ -462,6 +462,13 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     sector_step = np.pi / 4
     order = ORDER[frame.modulation]
     point_index = position_index(points)
+
+    # the float model slices its own values on the same lines
+    def slicer_rails(value, shift):
+        if settings.fixed_point:
+            return rails(value, shift)
+        return np.real(value) * params.UNIT, np.imag(value) * params.UNIT
+
     sector_mode = SECTOR_SLICE[frame.modulation]
     slip_step = 2 * np.pi / order
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
@@ -490,12 +497,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         if settings.fixed_point:
             z = to_sample(z)
         kind = kinds[k]
-        if kind == KIND_DATA and settings.fixed_point:
-            sliced = slice_position(*rails(saturate_word(z)), DATA_SLICE[frame.modulation])
+        if kind == KIND_DATA:
+            word = saturate_word(z) if settings.fixed_point else z
+            sliced = slice_position(*slicer_rails(word, 0), DATA_SLICE[frame.modulation])
             index = point_index[sliced]
-            decision = points[index]
-        elif kind == KIND_DATA:
-            index = np.argmin(np.abs(z[:, None] - points[None, :]), axis=-1)
             decision = points[index]
         else:
             decision = known[:, k]
@@ -547,12 +552,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             traces["measured"].append(measured)
             traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
         if k == 0:
-            if settings.fixed_point:
-                # the seed's slicer takes the one-symbol sum z a shifted right by one bit
-                sliced = slice_position(*rails(saturate_word(z) * np.conj(decision), 1), SLICE_8PSK)
-                sector = (sliced + 4) % 8 - 4
-            else:
-                sector = np.round(np.angle(z * np.conj(decision)) / sector_step).astype(np.int64)
+            # the seed's slicer takes the one-symbol sum z a shifted right by one bit
+            word = saturate_word(z) if settings.fixed_point else z
+            sliced = slice_position(*slicer_rails(word * np.conj(decision), 1), SLICE_8PSK)
+            sector = (sliced + 4) % 8 - 4
             seed_sector = sector % 8
             theta = sector * sector_step
         # the metric holds at most its start value, so a larger squared error counts as that value
@@ -578,12 +581,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             pilot_sum += z * np.conj(decision)
             pilot_count += 1
             if k + 1 == nsym or kinds[k + 1] != KIND_PILOT:
-                if settings.fixed_point:
-                    # the block sum's top 16 of 18 bits
-                    sliced = slice_position(*rails(pilot_sum, 2), sector_mode)
-                    multiple = sliced // (8 // order)
-                else:
-                    multiple = np.round(np.angle(pilot_sum) / slip_step).astype(np.int64)
+                # the block sum's top 16 of 18 bits
+                sliced = slice_position(*slicer_rails(pilot_sum, 2), sector_mode)
+                multiple = sliced // (8 // order)
                 multiple = (multiple + order // 2) % order - order // 2
                 slip = (multiple != 0) & ((multiple == previous_multiple) | (pilot_count >= 2))
                 theta = theta + np.where(slip, multiple * slip_step, 0.0)
@@ -630,14 +630,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
                 freq_fail |= ok & late_lock & (np.abs(coarse) > settings.capture_limit)
             reason = np.where(freq_fail & (reason == 0), REASON_FREQUENCY, reason)
             ok &= ~freq_fail
-            if settings.fixed_point:
-                # the ambiguity sum's top 16 of 24 bits
-                mode = sector_mode if settings.ambiguity_sector == "modulation" else SLICE_8PSK
-                ambiguity = slice_position(*rails(ambiguity_sum, 8), mode)
-            elif settings.ambiguity_sector == "modulation":
-                ambiguity = np.round(np.angle(ambiguity_sum) / slip_step).astype(np.int64) % order
-            else:
-                ambiguity = np.round(np.angle(ambiguity_sum) / sector_step).astype(np.int64) % 8
+            # the ambiguity sum's top 16 of 24 bits
+            mode = sector_mode if settings.ambiguity_sector == "modulation" else SLICE_8PSK
+            ambiguity = slice_position(*slicer_rails(ambiguity_sum, 8), mode)
             amb_fail = ok & (ambiguity != 0)
             reason = np.where(amb_fail & (reason == 0), REASON_AMBIGUITY, reason)
             state = np.where(reason == 0, STATE_PAYLOAD, state)
