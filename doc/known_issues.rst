@@ -233,12 +233,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-seed_edge_top``
-     - Six QPSK bursts whose first preamble symbols lie close to a seed sector edge. With the 10-bit
-       acquisition history the burst on carrier 25 lies 0.27 mrad from its edge in the model, inside the
-       RTL's first-symbol roundings, and the RTL seeds it in the other sector. The bench reports 9 soft
-       values outside the bound, all in that burst, which has a differing decision. See Rotation phase
-       resolution, below.
    * - ``test-targets-detect``
      - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
@@ -249,10 +243,13 @@ Failing tests
        (443 bursts on 11 carriers). Before the carrier unit took the end-of-preamble tracking check, the RTL
        ended all 13 with reason TRAINING. It now gives each the model's outcome. With the timing NCO's update
        after two strobes in one sample, no soft value lies outside the bound, where 13 bursts did before.
-       The test still fails on 20 arrivals that lie 17 to 33/256 symbol from the truth against the bench's
+       The test still fails on 21 arrivals that lie 17 to 33/256 symbol from the truth against the bench's
        tolerance of 16, where the model's lie as far from the truth and the RTL's within 4/256 of the
-       model's. The scoreboard counts 22 failures. The two beyond the arrivals fall in the two bursts with an
-       explained difference and were not traced.
+       model's. Since the launch moved to 7 samples ahead of the peak, which turns every burst by one step of
+       its coarse frequency, one burst (command 49, carrier 16) seeds its carrier phase in another sector
+       than the model, which gives 15 soft values outside the bound and a frequency outside its tolerance,
+       and in another burst one decision of 11 after an explained difference disagrees. The scoreboard
+       counts 37 failures.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.462 at +2 % and
@@ -268,6 +265,18 @@ Failing tests
        The RTL misses two with reason FREQUENCY and finds the one on carrier 14, as the model does, and its
        data symbols decode as noise. The requirements ask for every burst at 2.5 % to be missed with reason
        FREQUENCY.
+
+   * - ``test-top-frequency_top``
+     - Since the launch moved to 7 samples ahead of the peak, the QPSK burst of command 5 (carrier 12, 3 dB)
+       has a decision whose model soft value lies 0.006 LSB from its boundary (0.333 before), which the RTL
+       decides the other way. That is an explained difference, but a second decision 0.117 LSB from its
+       boundary differs later, so 32 of the 33 later decisions agree, under the 99 % of the rule. Both lie
+       inside the 0.77 LSB rounding budget of doc/model.rst. Lock states and the frequency estimate agree.
+   * - ``test-model-bound``
+     - Since the launch moved to 7 samples ahead of the peak, one 8PSK burst at 14 dB with the echo has all
+       its data decisions equal in the float and the rounded model and still differs by up to 2.33 soft LSB,
+       over the 1.0 LSB bound, and another of the 30 bursts has a differing decision. The other three cases
+       stay within 0.56 LSB. The differing lock or sector decisions behind this were not traced.
 
 Missing features and weaknesses
 -------------------------------
@@ -418,8 +427,12 @@ Missing features and weaknesses
        than these roundings can still be seeded in the other sector, which the bound counts as a differing
        decision. The 10-bit history changed the acquisition words of these bursts, which fill the 6-bit
        history, and moved the burst on carrier 25 to 0.27 mrad from its edge, where the RTL seeded it in the
-       other sector. The test keeps its stimulus and fails (9 soft values outside the bound, all in the burst
-       whose seed sector differs), and it is listed among the failing tests above.
+       other sector. The launch 7 samples ahead of the peak turns every burst by one step of its coarse
+       frequency, which took that burst away from its edge, and the test passes again with its stimulus
+       unchanged. The slicer boundaries of the seed sector and of every decision are now the RTL's products of
+       cos(pi/8) and sin(pi/8) at 3784 and 1567 in the model too, which made ``test-top-isolation_top`` and
+       ``test-top-isolation_c64_top`` pass after the launch change had put a burst 0.040 mrad past an edge.
+       Other bursts at an edge can still be seeded in the other sector, as in ``test-top-training_end_top``.
    * - Halfway candidates with a larger ETA table
      - The halfway candidates were measured only at the reset eta_K. With eta_K from the Beta law at 2.5e-7,
        which would absorb a 20 % rise in false alarms (eta_4 = 0.54198), the model finds 93.25 % of the
