@@ -26,8 +26,20 @@ Missed targets
        conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak, which
        leaves nothing for the checks after the detector. This target therefore stays missed with the
        false-alarm point unchanged.
+   * - Clock of the whole block (``make synth`` on the RTL of release 1.1, commit 98a93d7)
+     - Best figure after two attempts: -42.6 ps by the layout estimate at the slow corner, on
+       ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]`` (and -41.2 ps to ``diff1_reg[28]``),
+       the subtraction of the peak's two neighbours at the full width of the sums (30 bits), which synthesis
+       built as a chain of 23 full adders. Every other path meets the clock. The two attempts in the
+       acquisition estimator were the split of the denominator over two stages and the non-restoring divider
+       (doc/synthesis.rst, Failing paths). The same acquisition RTL met the clock with +29 ps in the
+       whole-block run of commit 715a0d7 and +22 ps alone, and its layout meets it with +107.4 ps at WC after
+       routing, so the miss comes from how synthesis trades slack for area over the whole block. Splitting the
+       subtraction over two stages would lengthen the estimator by a cycle. That was not done.
    * - Capture limit at 3 dB (``make targets-capture`` on commit c448404)
-     - At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
+     - Best figure after two attempts at the rule that every burst at +-2.5 % is missed (the whole-preamble
+       fit, then the sector fit error with the coarse test after a late lock): 1 of 2,000 RTL bursts found at
+       +-2.5 % in the run of 1,000 a point, and 2 of 8,000 a point in the model, both below. At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
        with the frequency reason (200 bursts each). In a run of 1,000 bursts a point on commit 0300b8e, before
        the Gardner error shift (``run_targets.py --full --size 1000 --seed 107 capture``), it finds 99.8 and 99.9 % at +-2.0 % and 1 of the 2,000 bursts at
        +-2.5 % (at +2.5 %, estimate 2.228 %, SER 0.887), which fails the rule. The RTL of commit fa6a512, before the
@@ -330,10 +342,10 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz at the slow corner with 29 ps to spare by the layout estimate of
-       synthesis on the RTL of commit 715a0d7, which times every path, the reset included. The worst path is
-       a sum of tap products in the equalizer (``u_eq/u_ffsum.ff_ir_reg[4][1]`` to ``tail_im_reg[34]``).
-       The runs on the RTL of commits 9f5c8ca and 504b069 missed by 68 ps and 80 ps on a step of the
+     - On the RTL of release 1.1 the whole block misses 600 MHz by 42.6 ps (see Missed targets). On the RTL
+       of commit 715a0d7, whose acquisition unit is the same, it met the clock with 29 ps to spare by the
+       layout estimate of synthesis, which times every path, the reset included, with the worst path a sum
+       of tap products in the equalizer (``u_eq/u_ffsum.ff_ir_reg[4][1]`` to ``tail_im_reg[34]``). The runs on the RTL of commits 9f5c8ca and 504b069 missed by 68 ps and 80 ps on a step of the
        acquisition estimator's restoring divider, which has since been made non-restoring. The earlier runs
        met the clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
        estimator (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
@@ -343,8 +355,8 @@ Missing features and weaknesses
        alone after its soft buffer change, has 5 ps. Each of those worst paths holds
        one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
        the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
-       layout can therefore take those paths past the clock, but every unit layout meets setup at WC, by
-       +36.0 ps at least (eq, laid out again on the RTL of commit b9b4439).
+       layout can therefore take those paths past the clock, but every unit layout of release 1.1 meets setup
+       at WC, by +67.4 ps at least (carrier).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands

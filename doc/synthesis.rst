@@ -181,6 +181,20 @@ output unit's release ready into ``u_burst_ctrl/u_queue.flush_count_reg[8][3]``)
 +64.3 ps (``regs_rst_n_reg`` to ``s_axil_arready``), and the worst path of that build was the divisor's at
 -113 ps.
 
+The RTL of release 1.1 (commit 98a93d7, the RTL of every later commit) gave 535,804 cells, 122,271 registers
+and 166,292.9 um2 in ``make synth SYNTH_THREADS=6``, and the same netlist with ``SYNTH_THREADS=3``. It misses
+the clock by 42.6 ps on ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, and by 41.2 ps on
+``diff1_reg[28]``. That stage subtracts the neighbour before the peak from the neighbour after it at the full
+width of the sums (30 bits), and synthesis built it as a chain of 23 full adders. Every other path meets the
+clock, the next being ``diff1_reg[27]`` with +2.1 ps and ``rise1_reg[29]`` with +6.2 ps. The acquisition unit
+alone meets the clock on the same RTL (+22 ps, ``make synth-unit-cnr_acq`` on commit 715a0d7), and its layout
+meets it with +107.4 ps at WC after routing (Layout results). The acquisition RTL is the same as that of the
+run on 715a0d7 that met the clock with +29 ps, so the change comes from the trade of slack for area across the
+whole block, described below. doc/known_issues.rst lists the miss. The reset paths of this run: the latest
+path to an output is +60.6 ps (``u_burst_ctrl/u_queue.report_ptr_reg[7][1]`` through the top's gate to
+``s_axis_cmd_tready``), then +142.5 ps from ``output_rst_n_reg`` to ``m_axis_desc_tvalid``, and no path from
+a reset register is among the latest paths between registers.
+
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
 104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
@@ -422,46 +436,38 @@ arrival, or an equivalence that was not proved. ``make pnr`` checks every unit o
 Layout results
 --------------
 
-Each unit was laid out with ``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=4``, two units at a time on
-the shared machine, and the reports were checked with ``make pnr-check``. The rows come from runs on
-different commits, and no unit was laid out on the merged RTL of all of them. Acquisition, with the 10-bit
-history, was laid out on the RTL of commit 8a4e510 (``PNR_CORES=2``). Regs, eq and carrier were laid out on
-the RTL of commit b9b4439, with the new equalizer steps and the training check in the carrier unit
-(``PNR_CORES=1``). Timing was laid out on the RTL of commit ad429e2 with ``PNR_CORES=2``. Burst control and
-the output unit, which carry the command tags and the no-data markers, were laid out on the RTL of commit
-1911ecf (``PNR_CORES=2`` and 1). Replay was laid out on 2f57317, and mf and ingest on earlier commits (from
-095143f on) whose RTL of those units is the same. Each was checked with ``pnr/check_layout.py``. Cells count every placed instance but fill and tap
-cells, macros included, and the area is theirs. Slacks are the worst after routing, with extracted
-parasitics, in ps. The reference columns give the clock arrival at the unit's reference pin and, in
-parentheses, the clock latency of the tree at the registers and macros, at each corner, in ps. Times are
-wall clock, layout plus equivalence check, in s.
+Every unit was laid out on the RTL of release 1.1 (commit 98a93d7, the RTL of every later commit) with
+``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=3``, two units at a time, and ``make pnr-check`` passed all
+ten. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
+are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival at
+the unit's reference pin and, in parentheses, the clock latency of the tree at the registers and macros, at
+each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine shared with other
+runs.
 
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
                    um2    WC     WC    BC     BC        nets
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
-regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  137+19  157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
-ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  86+4    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
-mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  94+73   271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
-acq        178,458 40,048 +139.8 +41.1 +799.0 +19.8 0   0        equivalent  727+77  448.0 (204.4-457.4) 252.0 (116.6-258.5) PASS
-burst_ctrl 82,095  23,406 +93.5  +17.8 +665.3 +8.5  0   0        equivalent  265+42  370.4 (134.1-401.8) 203.7 (80.1-222.9)  PASS
-replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  147+34  485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
-timing     108,479 18,219 +79.6  +36.6 +820.4 +15.1 0   0        equivalent  286+203 258.5 (233.3-265.9) 155.8 (135.2-160.7) PASS
-eq         90,706  14,703 +36.0  +38.8 +707.8 +19.8 0   0        equivalent  437+245 364.6 (138.4-379.1) 198.9 (81.7-210.0)  PASS
-carrier    28,194  4,724  +57.2  +41.8 +708.7 +17.8 0   0        equivalent  124+103 154.1 (128.2-157.4) 91.7 (76.7-101.8)   PASS
-output     30,990  7,355  +333.5 +50.6 +742.6 +20.7 0   0        equivalent  318+32  221.1 (52.8-230.8)  136.1 (38.8-147.3)  PASS
+regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  52+5    157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
+ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  42+1    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
+mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  43+9    271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
+acq        178,962 40,108 +107.4 +38.0 +803.4 +16.3 0   0        equivalent  658+60  428.3 (219.4-453.5) 241.0 (121.5-263.0) PASS
+burst_ctrl 85,403  25,101 +132.4 +47.9 +664.9 +20.3 0   0        equivalent  166+36  420.5 (176.7-447.4) 225.8 (95.3-256.5)  PASS
+replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  72+13   485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
+timing     110,566 18,574 +97.8  +39.1 +847.9 +16.8 0   0        equivalent  563+102 239.3 (205.7-246.1) 149.0 (122.2-158.4) PASS
+eq         90,813  14,665 +71.7  +31.7 +722.5 +17.6 0   0        equivalent  124+99  326.9 (119.6-337.6) 190.7 (69.7-199.8)  PASS
+carrier    28,746  4,804  +67.4  +39.6 +717.5 +18.8 0   0        equivalent  56+37   157.3 (133.7-161.8) 97.1 (79.1-100.1)   PASS
+output     30,888  7,301  +256.8 +39.9 +737.6 +16.5 0   0        equivalent  95+7    222.5 (55.0-233.3)  131.5 (42.0-140.5)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-The worst paths from ``rst_n`` meet setup and hold at both corners in every unit, the least being +21.7 ps of
-hold at BC in eq. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]``
-to ``u_derotator.e1_gain_reg[14]``) and +16.7 to +22.1 ps in the other units, and the worst hold path to an
-output port has +27.6 ps (mf) or more. Hold repair at clock tree synthesis inserted 1,436 buffers in burst
-control, where it had inserted 10,978 under the port clock's latency range.
+Each unit's ``rst_n`` port meets setup and hold at both corners, the least being +22.1 ps of hold at BC in
+timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
+``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst hold path to an output
+port has +27.6 ps (mf) or more. Regs, ingest, mf and replay give the figures of their layouts on earlier
+commits, whose RTL of these units is the same.
 
 ``make pnr BUILD=build/full PNR_CORES=8`` on the RTL of commit bf74dbc laid out and proved all ten units one
-after another in 33.5 minutes, and its check passed every unit with the figures above (the timing row then
-being that of its earlier RTL: 109,422 cells, setup and hold +102.1 and +34.0 ps at WC and +841.2 and
-+15.4 ps at BC).
+after another in 33.5 minutes.
 
 The output unit was laid out with its soft ring and end list in 10 macros, as the RTL of commit bf74dbc
 builds it. Its layout on the RTL of commit 2f57317, with 12 macros, also passed every check (25,955 cells,
@@ -487,22 +493,20 @@ run                           start                     result
 ============================= ========================= ==================================================
 ``make sim-gate``             unknown values, four      PASS: 1 descriptor and 256 soft beats against the
 (``one_qpsk_burst``)          states                    model, worst soft error 1 LSB, 0 failures
-                                                        (3.3 minutes on the shared machine)
+                                                        (2.6 minutes on the shared machine)
 ``make sim-gate-reset-x``     unknown values, four      PASS: every control output known from the last
-                              states                    reset cycle to 64 cycles after
+                              states                    reset cycle to 64 cycles after, and low in the last
+                                                        reset cycle and the first after it
 ``cnr_reset_x_tb`` on the RTL unknown values, four      PASS
                               states
 ============================= ========================= ==================================================
 
-With ``rst_n`` left unknown, the same bench reports 195 unknown control samples on the netlist, so the check
+With ``rst_n`` left unknown, the same bench reported 195 unknown control samples on the netlist of commit
+eddac5e, so the check
 can fail.
 
-The netlist of these runs came from ``make synth`` on the RTL of commit eddac5e (456,055 cells, +48 ps by the
-layout estimate, see Results), and both netlist runs also passed on the netlists of commits bf74dbc and
-b9b4439 (457,350 cells, +23 ps). On b9b4439 ``make sim-gate`` took 2.1 minutes with the same result. The RTL run
-was made on commit bf74dbc.
-
-The netlist runs above predate the reset registers of the top and the check of the quiet cycles. The bench
-with that check was run on the RTL in the simulator: it passes on the RTL of commit 9f5c8ca and fails on the
-RTL before it (504b069), where ``s_axis_cmd_tready`` is high in the first cycle after ``rst_n`` rises. The
-netlist runs have not been made on 9f5c8ca.
+The netlist of these runs came from ``make synth`` on the RTL of release 1.1 (commit 98a93d7, see Results),
+with the reset registers of the top. Earlier netlists (commits eddac5e, bf74dbc and b9b4439) passed both runs
+as well, without the check of the quiet cycles. The RTL run was made on commit 9f5c8ca, where the bench passes,
+and on the RTL before it (504b069), where it fails because ``s_axis_cmd_tready`` is high in the first cycle
+after ``rst_n`` rises.
