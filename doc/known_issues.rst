@@ -16,7 +16,10 @@ Missed targets
    * - Target
      - Status
    * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit b9b4439)
-     - The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
+     - On the RTL of release 1.1 (commit 8625b9f) the RTL finds 90.9 % of 1,000 bursts (88.96 to 92.53 %), as
+       the model does on the same bursts, with 52 misses at the detector, 13 in training, 17 in the carrier
+       lock, 8 at the capture check and 1 at the ambiguity check in both, and 100 % and 99.6 % at L = 64 and
+       128. The figures that follow are from commit b9b4439. The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
        end-of-preamble rule of doc/units.rst. The reference model finds 92.3 % of the same bursts, 93.3 % of
        300 of its own (``make test-model-detect-32``) and 91.8 % of 2,000 of its own (``make model-full``).
        64- and 128-symbol preambles reach 99.8 % and 99.7 % in the RTL. On commit eddac5e the RTL found 91.2 %
@@ -64,7 +67,8 @@ Missed targets
        decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the
        table and the script.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit b9b4439)
-     - Best figure after two attempts: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
+     - On the RTL of release 1.1 (commit 8625b9f) the RTL reaches SER 9.918e-3 (9.805e-3 to 1.003e-2,
+       2,949,120 symbols), still undecided, and 9.663e-3 with 1-symbol pilots. Best figure after two attempts: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
        2,949,120 symbols, 1,440 bursts) at theory + 0.5 dB against 1e-2, which the interval does not decide,
        so the full run fails as undecided. With 1-symbol pilots every 16 symbols it reaches 9.724e-3 (interval
        9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. The
