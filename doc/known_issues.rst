@@ -68,7 +68,8 @@ Missed targets
        table and the script.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit b9b4439)
      - On the RTL of release 1.1 (commit 8625b9f) the RTL reaches SER 9.918e-3 (9.805e-3 to 1.003e-2,
-       2,949,120 symbols), still undecided, and 9.663e-3 with 1-symbol pilots. Best figure after two attempts: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
+       2,949,120 symbols), still undecided and the best figure after two attempts, and 9.663e-3 with 1-symbol
+       pilots. On commit b9b4439: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
        2,949,120 symbols, 1,440 bursts) at theory + 0.5 dB against 1e-2, which the interval does not decide,
        so the full run fails as undecided. With 1-symbol pilots every 16 symbols it reaches 9.724e-3 (interval
        9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. The
