@@ -463,8 +463,8 @@ output     30,888  7,301  +256.8 +39.9 +737.6 +16.5 0   0        equivalent  95+
 Each unit's ``rst_n`` port meets setup and hold at both corners, the least being +22.1 ps of hold at BC in
 timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
 ``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst hold path to an output
-port has +27.6 ps (mf) or more. Regs, ingest, mf and replay give the figures of their layouts on earlier
-commits, whose RTL of these units is the same.
+port has +27.6 ps (mf) or more. Regs, ingest, mf and replay give exactly the figures of their layouts on
+earlier commits.
 
 ``make pnr BUILD=build/full PNR_CORES=8`` on the RTL of commit bf74dbc laid out and proved all ten units one
 after another in 33.5 minutes.
