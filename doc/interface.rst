@@ -256,9 +256,26 @@ end of the window (frame S + 2W of the internal frame index), the end of every w
 carrier, and the handshake of its command. The time is the datapath's answer to the window plus that of burst
 control and the output unit. The datapath answers after the search delay of 2 MAX_PREAMBLE - 1 valid samples
 of the carrier and, for a launched burst, after its replay D valid samples later and its 2(T - 1) + 5 samples
-from the peak to the end of its footprint. The window checker (``rtl/sva/cnr_window_sva.sv``) holds the bound
-as 96 cycles in the window proof's build of 4 carriers, with a replay depth of 12 frames and bursts of up to 4
-data symbols, where it is checked under random stimulus and not proved (doc/known_issues.rst).
+from the peak to the end of its footprint. Burst control and the output unit add at most
+5 QUEUE_DEPTH (NUM_CARRIERS + 1) + 8 NUM_CARRIERS + 64 cycles, with QUEUE_DEPTH = D / 32:
+
+============ =========== ============= ============
+NUM_CARRIERS QUEUE_DEPTH MAX_PREAMBLE  Cycles
+============ =========== ============= ============
+16           16          64 to 128     1,552
+32           16          64 to 128     2,960
+64           16          64 to 128     5,776
+32           32          256           5,600
+============ =========== ============= ============
+
+Most of it is descriptor release. Descriptors are released one at a time, at most one every five cycles, in
+turn over the carriers and the out-of-range queue, so the longest wait is that of a window behind
+QUEUE_DEPTH - 1 windows of its carrier while every other carrier has as many waiting. The remainder covers a
+visit of the carrier for each of the open, evaluation and demodulation heads, the turn of the soft stream over
+the carriers and the tlast report. These figures are derived from the design. The whole bound from the latest
+event is checked, under random stimulus and without a proof, only in the 4-carrier build of the window proof
+(QUEUE_DEPTH 2, a replay depth of 12 frames and bursts of up to 4 data symbols), as 96 cycles
+(doc/known_issues.rst).
 
 A descriptor is released four cycles before it is offered on ``m_axis_desc``, and no other descriptor is
 released until it has been transferred. While the sink stalls, the descriptor offered at the port is therefore
