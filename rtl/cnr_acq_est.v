@@ -46,6 +46,8 @@ module cnr_acq_est #(
   localparam integer LATENCY = 4 + LEVELS + ITERATIONS;
   localparam integer BRANCH_LATENCY = 12;
   localparam integer FRAC_LATENCY = 20;
+  localparam integer LOW_W = (S_W + 1) / 2;
+  localparam integer HIGH_W = S_W - LOW_W;
   localparam integer DIV_W = S_W + 3;
   localparam integer DIV_STEPS = 10;
   localparam integer V_W = DIV_STEPS - 1;
@@ -148,14 +150,18 @@ module cnr_acq_est #(
   wire        [            `CNR_GAIN_W-1:0] out_gain;
 
   // fraction
-  reg signed  [                      S_W:0] diff1_reg;
-  reg signed  [                      S_W:0] rise1_reg;
-  reg signed  [                      S_W:0] fall1_reg;
+  reg         [                    LOW_W:0] diff_low1_reg;
+  reg         [                    LOW_W:0] rise_low1_reg;
+  reg         [                    LOW_W:0] fall_low1_reg;
+  reg         [                 HIGH_W-1:0] peak_high1_reg;
+  reg         [                 HIGH_W-1:0] before_high1_reg;
+  reg         [                 HIGH_W-1:0] after_high1_reg;
+  reg signed  [                      S_W:0] diff2_reg;
+  reg signed  [                      S_W:0] rise2_reg;
+  reg signed  [                      S_W:0] fall2_reg;
   wire        [                    S_W-1:0] diff_negated;
-  reg signed  [                    S_W+2:0] den2_reg;
-  reg         [                    S_W-1:0] mag2_reg;
-  reg                                       neg2_reg;
-  reg                                       zero2_reg;
+  wire        [                    S_W-1:0] diff_mag;
+  wire        [                  DIV_W-2:0] den_sum;
   reg         [    DIV_W*(DIV_STEPS+1)-1:0] rem_reg;
   reg         [    DIV_W*(DIV_STEPS+1)-1:0] divisor_reg;
   reg         [DIV_STEPS*(DIV_STEPS+1)-1:0] quotient_reg;
@@ -164,9 +170,9 @@ module cnr_acq_est #(
   reg         [                DIV_STEPS:0] sat_pipe_reg;
   reg         [    (DIV_W-1)*DIV_STEPS-1:0] step_sum;
   wire        [              DIV_STEPS-1:0] quotient;
-  reg         [                      V_W:0] v_pipe_reg     [14:18];
-  reg         [                        2:0] flag_pipe_reg  [14:19];
-  reg         [                       13:0] square_pipe_reg[14:16];
+  reg         [                      V_W:0] v_pipe_reg       [14:18];
+  reg         [                        2:0] flag_pipe_reg    [14:19];
+  reg         [                       13:0] square_pipe_reg  [14:16];
   reg         [                       13:0] fifth15_reg;
   reg signed  [                       15:0] inner16_reg;
   reg signed  [                       13:0] middle17_reg;
@@ -203,9 +209,9 @@ module cnr_acq_est #(
   reg         [                       31:0] scaled10_reg;
   reg         [                       31:0] shifted11_reg;
   reg         [            `CNR_GAIN_W-1:0] gain_reg;
-  reg         [           `CNR_SHIFT_W-1:0] shift_pipe_reg [  0:9];
-  reg         [                TABLE_W-1:0] scale_pipe_reg [  0:8];
-  reg         [                 HALF_W-1:0] half_pipe_reg  [ 4:10];
+  reg         [           `CNR_SHIFT_W-1:0] shift_pipe_reg   [  0:9];
+  reg         [                TABLE_W-1:0] scale_pipe_reg   [  0:8];
+  reg         [                 HALF_W-1:0] half_pipe_reg    [ 4:10];
   reg         [                 HALF_W-1:0] half_next;
   wire        [                       32:0] square_full;
   wire        [                       31:0] prod_full;
@@ -232,33 +238,49 @@ module cnr_acq_est #(
   );
 
   // parabola through the peak and its neighbours, offset (after - before) / (2 (2 peak - before - after)).
-  // The denominator is summed from its two sides a stage later, because 2 peak - before did not fit a
-  // stage at the full width of the sums.
+  // The three differences are taken in two halves with the borrow registered between them, and the
+  // denominator is summed from its two sides at the divider input, because a subtraction at the full width
+  // of the sums did not fit a stage.
   always @(posedge clk) begin
-    diff1_reg <= $signed({1'b0, in_after}) - $signed({1'b0, in_before});
-    rise1_reg <= $signed({1'b0, in_peak}) - $signed({1'b0, in_before});
-    fall1_reg <= $signed({1'b0, in_peak}) - $signed({1'b0, in_after});
+    diff_low1_reg <= {1'b0, in_after[LOW_W-1:0]} - {1'b0, in_before[LOW_W-1:0]};
+    rise_low1_reg <= {1'b0, in_peak[LOW_W-1:0]} - {1'b0, in_before[LOW_W-1:0]};
+    fall_low1_reg <= {1'b0, in_peak[LOW_W-1:0]} - {1'b0, in_after[LOW_W-1:0]};
+    peak_high1_reg <= in_peak[S_W-1:LOW_W];
+    before_high1_reg <= in_before[S_W-1:LOW_W];
+    after_high1_reg <= in_after[S_W-1:LOW_W];
   end
 
   always @(posedge clk) begin
-    den2_reg  <= {{2{rise1_reg[S_W]}}, rise1_reg} + {{2{fall1_reg[S_W]}}, fall1_reg};
-    mag2_reg  <= diff1_reg[S_W] ? diff_negated : diff1_reg[S_W-1:0];
-    neg2_reg  <= diff1_reg[S_W];
-    zero2_reg <= (diff1_reg == 0);
+    diff2_reg <= {
+      {1'b0, after_high1_reg} - {1'b0, before_high1_reg} - {{HIGH_W{1'b0}}, diff_low1_reg[LOW_W]},
+      diff_low1_reg[LOW_W-1:0]
+    };
+    rise2_reg <= {
+      {1'b0, peak_high1_reg} - {1'b0, before_high1_reg} - {{HIGH_W{1'b0}}, rise_low1_reg[LOW_W]},
+      rise_low1_reg[LOW_W-1:0]
+    };
+    fall2_reg <= {
+      {1'b0, peak_high1_reg} - {1'b0, after_high1_reg} - {{HIGH_W{1'b0}}, fall_low1_reg[LOW_W]},
+      fall_low1_reg[LOW_W-1:0]
+    };
   end
 
-  assign diff_negated = -diff1_reg[S_W-1:0];
+  assign diff_negated = -diff2_reg[S_W-1:0];
+  assign diff_mag = diff2_reg[S_W] ? diff_negated : diff2_reg[S_W-1:0];
+  assign den_sum = {rise2_reg[S_W], rise2_reg} + {fall2_reg[S_W], fall2_reg};
 
   // one quotient bit per stage, in 1/256 sample. The divider is non-restoring, so a stage is one add or
   // subtract picked by the sign of the registered remainder. Each bit is the sign of the new remainder, which
   // is the restoring quotient bit wherever the divider does not saturate, so no correction step follows.
+  // The divider saturates where the denominator is not positive or not above |after - before|. That holds
+  // exactly where a neighbour is at or above the peak, so the test takes the two sides and needs no add.
   always @(posedge clk) begin
-    rem_reg[0+:DIV_W] <= {3'b000, mag2_reg};
-    divisor_reg[0+:DIV_W] <= {den2_reg[DIV_W-2:0], 1'b0};
+    rem_reg[0+:DIV_W] <= {3'b000, diff_mag};
+    divisor_reg[0+:DIV_W] <= {den_sum, 1'b0};
     quotient_reg[0+:DIV_STEPS] <= {DIV_STEPS{1'b0}};
-    neg_pipe_reg[0] <= neg2_reg;
-    zero_pipe_reg[0] <= zero2_reg;
-    sat_pipe_reg[0] <= (den2_reg <= 0) || ($signed({3'b000, mag2_reg}) >= den2_reg);
+    neg_pipe_reg[0] <= diff2_reg[S_W];
+    zero_pipe_reg[0] <= (diff2_reg == 0);
+    sat_pipe_reg[0] <= (rise2_reg <= 0) || (fall2_reg <= 0);
     for (step = 0; step < DIV_STEPS; step = step + 1) begin
       rem_reg[(step+1)*DIV_W+:DIV_W] <= {step_sum[step*(DIV_W-1)+:DIV_W-1], 1'b0};
       quotient_reg[(step+1)*DIV_STEPS+:DIV_STEPS] <= {
