@@ -331,9 +331,23 @@ Frequency estimator in acquisition
 Fraction denominator in acquisition
   From ``u_track.end_before`` to ``u_est.twice1_reg``, -31 ps in the first unit run with 10-bit rails. The
   stage formed 2 peak - before at the full width of the sums (31 bits), and synthesis built it as a ripple
-  chain. The estimator now forms peak - before and peak - after in that stage and adds them in the next,
-  where the denominator was completed before. The second run met the clock with +14 ps, and the path is
-  not among its worst paths.
+  chain. It was replaced by peak - before and peak - after, added in the next stage, and the second run met
+  the clock with +14 ps. Both differences have since been split as the next entry describes.
+
+Fraction difference in acquisition
+  From ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, -42.6 ps in the whole-block run on
+  the RTL of release 1.1 (see Results), with ``rise1_reg[29]`` at +6.2 ps. Stage 1 of the estimator took
+  after - before, peak - before and peak - after at the full width of the sums (30 bits), and synthesis built
+  the first as a chain of 23 full adders. Each difference now takes its low half and the borrow at stage 1
+  and its high half at stage 2. Stage 3, which held only the divider's operands and its saturation test,
+  now also sums the denominator and forms abs(after - before). The saturation test (a denominator that is not
+  positive or not above abs(after - before)) is taken in the equal form of a neighbour at or above the peak,
+  which needs no add. The fraction keeps its latency of 20 cycles, so every result leaves in the same
+  cycle as before. A fourth stage would have raised it to 21, the estimator's latency in the
+  MAX_PREAMBLE = 64 build, which leaves no cycle for the fraction's alignment delay. The unit run on the RTL
+  of commit 790992a (``make synth-unit-cnr_acq SYNTH_THREADS=3``) met the clock with +9 ps, from
+  ``u_est.u_freq.u_sum_re.node_reg[279]`` to ``node_reg[152]`` (the frequency estimator's sum tree), and no
+  register of the first three fraction stages is among its 200 worst endpoints.
 
 Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
@@ -436,13 +450,16 @@ arrival, or an equivalence that was not proved. ``make pnr`` checks every unit o
 Layout results
 --------------
 
-Every unit was laid out on the RTL of release 1.1 (commit 98a93d7, the RTL of every later commit) with
-``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=3``, two units at a time, and ``make pnr-check`` passed all
-ten. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
-are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival at
-the unit's reference pin and, in parentheses, the clock latency of the tree at the registers and macros, at
-each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine shared with other
-runs.
+Every unit was laid out on the RTL of release 1.1 (commit 98a93d7) with ``make pnr-unit-<module>
+pnr-eq-<module> PNR_CORES=3``, two units at a time, and ``make pnr-check`` passed all ten. The acq row comes
+from a later layout of that unit alone, by the same targets on the RTL of commit 790992a, whose fraction
+differences are split over two stages (Failing paths), and ``pnr/check_layout.py`` passed it. On release 1.1
+the unit gave 178,962 cells, 40,108 um2, +107.4 and +38.0 ps of setup and hold at WC and +803.4 and +16.3 ps
+at BC. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs.
+Slacks are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock
+arrival at the unit's reference pin and, in parentheses, the clock latency of the tree at the registers and
+macros, at each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine shared
+with other runs.
 
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
@@ -451,7 +468,7 @@ unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence tim
 regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  52+5    157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  42+1    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  43+9    271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
-acq        178,962 40,108 +107.4 +38.0 +803.4 +16.3 0   0        equivalent  658+60  428.3 (219.4-453.5) 241.0 (121.5-263.0) PASS
+acq        177,863 40,032 +93.2  +44.2 +792.3 +19.7 0   0        equivalent  252+65  467.9 (259.5-493.8) 270.7 (150.9-281.4) PASS
 burst_ctrl 85,403  25,101 +132.4 +47.9 +664.9 +20.3 0   0        equivalent  166+36  420.5 (176.7-447.4) 225.8 (95.3-256.5)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  72+13   485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     110,566 18,574 +97.8  +39.1 +847.9 +16.8 0   0        equivalent  563+102 239.3 (205.7-246.1) 149.0 (122.2-158.4) PASS
