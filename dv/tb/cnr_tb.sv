@@ -533,6 +533,20 @@ module cnr_tb #(
 
   initial load_high_written = '0;
 
+  // first cycle with rst_n low, against the cycle that a timed reset asked for
+  longint reset_due;
+
+  initial reset_due = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n && rst_n_last && reset_due >= 0) begin
+      if (cycle != reset_due)
+        bench_fail("reset against a command", "reset_with_command", $sformatf(
+                   "rst_n low from cycle %0d", reset_due), $sformatf("from cycle %0d", cycle));
+      reset_due <= -1;
+    end
+  end
+
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
       write_taken_cycle  <= cycle;
@@ -660,6 +674,24 @@ module cnr_tb #(
     end
   endtask
 
+  // rst_n falls offset clocks after the cycle in which the next command is accepted, which holds only
+  // while that command meets tready high
+  task automatic reset_with_command(input int length, input int offset);
+    longint offer;
+    if (commands_accepted >= commands_total)
+      $fatal(1, "bench: reset_with_command after the last command");
+    watched_command = commands_accepted;
+    offer = commands.cmd_cycle[watched_command];
+    if (stream_clock > offer)
+      $fatal(1, "bench: reset_with_command at %0d is too late for command %0d offered at %0d",
+             stream_clock, watched_command, offer);
+    while (commands_accepted <= watched_command) @(posedge clk);
+    reset_due = watched_command_cycle + longint'(offset);
+    while (cycle + 1 < reset_due) @(posedge clk);
+    apply_reset(length, 1'b0);
+    watched_command = -1;
+  endtask
+
   task automatic load_registers(input string path);
     int fd;
     string line;
@@ -771,6 +803,12 @@ module cnr_tb #(
           if (fields < 3) $fatal(1, "bench: reset needs a length: %s", line);
           apply_reset(int'(a), fields == 4 && option == "touch");
           // reset clears the preamble tables and carrier settings, so software writes them again
+          load_registers(regs_path);
+        end
+        "reset_with_command": begin
+          if ($sscanf(line, "%d %s %d %d", at, word, a, value) != 4)
+            $fatal(1, "bench: reset_with_command needs a length and an offset: %s", line);
+          reset_with_command(int'(a), int'(value));
           load_registers(regs_path);
         end
         "wait_cmd_blocked": begin
