@@ -289,14 +289,6 @@ Failing tests
        decides the other way. That is an explained difference, but a second decision 0.117 LSB from its
        boundary differs later, so 32 of the 33 later decisions agree, under the 99 % of the rule. Both lie
        inside the 0.77 LSB rounding budget of doc/model.rst. Lock states and the frequency estimate agree.
-   * - ``test-top-reset_pulse_top``, ``test-top-reset_pulse_c16_top`` and ``test-top-reset_pulse_c64_top``
-     - With eight windows queued on carriers 0 to 7, ``rst_n`` is held low for one clock three clocks after
-       the last command handshake. The window checker's ``a_windows_placed`` fails in the cycle after
-       ``rst_n`` rises, because the checker clears its record of the queued windows at the edge at which
-       ``rst_n`` is low, while burst control and the output unit take their registered reset one cycle
-       later and still hold the windows. The ports are quiet in the cycles that doc/interface.rst gives,
-       no descriptor comes for the eight windows, and the bursts commanded after the reset are found and
-       match the model.
    * - ``test-model-bound``
      - Since the launch moved to 7 samples ahead of the peak, one 8PSK burst at 14 dB with the echo has all
        its data decisions equal in the float and the rounded model and still differs by up to 2.33 soft LSB,

@@ -13,6 +13,8 @@ module cnr_window_sva #(
 ) (
     input logic clk,
     input logic rst_n,
+    // reset of burst control and the output unit, which may follow rst_n by a cycle
+    input logic unit_rst_n,
 
     // verilator lint_off UNUSEDSIGNAL
     // whole words are taken, the checker reads the fields it needs and the low half of the time base
@@ -165,8 +167,10 @@ module cnr_window_sva #(
   wire [SBITS-1:0] held_stream = stream_rd[held_c][SBITS-1:0];
   wire [RBITS:0] range_count = range_wr - range_rd;
 
+  // the windows are cleared with the units that hold them. No port takes a transfer between the edges of
+  // the two resets, so no accepted command is lost or counted twice
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       range_wr   <= '0;
       range_rd   <= '0;
       range_rel  <= '0;
@@ -412,6 +416,14 @@ module cnr_window_sva #(
       f_stream_owner : assert (p_stream_owner);
 `ifdef CNR_INVARIANTS
       f_stream_open : assert (p_stream_open);
+`endif
+      f_abort_beat : assert (p_abort_beat);
+      f_soft_window : assert (p_soft_window);
+      f_marker_beat : assert (p_marker_beat);
+      f_soft_carrier : assert (p_soft_carrier);
+    end
+`ifdef CNR_INVARIANTS
+    if (unit_rst_n) begin
       f_rel_window : assert (p_rel_window);
       f_rel_order : assert (p_rel_order);
       f_rel_length : assert (p_rel_length);
@@ -422,15 +434,14 @@ module cnr_window_sva #(
       f_windows_placed : assert (p_windows_placed);
       f_desc_stages : assert (p_desc_stages);
       f_held_fits : assert (p_held_fits);
+    end
 `endif
-      f_abort_beat : assert (p_abort_beat);
-      f_soft_window : assert (p_soft_window);
-      f_marker_beat : assert (p_marker_beat);
-      f_soft_carrier : assert (p_soft_carrier);
+    if (rst_n && unit_rst_n) begin
       f_window_bound : assert (p_window_bound);
     end
   end
 `else
+  // rules at the ports follow rst_n, the release and the invariants on unit state follow the units' reset
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -462,36 +473,37 @@ module cnr_window_sva #(
   assert property (p_soft_window);
   a_marker_beat :
   assert property (p_marker_beat);
-
-  // releases in command order, one descriptor at a time in the output unit
-  a_rel_window :
-  assert property (p_rel_window);
-  a_rel_order :
-  assert property (p_rel_order);
-  a_rel_length :
-  assert property (p_rel_length);
-  a_rel_stream :
-  assert property (p_rel_stream);
-  a_rel_quiet :
-  assert property (p_rel_quiet);
-  a_rel_single :
-  assert property (p_rel_single);
-  a_desc_held :
-  assert property (p_desc_held);
-
-  // invariants that tie the checker's windows to burst control and the output unit
-  a_windows_placed :
-  assert property (p_windows_placed);
-  a_desc_stages :
-  assert property (p_desc_stages);
-  a_held_fits :
-  assert property (p_held_fits);
   a_soft_carrier :
   assert property (p_soft_carrier);
 
-  // descriptor within the bound after the window ends
+  // releases in command order, one descriptor at a time in the output unit
+  a_rel_window :
+  assert property (disable iff (!unit_rst_n) p_rel_window);
+  a_rel_order :
+  assert property (disable iff (!unit_rst_n) p_rel_order);
+  a_rel_length :
+  assert property (disable iff (!unit_rst_n) p_rel_length);
+  a_rel_stream :
+  assert property (disable iff (!unit_rst_n) p_rel_stream);
+  a_rel_quiet :
+  assert property (disable iff (!unit_rst_n) p_rel_quiet);
+  a_rel_single :
+  assert property (disable iff (!unit_rst_n) p_rel_single);
+  a_desc_held :
+  assert property (disable iff (!unit_rst_n) p_desc_held);
+
+  // invariants that tie the checker's windows to burst control and the output unit
+  a_windows_placed :
+  assert property (disable iff (!unit_rst_n) p_windows_placed);
+  a_desc_stages :
+  assert property (disable iff (!unit_rst_n) p_desc_stages);
+  a_held_fits :
+  assert property (disable iff (!unit_rst_n) p_held_fits);
+
+  // descriptor within the bound after the window ends, which no descriptor can meet while a reset holds
+  // the ports quiet
   a_window_bound :
-  assert property (p_window_bound);
+  assert property (disable iff (!rst_n || !unit_rst_n) p_window_bound);
 `endif
 
 endmodule
@@ -504,6 +516,7 @@ bind cnr_rx cnr_window_sva #(
 ) u_window_sva (
     .clk               (clk),
     .rst_n             (rst_n),
+    .unit_rst_n        (burst_ctrl_rst_n_reg),
     .s_axis_cmd_tvalid (s_axis_cmd_tvalid),
     .s_axis_cmd_tready (s_axis_cmd_tready),
     .s_axis_cmd_tdata  (s_axis_cmd_tdata),

@@ -461,6 +461,7 @@ module bc_out_formal (
   ) u_window_sva (
       .clk               (clk),
       .rst_n             (rst_n),
+      .unit_rst_n        (rst_n),
       .s_axis_cmd_tvalid (cmd_valid),
       .s_axis_cmd_tready (tready),
       .s_axis_cmd_tdata  (cmd_data),
