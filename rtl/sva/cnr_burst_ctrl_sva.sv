@@ -348,8 +348,10 @@ module cnr_burst_ctrl_sva #(
   assert property (s_axis_cmd_tvalid && !s_axis_cmd_tready |=> s_axis_cmd_tvalid && $stable(
       s_axis_cmd_tdata
   ));
+  // the output unit takes no release in reset, and a one-cycle reset clears the release register without
+  // disabling the attempt that starts at its last edge, so the antecedent takes the sampled rst_n
   a_rel_stable :
-  assert property (rel_valid && !rel_ready |=> rel_valid && $stable(
+  assert property (rst_n && rel_valid && !rel_ready |=> rel_valid && $stable(
       {rel_outcome, rel_reason, rel_tag, rel_carrier, rel_start, rel_count}
   ));
   a_reset_ready :

@@ -16,11 +16,13 @@ module cnr_carrier_sva (
     input wire [`CNR_SLIP_W-1:0] sym_slips
 );
 
-  // the equalizer record follows the timing record by nine cycles, the output by twelve more
+  // the equalizer record follows the timing record by nine cycles, the output by twelve more. The
+  // antecedents take the sampled rst_n, because disable iff reads rst_n after the clock edge and so lets the
+  // attempt that starts at the last edge of a one-cycle reset run on into the cleared pipeline
   a_input_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_valid |-> ##9 eqo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tm_valid |-> ##9 eqo_valid);
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) eqo_valid |-> ##12 sym_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eqo_valid |-> ##12 sym_valid);
   // carrier of each equalizer record, twelve records back
   reg     [`CNR_CAR_W-1:0] carrier_pipe[1:12];
   integer                  k;

@@ -26,9 +26,11 @@ module cnr_eq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       tm_valid && tm_sym && tm_sym_sel |-> tm_count == 2'd2);
 
-  // fixed latency and carrier order
+  // fixed latency and carrier order. disable iff reads rst_n after the clock edge, so the attempt that
+  // starts at the last edge of a one-cycle reset runs on into the cleared pipeline. The antecedent takes
+  // the sampled rst_n to drop it
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_valid |-> ##9 eqo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tm_valid |-> ##9 eqo_valid);
   a_carrier :
   assert property (@(posedge clk) disable iff (!rst_n) eqo_valid |-> eqo_carrier == $past(
       tm_carrier, 9

@@ -52,10 +52,11 @@ module cnr_fifo_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == queue[0])
   else $error("fifo output out of order");
 
+  // disable iff reads rst_n after the clock edge, so the attempt that starts at the last edge of a
+  // one-cycle reset runs on into the emptied fifo. The antecedent takes the sampled rst_n to drop it
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
-      m_data
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_valid && !m_ready |=> m_valid && $stable(m_data))
   else $error("fifo output changed while stalled");
 
 endmodule
