@@ -118,6 +118,7 @@ module cnr_tb #(
   logic   shift_valid;
   int     shift_index;
   longint shift_frames;
+  logic   cmd_offer_in_reset = 1'b0;
 
   cnr_tb_source source (
       .clk         (clk),
@@ -135,6 +136,7 @@ module cnr_tb #(
       .stream_clock(stream_clock),
       .count_shift (count_shift),
       .aligned     (align_base >= 0),
+      .offer_in_reset(cmd_offer_in_reset),
       .tready      (s_axis_cmd_tready),
       .tvalid      (s_axis_cmd_tvalid),
       .tdata       (s_axis_cmd_tdata),
@@ -201,6 +203,31 @@ module cnr_tb #(
         load_frame   <= -1;
       end
     end
+  end
+
+  // first cycle with rst_n low and first cycle with it high again
+  longint reset_fall_cycle;
+  longint reset_rise_cycle;
+
+  initial begin
+    reset_fall_cycle = -1;
+    reset_rise_cycle = -1;
+  end
+
+  // the ports in the cycle before rst_n falls show where a reset landed
+  logic [5:0] handshake_last;
+
+  always @(posedge clk) begin
+    handshake_last <= {s_axis_cmd_tvalid, s_axis_cmd_tready, m_axis_soft_tvalid,
+                       m_axis_soft_tready, m_axis_desc_tvalid, m_axis_desc_tready};
+    if (!rst_n && rst_n_last) begin
+      reset_fall_cycle <= cycle;
+      $display("rst_n falls in cycle %0d at count %0d, stream clock %0d, %s %b%b %b%b %b%b",
+               cycle, sample_count, stream_clock, "command, soft and desc valid and ready before",
+               handshake_last[5], handshake_last[4], handshake_last[3], handshake_last[2],
+               handshake_last[1], handshake_last[0]);
+    end
+    if (rst_n && !rst_n_last) reset_rise_cycle <= cycle;
   end
 
   assign frame_now = align_base < 0 ? 0 : (stream_clock - align_base) / longint'(NUM_CARRIERS);
@@ -529,6 +556,7 @@ module cnr_tb #(
   longint      read_taken_cycle;
   int          watched_command = -1;
   longint      watched_command_cycle;
+  longint      watched_offer_cycle;
   logic [15:0] load_high_written;
 
   initial load_high_written = '0;
@@ -542,6 +570,8 @@ module cnr_tb #(
     if (s_axil_arvalid && s_axil_arready) read_taken_cycle <= cycle;
     if (s_axis_cmd_tvalid && s_axis_cmd_tready && commands_accepted == watched_command)
       watched_command_cycle <= cycle;
+    if (commands.pending && commands_accepted == watched_command && watched_offer_cycle < 0)
+      watched_offer_cycle <= cycle;
   end
 
   // the write is taken so that its apply cycle comes offset clocks after the cycle in which the
@@ -625,6 +655,84 @@ module cnr_tb #(
                  "%0d", count));
   endtask
 
+  // rst_n falls offset clocks after the cycle in which the next command is offered, which is its
+  // handshake while tready is high. At offset 0 the command stays offered in the first reset cycle
+  // and must be taken in the second cycle after rst_n rises
+  task automatic reset_with_command(input int length, input int offset);
+    longint offer;
+    if (commands_accepted >= commands_total)
+      $fatal(1, "bench: reset_with_command after the last command");
+    if (length < 1 || offset < 0) $fatal(1, "bench: reset_with_command needs a length and offset");
+    watched_command = commands_accepted;
+    watched_offer_cycle = -1;
+    offer = commands.cmd_cycle[watched_command];
+    if (stream_clock > offer - 1 + longint'(offset))
+      $fatal(1, "bench: reset_with_command at %0d is too late for command %0d offered at %0d",
+             stream_clock, watched_command, offer);
+    while (stream_clock < offer - 1 + longint'(offset)) @(posedge clk);
+    rst_n <= 1'b0;
+    cmd_offer_in_reset <= offset == 0;
+    @(posedge clk);
+    cmd_offer_in_reset <= 1'b0;
+    repeat (length - 1) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (offset == 0) begin
+      while (commands_accepted <= watched_command) @(posedge clk);
+      if (reset_fall_cycle != watched_offer_cycle
+          || watched_command_cycle != reset_rise_cycle + 1)
+        bench_fail("reset against a command", $sformatf(
+                   "reset of %0d clocks, command %0d", length, watched_command),
+                   "reset from the offer cycle, handshake in the second cycle after it", $sformatf(
+                   "offer at cycle %0d, reset %0d to %0d, handshake at %0d", watched_offer_cycle,
+                   reset_fall_cycle, reset_rise_cycle, watched_command_cycle));
+    end else if (commands_accepted <= watched_command
+        || watched_command_cycle != watched_offer_cycle
+        || reset_fall_cycle != watched_command_cycle + longint'(offset))
+      bench_fail("reset against a command", $sformatf(
+                 "reset of %0d clocks, command %0d", length, watched_command), $sformatf(
+                 "handshake in the offer cycle, reset %0d clocks after it", offset), $sformatf(
+                 "offer at cycle %0d, handshake at %0d, reset at %0d", watched_offer_cycle,
+                 commands_accepted > watched_command ? watched_command_cycle : -1,
+                 reset_fall_cycle));
+    watched_command = -1;
+  endtask
+
+  // rst_n falls offset clocks after the cycle in which the write is taken, or at offset 0 in the
+  // cycle in which it is offered, which must not take it. The write is withdrawn when rst_n falls
+  // and gets no response
+  task automatic reset_with_write(input int length, input logic [15:0] addr,
+                                  input logic [31:0] data, input int offset);
+    bit taken;
+    if (length < 1 || offset < 0) $fatal(1, "bench: reset_with_write needs a length and offset");
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= addr;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    if (offset == 0) rst_n <= 1'b0;
+    @(posedge clk);
+    taken = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    if (offset > 0) begin
+      repeat (offset - 1) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (length - 1) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (taken != (offset > 0)
+        || (offset > 0 && reset_fall_cycle != write_taken_cycle + longint'(offset)))
+      bench_fail("reset against a register write", $sformatf(
+                 "write %h to %h, reset of %0d clocks", data, addr, length), offset == 0 ?
+                 "write not taken in the first reset cycle" : $sformatf(
+                 "write taken, reset %0d clocks after it", offset), $sformatf(
+                 "taken %0d at cycle %0d, reset at %0d", taken, write_taken_cycle,
+                 reset_fall_cycle));
+  endtask
+
   // valids rise together with rst_n, so every port is offered a transfer in the first cycle, and
   // takes it in the second
   task automatic apply_reset(input int length, input bit touch);
@@ -681,14 +789,17 @@ module cnr_tb #(
   string regs_path;
 
   // $sscanf in Verilator returns -1 instead of the number of matched items when the line holds
-  // fewer items than the format, so optional fields are counted from the words of the line
+  // fewer items than the format, so optional fields are counted from the words of the line. White
+  // space is matched by its codes, because the simulator takes "\r" in a literal as the letter r
   function automatic int word_count(string line);
     int count;
     bit in_word;
+    byte code;
     count = 0;
     in_word = 1'b0;
     for (int k = 0; k < line.len(); k++) begin
-      if (line[k] == " " || line[k] == "\t" || line[k] == "\n" || line[k] == "\r") in_word = 1'b0;
+      code = line[k];
+      if (code == 8'h20 || code == 8'h09 || code == 8'h0a || code == 8'h0d) in_word = 1'b0;
       else if (!in_word) begin
         in_word = 1'b1;
         count++;
@@ -771,6 +882,20 @@ module cnr_tb #(
           if (fields < 3) $fatal(1, "bench: reset needs a length: %s", line);
           apply_reset(int'(a), fields == 4 && option == "touch");
           // reset clears the preamble tables and carrier settings, so software writes them again
+          load_registers(regs_path);
+        end
+        "reset_with_command": begin
+          if ($sscanf(line, "%d %s %d %d", at, word, a, value) != 4)
+            $fatal(1, "bench: reset_with_command needs a length and an offset: %s", line);
+          reset_with_command(int'(a), int'(value));
+          load_registers(regs_path);
+        end
+        "reset_with_write": begin
+          void'($sscanf(line, "%d %s %d %h %h %d", at, word, a, b, c, value));
+          if (word_count(line) != 6)
+            $fatal(1, "bench: reset_with_write needs a length, address, data and offset: %s",
+                   line);
+          reset_with_write(int'(a), b[15:0], c, int'(value));
           load_registers(regs_path);
         end
         "wait_cmd_blocked": begin

@@ -6,6 +6,7 @@ module cnr_tb_cmd_driver (
     input  longint                  stream_clock,
     input  longint                  count_shift,
     input  logic                    aligned,
+    input  logic                    offer_in_reset,
     input  logic                    tready,
     output logic                    tvalid,
     output logic   [`CNR_CMD_W-1:0] tdata,
@@ -59,7 +60,9 @@ module cnr_tb_cmd_driver (
     return moved;
   endfunction
 
-  // valid follows reset combinationally, so a due command is offered in the first cycle after reset
+  // valid follows reset combinationally, so a due command is offered in the first cycle after
+  // reset. With offer_in_reset it stays offered in a reset cycle, as from a source that enters reset
+  // a clock later
   logic pending;
   logic [`CNR_CMD_W-1:0] pending_word;
   longint pending_shift;
@@ -72,7 +75,7 @@ module cnr_tb_cmd_driver (
     shift_index = 0;
     shift_frames = 0;
   end
-  assign tvalid = rst_n && pending;
+  assign tvalid = (rst_n || offer_in_reset) && pending;
   assign tdata  = pending_word;
 
   always @(posedge clk) begin
@@ -103,6 +106,8 @@ module cnr_tb_cmd_driver (
     end else begin
       pending <= 1'b0;
     end
+    // the time base aligns anew after reset, so the start of a command offered across it is stale
+    if (!rst_n) pending_aligned <= 1'b0;
   end
 
 endmodule

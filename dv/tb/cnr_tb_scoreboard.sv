@@ -657,8 +657,13 @@ module cnr_tb_scoreboard #(
   // reset ends every accepted window without a descriptor
   task automatic drop_accepted();
     int dropped;
+    string open_bursts;
     dropped = 0;
+    open_bursts = "";
     for (int c = 0; c < CarrierSlots; c++) begin
+      if (open[c])
+        open_bursts = {open_bursts, $sformatf(", %s open at symbol %0d", burst_name(
+                       current[c].index, c), position[c])};
       while (desc_expect[c].size() != 0 && desc_expect[c][0].index < accepted) begin
         void'(desc_expect[c].pop_front());
         dropped++;
@@ -669,7 +674,8 @@ module cnr_tb_scoreboard #(
       open[c]  = 1'b0;
       stray[c] = 1'b0;
     end
-    $fdisplay(report_fd, "reset at count %0d: %0d windows dropped", sample_count, dropped);
+    $fdisplay(report_fd, "reset at count %0d: %0d windows dropped%s", sample_count, dropped,
+              open_bursts);
   endtask
 
   task automatic report_leftovers();
