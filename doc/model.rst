@@ -378,9 +378,12 @@ A scenario file lists the carriers (roll-off, rate p/q, noise RMS per rail,
 pilot pattern), the bursts (carrier, modulation, preamble, payload, pilots,
 Es/N0, frequency, phase, ppm, echo, arrival, window, tag, seed, and an optional
 carrier phase step ``phase_jump`` as burst symbol and radians), extra raw
-commands with optional expected outcome, injected input faults, and optional
-generated sets (``random_bursts``, whose arrivals spread over ``jitter`` frames,
-8 by default, and ``noise_windows``). A burst's window starts
+commands with optional expected outcome, injected input faults, the frames in
+which the testbench resets the block (``resets``), and optional generated sets
+(``random_bursts``, whose arrivals spread over ``jitter`` frames, 8 by default,
+and ``noise_windows``). Reset clears the DC blocker and the matched filter, so
+the model starts both afresh on each carrier at its first sample after a reset
+frame. A burst's window starts
 W samples before its arrival, so the truth sits in the middle of the 2W
 candidates. Its command is presented ``command_lead`` frames (default 256)
 before the window starts. The stream is extended past the last burst by the

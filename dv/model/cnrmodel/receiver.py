@@ -16,10 +16,13 @@ OUTCOME_MISSED = 1
 OUTCOME_ABORTED = 2
 
 
-def front_end(x, alpha, acq_shift=params.ACQ_SHIFT):
+def front_end(x, alpha, acq_shift=params.ACQ_SHIFT, restarts=()):
     """DC blocker and matched filter. Returns the float output on the input scale
-    and the acquisition history."""
-    y = frontend.matched_filter(frontend.dc_block(x), alpha)
+    and the acquisition history. Both start afresh at each sample index in
+    restarts, as after a reset of the block."""
+    edges = [0] + sorted(r for r in restarts if 0 < r < x.shape[-1]) + [x.shape[-1]]
+    y = np.concatenate([frontend.matched_filter(frontend.dc_block(x[..., low:high]), alpha)
+                        for low, high in zip(edges, edges[1:])], axis=-1)
     hist = frontend.history(frontend.mf_word(y), acq_shift)
     return y, hist
 

@@ -60,6 +60,7 @@ class Scenario:
     errors: list
     command_lead: int
     acq_shift: int = params.ACQ_SHIFT
+    resets: list = field(default_factory=list)   # frames in which the block is reset
     max_preamble: int = params.MAX_PREAMBLE
     ff_taps: int = params.FF_TAPS
     extra: dict = field(default_factory=dict)
@@ -159,6 +160,7 @@ def load(path, num_carriers=None, max_preamble=params.MAX_PREAMBLE, ff_taps=para
         errors=data.get("errors", []),
         command_lead=lead,
         acq_shift=data.get("acq_shift", params.ACQ_SHIFT),
+        resets=data.get("resets", []),
         max_preamble=max_preamble,
         ff_taps=ff_taps,
     )
@@ -328,7 +330,10 @@ def expected_results(scenario, stream, truths, preambles):
         samples = carriers[carrier]
         if len(samples.x) == 0:
             continue
-        y, hist = receiver.front_end(samples.x[None, :], config.rolloff, scenario.acq_shift)
+        # a reset clears the front end, which takes up again at the frame after it
+        restarts = [int(np.searchsorted(samples.frame, frame + 1)) for frame in scenario.resets]
+        y, hist = receiver.front_end(samples.x[None, :], config.rolloff, scenario.acq_shift,
+                                     restarts)
         fronts[carrier] = (samples, y, hist)
 
     results = []
