@@ -43,12 +43,11 @@ class Settings:
     carrier_lock_shift: int = params.CARRIER_LOCK_SHIFT
     carrier_lock_start: float = params.CARRIER_LOCK_START
     carrier_lock_thresh: float = params.CARRIER_LOCK_THRESH
-    carrier_fit_min: int = params.CARRIER_FIT_MIN
     carrier_lock_rule: str = "first"      # "first": locked at any preamble symbol, "end": at the last
-    fit_span: str = "preamble"            # "preamble": symbols 1 to L-1, "lock": from the first lock
-    ambiguity_span: str = "lock"          # as fit_span, for the sum of z a, or "half": the last L/2 symbols
-    fit_error: str = "sector"             # "sector": the fit's error reaches past pi/8, "plain": Im(z a)
+    ambiguity_span: str = "lock"          # sum of z a "lock": from the first lock, "preamble": symbols 1
+                                          # to L-1, "half": the last L/2 symbols
     late_lock_coarse: bool = True         # a lock in the second half also needs abs(coarse) <= the limit
+    fine_segment: int = params.FINE_SEGMENT   # symbols per segment of the fine estimate, 8 in the RTL
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
@@ -214,9 +213,6 @@ def estimator_gain(symbols, alpha, method):
     return gain
 
 
-# tan(pi / 8), as the RTL compares it
-SECTOR_SLOPE = 53 / 128
-
 # slicer modes and its boundary lines at odd multiples of pi/8, cos(pi/8) and sin(pi/8) at 4096
 SLICE_BPSK = 0
 SLICE_QPSK = 1
@@ -276,28 +272,69 @@ def position_index(points):
     return table
 
 
-def sector_error(product):
-    """Phase of product (z a on a preamble symbol) as the fit takes it: Im(product) within pi/8 of
-    zero, and beyond that pi/4 plus the error against exp(+-j pi/4), so that a large phase error
-    is not compressed to its sine."""
-    inside = np.abs(product.imag) <= SECTOR_SLOPE * product.real
-    diagonal = np.where(inside, 0.0, np.where(product.imag >= 0, 1.0, -1.0))
-    rotated = product * np.exp(-1j * diagonal * np.pi / 4)
-    return diagonal * np.pi / 4 + rotated.imag
+CORDIC_ATAN = tuple(int(np.floor(np.arctan(2.0 ** -i) / (2 * np.pi) * (1 << params.FINE_ANGLE_W) + 0.5))
+                    for i in range(params.FINE_CORDIC_STEPS))
 
 
-def fine_fit(measured, lock_symbol):
-    """Least-squares slope, in rad per symbol, of the measured preamble phases from
-    each row's lock symbol on, and the number of points in the fit."""
-    symbols = np.arange(measured.shape[-1])
-    fit = symbols[None, :] >= lock_symbol[:, None]
-    points = np.sum(fit, axis=-1)
-    mean_k = np.sum(fit * symbols, axis=-1) / np.maximum(points, 1)
-    centred = np.where(fit, symbols[None, :] - mean_k[:, None], 0.0)
-    denominator = np.sum(centred ** 2, axis=-1)
-    slope = np.where(denominator > 0,
-                     np.sum(centred * measured, axis=-1) / np.maximum(denominator, 1e-30), 0.0)
-    return slope, points
+def vector_angle(real, imag):
+    """Angle of integer vectors in cycles * 2^FINE_ANGLE_W, as the RTL's vectoring CORDIC forms it: a
+    half turn for a negative real part, then one iteration per table step with shifts rounding down."""
+    half = 1 << (params.FINE_ANGLE_W - 1)
+    negative = real < 0
+    x = np.where(negative, -real, real)
+    y = np.where(negative, -imag, imag)
+    z = np.where(negative, half, 0)
+    for step, angle in enumerate(CORDIC_ATAN):
+        up = y >= 0
+        x, y = (np.where(up, x + (y >> step), x - (y >> step)),
+                np.where(up, y - (x >> step), y + (x >> step)))
+        z = np.where(up, z + angle, z - angle)
+    return z & ((1 << params.FINE_ANGLE_W) - 1)
+
+
+def fine_weight(segments):
+    """Sum of the slope weights j (J - j) over j = 1 .. J - 1."""
+    return segments * (segments * segments - 1) // 6
+
+
+def fine_scale(segments):
+    """Pre-shift and 16-bit mantissa that turn the weighted sum of J segment increments into the slope in
+    cycles per sample * 2^16: ((sum >> shift) * mantissa + 2^21) >> 22 = sum / (64 W(J))."""
+    weight = fine_weight(segments)
+    shift = weight.bit_length() - 1
+    return shift, int(np.floor((1 << (shift + 16)) / weight + 0.5))
+
+
+def fine_estimate(centre, known, fixed_point, segment=params.FINE_SEGMENT):
+    """Fine frequency of each row in cycles per symbol, from the equalizer's centre samples of the preamble
+    symbols before the carrier rotation (B, L) and the known values (B, L): the least-squares slope of the
+    unwrapped phases of the sums of x conj(a) over segments of segment symbols, formed from the phase
+    increments between neighbouring segments. In fixed point it is the RTL's word, whose unit is 2^-16 cycle
+    per sample."""
+    batch, length = centre.shape
+    segments = length // segment
+    order = np.arange(1, segments)
+    weights = order * (segments - order)
+    if not fixed_point:
+        product = centre[:, :segments * segment] * np.conj(known[:, :segments * segment])
+        sums = product.reshape(batch, segments, segment).sum(axis=-1)
+        steps = np.angle(sums[:, 1:] * np.conj(sums[:, :-1]))
+        return np.sum(weights * steps, axis=-1) / fine_weight(segments) / segment / (2 * np.pi)
+    # sample words times the sign of the real known symbol
+    word = saturate_word(centre[:, :segments * segment]) * params.UNIT
+    sign = np.where(np.real(known[:, :segments * segment]) < 0, -1, 1)
+    real = np.rint(word.real).astype(np.int64) * sign
+    imag = np.rint(word.imag).astype(np.int64) * sign
+    sums_re = real.reshape(batch, segments, segment).sum(axis=-1)
+    sums_im = imag.reshape(batch, segments, segment).sum(axis=-1)
+    angles = vector_angle(sums_re, sums_im)
+    half = 1 << (params.FINE_ANGLE_W - 1)
+    steps = ((angles[:, 1:] - angles[:, :-1] + half) & ((1 << params.FINE_ANGLE_W) - 1)) - half
+    total = np.sum(weights * steps, axis=-1)
+    shift, mantissa = fine_scale(segments)
+    post = params.FINE_POST_SHIFT
+    word = ((total >> shift) * mantissa + (1 << (post - 1))) >> post
+    return word * params.SPS / 65536.0
 
 
 def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, cut=None):
@@ -442,7 +479,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     lock_symbol = np.full(batch, preamble)
     training_end = np.full(batch, -1)
     seed_sector = np.zeros(batch, dtype=np.int64)
-    theta_history = np.zeros((batch, preamble))
+    centre_history = np.zeros((batch, preamble), dtype=complex)
     power = np.ones(batch)
     frozen = np.zeros(batch, dtype=bool)
     ever_frozen = np.zeros(batch, dtype=bool)
@@ -472,7 +509,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     sector_mode = SECTOR_SLICE[frame.modulation]
     slip_step = 2 * np.pi / order
     traces = {"theta": [], "power": [], "lock": [], "freq": [], "taps": [], "loop_phase": [],
-              "detector": [], "measured": [], "centre": []} if trace else None
+              "detector": [], "centre": []} if trace else None
 
     if "taps" in ideal:
         w, dfe = ideal["taps"]
@@ -541,16 +578,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         # carrier loop, seeded with the sector of the first preamble symbol
         # the seed replaces the phase, and the first update still applies on top
         phase_error = np.imag(z * np.conj(decision))
-        if settings.fit_error == "sector":
-            measured = theta + sector_error(z * np.conj(decision))
-        else:
-            measured = theta + phase_error
         if traces is not None:
-            centre_sample = x[:, oldest_centre] * rotation
             traces["loop_phase"].append(theta.copy())
             traces["detector"].append(phase_error)
-            traces["measured"].append(measured)
-            traces["centre"].append(to_sample(centre_sample) if settings.fixed_point else centre_sample)
+            traces["centre"].append(x[:, oldest_centre].copy())
         if k == 0:
             # the seed's slicer takes the one-symbol sum z a shifted right by one bit
             word = saturate_word(z) if settings.fixed_point else z
@@ -570,7 +601,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             lock_symbol = np.where(newly, k, lock_symbol)
         locked |= newly
         if kind == KIND_PREAMBLE:
-            theta_history[:, k] = measured
+            centre_history[:, k] = x[:, oldest_centre]
             if settings.ambiguity_span == "lock":
                 ambiguity_sum += np.where(locked, z * np.conj(decision), 0.0)
             elif k >= (preamble // 2 if settings.ambiguity_span == "half" else 1):
@@ -599,12 +630,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
 
         # end of the preamble: fine frequency and the handoff checks
         if k == preamble - 1:
-            # symbol 0's error is taken before the seed, so the whole-preamble fit starts at symbol 1
-            fit_from = lock_symbol if settings.fit_span == "lock" else np.ones(batch, dtype=np.int64)
-            slope, points_fit = fine_fit(theta_history, fit_from)
-            fine = slope / (2 * np.pi)
+            fine = fine_estimate(centre_history, known[:, :preamble], settings.fixed_point,
+                                 settings.fine_segment)
             if settings.load_fine:
-                freq = slope.copy()
+                freq = 2 * np.pi * fine
             if "freq" in ideal:
                 freq = ideal["freq"].copy()
             ok = state == STATE_TRACKING
@@ -617,14 +646,12 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
                 lock_now = np.ones(batch, dtype=bool)
             else:
                 lock_now = locked
-            if settings.fit_span == "lock":
-                lock_now = lock_now & (points_fit >= settings.carrier_fit_min)
             lock_fail = ok & ~lock_now
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
             freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)
-            # a lock in the second half of the preamble follows a long pull-in, so the fit must
-            # then agree with the coarse estimate on the limit
+            # a lock in the second half of the preamble follows a long pull-in, so the coarse
+            # estimate must then lie within the limit as well
             if settings.late_lock_coarse:
                 late_lock = 2 * (preamble - lock_symbol) < preamble
                 freq_fail |= ok & late_lock & (np.abs(coarse) > settings.capture_limit)

@@ -76,7 +76,10 @@ CARRIER_KI_TRK = 2 * math.pi * 801 / 2 ** 24
 CARRIER_LOCK_SHIFT = 3           # lock metric smoothing 2^-3 per symbol
 CARRIER_LOCK_START = 65535 / 2 ** 16   # lock metric at the launch, rad^2, the largest it holds
 CARRIER_LOCK_THRESH = 26214 / 2 ** 16   # smoothed squared phase error, rad^2
-CARRIER_FIT_MIN = 8              # fit symbols needed for carrier lock
+FINE_SEGMENT = 8                 # preamble symbols per segment of the fine frequency estimate
+FINE_ANGLE_W = 18                # segment angles, cycles * 2^18
+FINE_CORDIC_STEPS = 12           # arctangent iterations
+FINE_POST_SHIFT = 22             # final shift of the scaled slope
 CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
 

@@ -8,10 +8,9 @@ REASON_FREQUENCY = 5
 CHUNK = 1000
 CAPTURE_LIMIT = 0.0225
 
-# capture-check rules: the fit error and the coarse test after a late lock
-RULES = {"plain": dict(fit_error="plain", late_lock_coarse=False),
-         "sector": dict(fit_error="sector", late_lock_coarse=False),
-         "both": dict(fit_error="sector", late_lock_coarse=True)}
+# capture-check rules: with and without the coarse test after a late lock
+RULES = {"coarse": dict(late_lock_coarse=True),
+         "plain": dict(late_lock_coarse=False)}
 
 
 def main():
@@ -21,7 +20,7 @@ def main():
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--ppm", type=float, default=100.0)
     parser.add_argument("--seed", type=int, default=51)
-    parser.add_argument("--rule", choices=sorted(RULES), default="both")
+    parser.add_argument("--rule", choices=sorted(RULES), default="coarse")
     parser.add_argument("--cases", nargs="*", default=["64:10", "64:3", "32:3"],
                         help="preamble length and Es/N0 in dB, as L:dB")
     parser.add_argument("--spread", action="store_true",
@@ -31,7 +30,7 @@ def main():
         args.bursts = 1000 if args.full else 200
 
     print(f"QPSK, {args.bursts} bursts per point, +-{args.ppm} ppm, capture limit 2.25%")
-    print("   L  Es/N0  offset   found   missed(freq)   SER of found   freq RMS error")
+    print("   L  Es/N0  offset   found   missed(freq)   SER of found   freq RMS error   max error   found")
     ok = True
     checks = []
     cases = [(int(case.split(":")[0]), float(case.split(":")[1])) for case in args.cases]
@@ -63,8 +62,10 @@ def main():
                 np.concatenate(parts) for parts in (found, freq_miss, errors, estimate, located))
             ser = errors[found].sum() / max(1, found.sum() * template.payload)
             rms = np.sqrt(np.mean((estimate[located] - freq) ** 2))
+            worst = np.max(np.abs(estimate[located] - freq))
             print(f"{preamble:4d}  {esn0:5.1f}  {100 * freq:+5.2f}%  {found.mean():7.4f}   "
-                  f"{freq_miss.mean():7.4f}        {ser:.2e}       {100 * rms:.3f}%")
+                  f"{freq_miss.mean():7.4f}        {ser:.2e}       {100 * rms:.3f}%          "
+                  f"{100 * worst:.3f}%      {found.sum()}/{len(found)}")
             if preamble == 64:
                 if abs(freq) < CAPTURE_LIMIT:
                     checks.append((found.mean() >= 0.99, f"{esn0:.1f} dB {100 * freq:+.2f}% found"))

@@ -10,18 +10,17 @@ HEAD = 16
 EIGHTH = dict(ambiguity_sector="eighth")
 MODULATION = dict(ambiguity_sector="modulation")
 
-# lock test, fit span, ambiguity sum and its sectors
+# lock test, ambiguity sum and its sectors
 RULES = {
-    "A": dict(carrier_lock_rule="end", fit_span="lock", ambiguity_span="lock", **EIGHTH),
-    "B": dict(carrier_lock_rule="first", fit_span="lock", ambiguity_span="lock", **EIGHTH),
-    "C": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="lock", **EIGHTH),
-    "D": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="preamble", **EIGHTH),
-    "E": dict(carrier_lock_rule="end", fit_span="preamble", ambiguity_span="lock", **MODULATION),
-    "F": dict(carrier_lock_rule="first", fit_span="preamble", ambiguity_span="lock", **MODULATION),
-    "G": dict(carrier_lock_rule="none", fit_span="preamble", ambiguity_span="half", **MODULATION),
+    "A": dict(carrier_lock_rule="end", ambiguity_span="lock", **EIGHTH),
+    "B": dict(carrier_lock_rule="first", ambiguity_span="lock", **EIGHTH),
+    "C": dict(carrier_lock_rule="first", ambiguity_span="preamble", **EIGHTH),
+    "D": dict(carrier_lock_rule="end", ambiguity_span="lock", **MODULATION),
+    "E": dict(carrier_lock_rule="first", ambiguity_span="lock", **MODULATION),
+    "F": dict(carrier_lock_rule="none", ambiguity_span="half", **MODULATION),
 }
-IN_FORCE = "F"
-WITHOUT_LOCK = ("G",)
+IN_FORCE = "E"
+WITHOUT_LOCK = ("F",)
 
 
 def main():
