@@ -27,6 +27,13 @@ module cnr_carrier #(
     output reg [`CNR_SAMPLE_W-1:0] rot_cos,
     output reg [`CNR_SAMPLE_W-1:0] rot_sin,
 
+    // centre sample of the equalizer's symbol before the rotation, seven cycles ahead of its record
+    input wire                     eqc_preamble,
+    input wire                     eqc_known,
+    input wire                     eqc_launch,
+    input wire [`CNR_SAMPLE_W-1:0] eqc_x_i,
+    input wire [`CNR_SAMPLE_W-1:0] eqc_x_q,
+
     // equalized record
     input wire                           eqo_valid,
     input wire [         `CNR_CAR_W-1:0] eqo_carrier,
@@ -85,10 +92,7 @@ module cnr_carrier #(
   localparam integer SW = `CNR_SAMPLE_W;
   localparam integer THETA_W = 24;
   localparam integer FREQ_W = 24;
-  localparam integer UNWRAP_W = 28;
-  localparam integer FIT_N_W = 9;
-  localparam integer SUM_W = 24;
-  localparam integer TRI_W = 32;
+  localparam integer LOCK_N_W = 9;
   localparam integer AMB_W = 24;
   localparam integer PIL_W = 18;
   localparam integer ERR_W = 17;
@@ -98,10 +102,11 @@ module cnr_carrier #(
   localparam integer IN_STAGE = 9;
   localparam integer LOOP_READ_STAGE = IN_STAGE - 1;
   localparam integer LOOP_WRITE_STAGE = 14;
-  localparam integer STATUS_READ_STAGE = 19;
-  localparam integer STATUS_WRITE_STAGE = 21;
+  localparam integer FINE_STAGE = 22;
+  localparam integer STATUS_READ_STAGE = FINE_STAGE - 1;
+  localparam integer STATUS_WRITE_STAGE = FINE_STAGE + 1;
   localparam integer FREQ_READ_STAGE = 11;
-  localparam integer OUT_STAGE = 21;
+  localparam integer OUT_STAGE = FINE_STAGE + 1;
 
   generate
     if (LOOP_WRITE_STAGE - THETA_READ_STAGE > `CNR_LOOP_SPAN ||
@@ -177,16 +182,12 @@ module cnr_carrier #(
   wire        [AMB_W-1:0] amb_re;
   wire        [AMB_W-1:0] amb_im;
   wire signed [ERR_W-1:0] err;
-  wire signed [ERR_W-1:0] fit_err;
   wire        [      2:0] block_position;
   wire        [      2:0] amb_position;
 
   cnr_carrier_detect #(
       .FREQ_W  (FREQ_W),
-      .UNWRAP_W(UNWRAP_W),
-      .FIT_N_W (FIT_N_W),
-      .SUM_W   (SUM_W),
-      .TRI_W   (TRI_W),
+      .LOCK_N_W(LOCK_N_W),
       .AMB_W   (AMB_W),
       .PIL_W   (PIL_W),
       .ERR_W   (ERR_W),
@@ -204,7 +205,6 @@ module cnr_carrier #(
       .amb_re        (amb_re),
       .amb_im        (amb_im),
       .err           (err),
-      .fit_err       (fit_err),
       .block_position(block_position),
       .amb_position  (amb_position)
   );
@@ -262,7 +262,7 @@ module cnr_carrier #(
     end
   end
 
-  // stages 11 to 13: loop filter, slips, lock and fit sums
+  // stages 11 to 13: loop filter, slips, lock and ambiguity sum
   wire [FREQ_W:0] freq_load_rd;
   wire [M_W-1:0] loop_next;
   wire [THETA_W-1:0] theta_next;
@@ -274,10 +274,7 @@ module cnr_carrier #(
   cnr_carrier_loop #(
       .THETA_W (THETA_W),
       .FREQ_W  (FREQ_W),
-      .UNWRAP_W(UNWRAP_W),
-      .FIT_N_W (FIT_N_W),
-      .SUM_W   (SUM_W),
-      .TRI_W   (TRI_W),
+      .LOCK_N_W(LOCK_N_W),
       .AMB_W   (AMB_W),
       .PIL_W   (PIL_W),
       .ERR_W   (ERR_W),
@@ -295,7 +292,6 @@ module cnr_carrier #(
       .amb_re         (amb_re),
       .amb_im         (amb_im),
       .err            (err),
-      .fit_err        (fit_err),
       .block_position (block_position),
       .amb_position   (amb_position),
       .sym11          (record_pipe[11][R_SYM]),
@@ -367,30 +363,36 @@ module cnr_carrier #(
       .wr_data   (loop_wr_reg)
   );
 
-  // stages 14 to 19: fine frequency and capture range
+  // stages 1 to 22: fine frequency and capture range
   wire [`CNR_PHASE_W-1:0] fine;
   wire freq_pass;
   wire lock_pass;
 
-  cnr_carrier_fit #(
-      .FIT_N_W(FIT_N_W),
-      .SUM_W  (SUM_W),
-      .TRI_W  (TRI_W)
-  ) u_fit (
+  cnr_carrier_fine #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CTX_AW      (CTX_AW),
+      .LOCK_N_W    (LOCK_N_W),
+      .OUT_STAGE   (FINE_STAGE)
+  ) u_fine (
       .clk              (clk),
+      .rst_n            (rst_n),
       .cfg_capture_limit(cfg_capture_limit),
-      .fit_n            (loop_wr_reg[M_NFIT+:FIT_N_W]),
-      .lock_n           (loop_wr_reg[M_NLOCK+:FIT_N_W]),
-      .fit_r            (loop_wr_reg[M_R+:SUM_W]),
-      .fit_t            (loop_wr_reg[M_T+:TRI_W]),
+      .valid            (head_valid_pipe[1]),
+      .ctx              (head_ctx_pipe[1]),
+      .preamble         (eqc_preamble),
+      .known            (eqc_known),
+      .launch           (eqc_launch),
+      .x_i              (eqc_x_i),
+      .x_q              (eqc_x_q),
       .coarse           (loop_wr_reg[M_COARSE+:`CNR_PHASE_W]),
       .locked           (loop_wr_reg[M_GEAR]),
+      .lock_n           (loop_wr_reg[M_NLOCK+:LOCK_N_W]),
       .fine             (fine),
       .freq_pass        (freq_pass),
       .lock_pass        (lock_pass)
   );
 
-  // stages 13 to 21: end-of-preamble decision, status and symbol record
+  // stages 13 to 23: end-of-preamble decision, status and symbol record
   cnr_carrier_status #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .CTX_AW      (CTX_AW),
@@ -414,7 +416,7 @@ module cnr_carrier #(
       .fine            (fine),
       .freq_pass       (freq_pass),
       .lock_pass       (lock_pass),
-      .rec20           (record_pipe[OUT_STAGE-1]),
+      .rec22           (record_pipe[OUT_STAGE-1]),
       .sym_valid       (sym_valid),
       .sym_carrier     (sym_carrier),
       .sym_strobe      (sym_strobe),

@@ -1,13 +1,9 @@
 // loop context fields, after the width localparams or parameters of the including module
 localparam integer M_FREQ = 0;
-localparam integer M_UNWRAP = M_FREQ + FREQ_W;
-localparam integer M_LOCKM = M_UNWRAP + UNWRAP_W;
+localparam integer M_LOCKM = M_FREQ + FREQ_W;
 localparam integer M_GEAR = M_LOCKM + 16;
 localparam integer M_LOCKED = M_GEAR + 1;
-localparam integer M_NFIT = M_LOCKED + 1;
-localparam integer M_R = M_NFIT + FIT_N_W;
-localparam integer M_T = M_R + SUM_W;
-localparam integer M_AR = M_T + TRI_W;
+localparam integer M_AR = M_LOCKED + 1;
 localparam integer M_AI = M_AR + AMB_W;
 localparam integer M_BR = M_AI + AMB_W;
 localparam integer M_BI = M_BR + PIL_W;
@@ -20,4 +16,4 @@ localparam integer M_COARSE = M_MOD + `CNR_MOD_W;
 localparam integer M_SLIPS = M_COARSE + `CNR_PHASE_W;
 localparam integer M_SEEDED = M_SLIPS + `CNR_SLIP_W;
 localparam integer M_NLOCK = M_SEEDED + 1;
-localparam integer M_W = M_NLOCK + FIT_N_W;
+localparam integer M_W = M_NLOCK + LOCK_N_W;

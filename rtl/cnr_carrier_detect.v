@@ -2,14 +2,11 @@
 
 module cnr_carrier_detect #(
     parameter integer FREQ_W   = 24,
-    parameter integer UNWRAP_W = 28,
-    parameter integer FIT_N_W  = 9,
-    parameter integer SUM_W    = 24,
-    parameter integer TRI_W    = 32,
+    parameter integer LOCK_N_W = 9,
     parameter integer AMB_W    = 24,
     parameter integer PIL_W    = 18,
     parameter integer ERR_W    = 17,
-    parameter integer LOOP_W   = 286
+    parameter integer LOOP_W   = 168
 ) (
     input wire clk,
 
@@ -29,7 +26,6 @@ module cnr_carrier_detect #(
 
     // stage 11
     output reg signed [ERR_W-1:0] err,
-    output reg signed [ERR_W-1:0] fit_err,
     output wire       [      2:0] block_position,
     output wire       [      2:0] amb_position
 );
@@ -41,10 +37,6 @@ module cnr_carrier_detect #(
 
   // cos(pi/4) * 4096
   localparam signed [15:0] DIAG = 16'sd2896;
-
-  // pi/4 * 4096, and tan(pi/8) as 53 / 128 for the fit's sector test
-  localparam signed [WIDE-1:0] QUARTER_PI = 40'sd3217;
-  localparam signed [WIDE-1:0] SECTOR_SLOPE = 40'sd53;
 
   generate
     if (LOOP_W != M_W) begin : g_bad_width
@@ -77,8 +69,6 @@ module cnr_carrier_detect #(
   reg signed  [ERR_W-1:0] axis_err_reg;
   reg signed  [ERR_W-1:0] diag_err_reg;
   reg                     diagonal_reg;
-  reg signed  [     SW:0] fit_re_reg;
-  reg signed  [     SW:0] fit_im_reg;
   reg signed  [PIL_W-1:0] block_re_sum;
   reg signed  [PIL_W-1:0] block_im_sum;
   reg signed  [AMB_W-1:0] amb_re_sum;
@@ -124,8 +114,6 @@ module cnr_carrier_detect #(
       default: diag_err_reg <= zi + zr;
     endcase
     diagonal_reg <= decision[0];
-    fit_re_reg   <= decision[2] ? -zr : zr;
-    fit_im_reg   <= decision[2] ? -zi : zi;
     block_re     <= block_re_sum;
     block_im     <= block_im_sum;
     amb_re       <= amb_re_sum;
@@ -156,34 +144,6 @@ module cnr_carrier_detect #(
 
   always @(posedge clk) begin
     err <= diagonal_reg ? sat_error(diag_prod) : axis_err_reg;
-  end
-
-  // fit error on a preamble symbol: past pi/8 from z a it is pi/4 plus the error against the
-  // diagonal, so that a large error early in the pull-in is not compressed to its sine
-  reg signed [WIDE-1:0] fit_re_wide;
-  reg signed [WIDE-1:0] fit_im_wide;
-  reg signed [WIDE-1:0] fit_im_abs;
-  reg signed [WIDE-1:0] fit_up_prod;
-  reg signed [WIDE-1:0] fit_down_prod;
-  reg                   fit_inside;
-
-  always @(*) begin
-    fit_re_wide = {{(WIDE - SW - 1) {fit_re_reg[SW]}}, fit_re_reg};
-    fit_im_wide = {{(WIDE - SW - 1) {fit_im_reg[SW]}}, fit_im_reg};
-    fit_im_abs = fit_im_reg[SW] ? -fit_im_wide : fit_im_wide;
-    fit_inside = (fit_im_abs <<< 7) <= fit_re_wide * SECTOR_SLOPE;
-    fit_up_prod = QUARTER_PI + (((fit_im_wide - fit_re_wide) * DIAG + 40'sd2048) >>> 12);
-    fit_down_prod = -QUARTER_PI + (((fit_im_wide + fit_re_wide) * DIAG + 40'sd2048) >>> 12);
-  end
-
-  always @(posedge clk) begin
-    if (fit_inside) begin
-      fit_err <= fit_im_reg;
-    end else if (!fit_im_reg[SW]) begin
-      fit_err <= sat_error(fit_up_prod);
-    end else begin
-      fit_err <= sat_error(fit_down_prod);
-    end
   end
 
   cnr_eq_slicer #(

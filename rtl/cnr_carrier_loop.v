@@ -3,14 +3,11 @@
 module cnr_carrier_loop #(
     parameter integer THETA_W  = 24,
     parameter integer FREQ_W   = 24,
-    parameter integer UNWRAP_W = 28,
-    parameter integer FIT_N_W  = 9,
-    parameter integer SUM_W    = 24,
-    parameter integer TRI_W    = 32,
+    parameter integer LOCK_N_W = 9,
     parameter integer AMB_W    = 24,
     parameter integer PIL_W    = 18,
     parameter integer ERR_W    = 17,
-    parameter integer LOOP_W   = 286
+    parameter integer LOOP_W   = 168
 ) (
     input wire clk,
 
@@ -30,7 +27,6 @@ module cnr_carrier_loop #(
 
     // stage 11: detector
     input wire signed [      ERR_W-1:0] err,
-    input wire signed [      ERR_W-1:0] fit_err,
     input wire        [            2:0] block_position,
     input wire        [            2:0] amb_position,
     input wire                          sym11,
@@ -61,9 +57,7 @@ module cnr_carrier_loop #(
   `include "cnr_carrier_ctx.vh"
 
   localparam integer WIDE = 40;
-
-  // 1/(2 pi) * 2^16
-  localparam signed [15:0] INV_TWO_PI = 16'sd10430;
+  localparam integer STEP_W = 28;
 
   // lock metric word, as the context lays it out
   localparam integer METRIC_W = 16;
@@ -78,23 +72,21 @@ module cnr_carrier_loop #(
   endgenerate
 
   // saturation limits of the loop words
-  localparam signed [WIDE-1:0] STEP_MAX = (1 <<< (UNWRAP_W - 1)) - 1;
-  localparam signed [WIDE-1:0] STEP_MIN = -(1 <<< (UNWRAP_W - 1));
+  localparam signed [WIDE-1:0] STEP_MAX = (1 <<< (STEP_W - 1)) - 1;
+  localparam signed [WIDE-1:0] STEP_MIN = -(1 <<< (STEP_W - 1));
   localparam signed [WIDE-1:0] FREQ_MAX = (1 <<< (FREQ_W - 1)) - 1;
   localparam signed [WIDE-1:0] FREQ_MIN = -(1 <<< (FREQ_W - 1));
   localparam signed [WIDE-1:0] METRIC_MAX = (1 <<< METRIC_W) - 1;
-  localparam signed [WIDE-1:0] PHASE_MAX = (1 <<< (`CNR_PHASE_W - 1)) - 1;
-  localparam signed [WIDE-1:0] PHASE_MIN = -(1 <<< (`CNR_PHASE_W - 1));
 
-  function [UNWRAP_W-1:0] sat_step;
+  function [STEP_W-1:0] sat_step;
     input signed [WIDE-1:0] value;
     begin
       if (value > STEP_MAX) begin
-        sat_step = STEP_MAX[UNWRAP_W-1:0];
+        sat_step = STEP_MAX[STEP_W-1:0];
       end else if (value < STEP_MIN) begin
-        sat_step = STEP_MIN[UNWRAP_W-1:0];
+        sat_step = STEP_MIN[STEP_W-1:0];
       end else begin
-        sat_step = value[UNWRAP_W-1:0];
+        sat_step = value[STEP_W-1:0];
       end
     end
   endfunction
@@ -112,18 +104,6 @@ module cnr_carrier_loop #(
     end
   endfunction
 
-  function [`CNR_PHASE_W-1:0] sat_phase;
-    input signed [WIDE-1:0] value;
-    begin
-      if (value > PHASE_MAX) begin
-        sat_phase = PHASE_MAX[`CNR_PHASE_W-1:0];
-      end else if (value < PHASE_MIN) begin
-        sat_phase = PHASE_MIN[`CNR_PHASE_W-1:0];
-      end else begin
-        sat_phase = value[`CNR_PHASE_W-1:0];
-      end
-    end
-  endfunction
 
   integer             k;
 
@@ -158,7 +138,6 @@ module cnr_carrier_loop #(
   reg signed [WIDE-1:0] kp_err_reg;
   reg signed [WIDE-1:0] ki_err_reg;
   reg signed [WIDE-1:0] err_sq_reg;
-  reg signed [WIDE-1:0] fit_cycles_reg;
   reg                   slip_reg;
   reg                   seed_reg;
   reg                   seed13_reg;
@@ -183,7 +162,6 @@ module cnr_carrier_loop #(
     kp_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_kp_trk : cfg_cr_kp_acq}) * err;
     ki_err_reg <= $signed({1'b0, loop11[M_GEAR] ? cfg_cr_ki_trk : cfg_cr_ki_acq}) * err;
     err_sq_reg <= err * err;
-    fit_cycles_reg <= fit_err * INV_TWO_PI;
     slip_reg <= slip;
     seed_reg <= !loop11[M_SEEDED] && sym11 && kind11 == `CNR_KIND_PREAMBLE;
     block_position_reg <= block_position;
@@ -192,27 +170,28 @@ module cnr_carrier_loop #(
   end
 
   // stage 12: loop filter
-  wire [M_W-1:0] loop12 = loop_pipe[12];
+  wire [FREQ_W-1:0] freq12 = loop_pipe[12][M_FREQ+:FREQ_W];
+  wire [METRIC_W-1:0] metric12 = loop_pipe[12][M_LOCKM+:METRIC_W];
 
-  reg [UNWRAP_W-1:0] step;
+  // the step saturates as a 28-bit turn, of which the phase keeps the low 24 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [STEP_W-1:0] step;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [WIDE-1:0] freq_value;
   reg [METRIC_W-1:0] lock_value;
   reg signed [WIDE-1:0] err_sq_q16;
-  reg [15:0] phase_value;
   reg [THETA_W-1:0] theta_reg;
   reg [FREQ_W-1:0] freq_reg;
-  reg [UNWRAP_W-1:0] unwrap_reg;
   reg [METRIC_W-1:0] lock_metric_reg;
-  reg [15:0] phase_point_reg;
   reg slip13_reg;
   reg [2:0] block_position13_reg;
   reg [2:0] amb_position13_reg;
   reg [2:0] count13_reg;
   reg freq_used_reg;
 
-  // the preamble fit replaces the loop frequency at the first payload symbol
+  // the fine frequency replaces the loop frequency at the first payload symbol
   wire freq_load = freq_load_rd[FREQ_W];
-  wire [FREQ_W-1:0] loop_freq = freq_load ? freq_load_rd[FREQ_W-1:0] : loop12[M_FREQ+:FREQ_W];
+  wire [FREQ_W-1:0] loop_freq = freq_load ? freq_load_rd[FREQ_W-1:0] : freq12;
 
   always @(*) begin
     step = sat_step(
@@ -228,14 +207,9 @@ module cnr_carrier_loop #(
     end
     lock_value = sat_metric(
       $signed(
-          {{(WIDE - METRIC_W) {1'b0}}, loop12[M_LOCKM+:METRIC_W]}
+          {{(WIDE - METRIC_W) {1'b0}}, metric12}
       ) + ((err_sq_q16 - $signed(
-          {{(WIDE - METRIC_W) {1'b0}}, loop12[M_LOCKM+:METRIC_W]})) >>> 3)
-    );
-    phase_value = sat_phase(
-      $signed(
-          {{(WIDE - UNWRAP_W + 12) {loop12[M_UNWRAP+UNWRAP_W-1]}},
-                           loop12[M_UNWRAP+12+:UNWRAP_W-12]}) + (fit_cycles_reg >>> 16)
+          {{(WIDE - METRIC_W) {1'b0}}, metric12})) >>> 3)
     );
   end
 
@@ -244,15 +218,12 @@ module cnr_carrier_loop #(
       theta_reg <= theta + step[THETA_W-1:0];
       freq_reg        <= (freq_value > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
           ((freq_value < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_value[FREQ_W-1:0]);
-      unwrap_reg <= loop12[M_UNWRAP+:UNWRAP_W] + step[UNWRAP_W-1:0];
       lock_metric_reg <= lock_value;
     end else begin
       theta_reg       <= theta;
       freq_reg        <= loop_freq;
-      unwrap_reg      <= loop12[M_UNWRAP+:UNWRAP_W];
-      lock_metric_reg <= loop12[M_LOCKM+:METRIC_W];
+      lock_metric_reg <= metric12;
     end
-    phase_point_reg      <= phase_value;
     slip13_reg           <= slip_reg && sym12;
     seed13_reg           <= seed_reg;
     block_position13_reg <= block_position_reg;
@@ -261,17 +232,11 @@ module cnr_carrier_loop #(
     freq_used_reg        <= freq_load && sym12;
   end
 
-  // stage 13: snap, lock, fit sums
-  // the fit skips the seed symbol, whose error is taken before the seed, and the ambiguity sum starts
-  // at the first lock
+  // stage 13: snap, lock, ambiguity sum from the first lock
   wire [M_W-1:0] loop13 = loop_pipe[13];
   wire lock_now = lock_metric_reg < cfg_cr_lock_thr;
   wire preamble13 = sym13 && kind13 == `CNR_KIND_PREAMBLE;
-  wire fit13 = preamble13 && !seed13_reg;
   wire amb13 = preamble13 && (loop13[M_GEAR] || lock_now);
-  wire [SUM_W-1:0] phase_point_wide = {{(SUM_W - 16) {phase_point_reg[15]}}, phase_point_reg};
-  wire [TRI_W-1:0] phase_point_tri = {{(TRI_W - 16) {phase_point_reg[15]}}, phase_point_reg};
-  wire [TRI_W-1:0] fit_r_tri = {{(TRI_W - SUM_W) {loop13[M_R+SUM_W-1]}}, loop13[M_R+:SUM_W]};
 
   reg [THETA_W-1:0] snap;
 
@@ -285,7 +250,6 @@ module cnr_carrier_loop #(
     end
 
     loop_next[M_FREQ+:FREQ_W]       = freq_reg;
-    loop_next[M_UNWRAP+:UNWRAP_W]   = unwrap_reg;
     loop_next[M_LOCKM+:METRIC_W]    = lock_metric_reg;
     loop_next[M_SLIPS+:`CNR_SLIP_W] = slips_next;
     if (seed13_reg) begin
@@ -296,15 +260,10 @@ module cnr_carrier_loop #(
       loop_next[M_GEAR]   = loop13[M_GEAR] || lock_now;
     end
 
-    if (fit13) begin
-      loop_next[M_NFIT+:FIT_N_W] = loop13[M_NFIT+:FIT_N_W] + 1'b1;
-      loop_next[M_R+:SUM_W]      = loop13[M_R+:SUM_W] + phase_point_wide;
-      loop_next[M_T+:TRI_W]      = loop13[M_T+:TRI_W] + fit_r_tri + phase_point_tri;
-    end
     if (amb13) begin
-      loop_next[M_AR+:AMB_W]      = amb_re_pipe_reg[13];
-      loop_next[M_AI+:AMB_W]      = amb_im_pipe_reg[13];
-      loop_next[M_NLOCK+:FIT_N_W] = loop13[M_NLOCK+:FIT_N_W] + 1'b1;
+      loop_next[M_AR+:AMB_W]       = amb_re_pipe_reg[13];
+      loop_next[M_AI+:AMB_W]       = amb_im_pipe_reg[13];
+      loop_next[M_NLOCK+:LOCK_N_W] = loop13[M_NLOCK+:LOCK_N_W] + 1'b1;
     end
 
     // pilot blocks: running sum, sector, block history

@@ -28,14 +28,14 @@ module cnr_carrier_status #(
     input wire [`CNR_SLIP_W-1:0] slips13,
     input wire [            2:0] amb_position13,
 
-    // stage 19: status context read
+    // stage 21: status context read
     input wire status_rd_en,
 
-    // stage 20: fit results and record
+    // stage 22: fine frequency, checks and record
     input wire [`CNR_PHASE_W-1:0] fine,
     input wire                    freq_pass,
     input wire                    lock_pass,
-    input wire [       REC_W-1:0] rec20,
+    input wire [       REC_W-1:0] rec22,
 
     // symbol record to the output unit
     output reg                           sym_valid,
@@ -81,26 +81,26 @@ module cnr_carrier_status #(
 
   integer k;
 
-  // stages 13 to 19: loop results beside the fit
+  // stages 13 to 21: loop results beside the fine frequency
   reg [FREQ_W:0] freq_load_reg;
-  reg [FREQ_W:0] freq_load_pipe[13:19];
+  reg [FREQ_W:0] freq_load_pipe[13:21];
 
   always @(posedge clk) begin
     freq_load_pipe[13] <= freq_load_rd;
-    for (k = 14; k <= 19; k = k + 1) begin
+    for (k = 14; k <= 21; k = k + 1) begin
       freq_load_pipe[k] <= freq_load_pipe[k-1];
     end
-    freq_load_reg <= freq_load_pipe[19];
+    freq_load_reg <= freq_load_pipe[21];
   end
 
-  reg                   amb_pass_pipe  [14:20];
-  reg                   lock13_pipe    [14:20];
-  reg [`CNR_SLIP_W-1:0] slips_pipe     [14:20];
-  reg [     CTX_AW-1:0] status_ctx_pipe[14:20];
-  reg                   launch_pipe    [14:20];
-  reg                   freq_used_pipe [14:20];
-  reg [ `CNR_BST_W-1:0] state_pipe     [10:20];
-  reg                   trained_pipe   [15:20];
+  reg                   amb_pass_pipe  [14:22];
+  reg                   lock13_pipe    [14:22];
+  reg [`CNR_SLIP_W-1:0] slips_pipe     [14:22];
+  reg [     CTX_AW-1:0] status_ctx_pipe[14:22];
+  reg                   launch_pipe    [14:22];
+  reg                   freq_used_pipe [14:22];
+  reg [ `CNR_BST_W-1:0] state_pipe     [10:22];
+  reg                   trained_pipe   [15:22];
 
   always @(posedge clk) begin
     amb_pass_pipe[14]   <= amb_position13 == 3'd0;
@@ -109,7 +109,7 @@ module cnr_carrier_status #(
     status_ctx_pipe[14] <= ctx13;
     launch_pipe[14]     <= launch13;
     freq_used_pipe[14]  <= freq_used13;
-    for (k = 15; k <= 20; k = k + 1) begin
+    for (k = 15; k <= 22; k = k + 1) begin
       freq_used_pipe[k]  <= freq_used_pipe[k-1];
       lock13_pipe[k]     <= lock13_pipe[k-1];
       slips_pipe[k]      <= slips_pipe[k-1];
@@ -121,16 +121,16 @@ module cnr_carrier_status #(
 
   always @(posedge clk) begin
     state_pipe[10] <= state;
-    for (k = 11; k <= 20; k = k + 1) begin
+    for (k = 11; k <= 22; k = k + 1) begin
       state_pipe[k] <= state_pipe[k-1];
     end
     trained_pipe[15] <= trained14;
-    for (k = 16; k <= 20; k = k + 1) begin
+    for (k = 16; k <= 22; k = k + 1) begin
       trained_pipe[k] <= trained_pipe[k-1];
     end
   end
 
-  // stage 20: end-of-preamble decision
+  // stage 22: end-of-preamble decision
   wire [         S_W-1:0] status_rd;
   reg                     status_wr_en_reg;
   reg  [      CTX_AW-1:0] status_wr_ctx_reg;
@@ -150,32 +150,32 @@ module cnr_carrier_status #(
     status_next = status_rd;
     fail        = 1'b0;
     fail_reason = `CNR_RSN_CARRIER;
-    strobe      = rec20[R_SYM] && !status_rd[S_DEAD];
-    pass_end    = rec20[R_END] && !status_rd[S_DEAD];
-    pass_abort  = rec20[R_ABORT] && !status_rd[S_DEAD];
+    strobe      = rec22[R_SYM] && !status_rd[S_DEAD];
+    pass_end    = rec22[R_END] && !status_rd[S_DEAD];
+    pass_abort  = rec22[R_ABORT] && !status_rd[S_DEAD];
 
-    if (rec20[R_END] && status_rd[S_DEAD] && rec20[R_EQIDX+:`CNR_QIDX_W] == status_rd[S_QIDX+:`CNR_QIDX_W]) begin
+    if (rec22[R_END] && status_rd[S_DEAD] && rec22[R_EQIDX+:`CNR_QIDX_W] == status_rd[S_QIDX+:`CNR_QIDX_W]) begin
       status_next[S_DEAD] = 1'b0;
     end
-    if (rec20[R_ABORT]) begin
+    if (rec22[R_ABORT]) begin
       status_next[S_DEAD] = 1'b0;
     end
 
     // training can end on the last preamble symbol itself
-    tracking = state_pipe[20] == `CNR_BST_TRACKING ||
-        (state_pipe[20] == `CNR_BST_TRAINING && trained_pipe[20]);
+    tracking = state_pipe[22] == `CNR_BST_TRACKING ||
+        (state_pipe[22] == `CNR_BST_TRAINING && trained_pipe[22]);
 
-    if (strobe && rec20[R_PRE]) begin
+    if (strobe && rec22[R_PRE]) begin
       status_next[S_FINE+:`CNR_PHASE_W] = fine;
       if (!tracking) begin
         fail        = 1'b1;
-        fail_reason = (state_pipe[20] == `CNR_BST_TRAINING) ? `CNR_RSN_TRAINING : `CNR_RSN_TIMING;
+        fail_reason = (state_pipe[22] == `CNR_BST_TRAINING) ? `CNR_RSN_TRAINING : `CNR_RSN_TIMING;
       end else if (!lock_pass) begin
         fail = 1'b1;
       end else if (!freq_pass) begin
         fail        = 1'b1;
         fail_reason = `CNR_RSN_FREQUENCY;
-      end else if (!amb_pass_pipe[20]) begin
+      end else if (!amb_pass_pipe[22]) begin
         fail        = 1'b1;
         fail_reason = `CNR_RSN_AMBIGUITY;
       end
@@ -187,12 +187,12 @@ module cnr_carrier_status #(
 
     freq_load_next = {1'b0, freq_load_reg[FREQ_W-1:0]};
 
-    if (!freq_used_pipe[20]) begin
+    if (!freq_used_pipe[22]) begin
       freq_load_next = freq_load_reg;
     end
 
     // cycles per sample * 2^16 to cycles per symbol * 2^24
-    if (strobe && rec20[R_PRE]) begin
+    if (strobe && rec22[R_PRE]) begin
       if (fine[15] == fine[14]) begin
         freq_load_next = {1'b1, fine[14:0], 9'd0};
       end else begin
@@ -208,10 +208,10 @@ module cnr_carrier_status #(
     // frequency held before the launch clears it
     end_fine = status_next[S_FINE+:`CNR_PHASE_W];
 
-    if (launch_pipe[20]) begin
+    if (launch_pipe[22]) begin
       status_next                      = {S_W{1'b0}};
       freq_load_next                   = {(FREQ_W + 1) {1'b0}};
-      status_next[S_QIDX+:`CNR_QIDX_W] = rec20[R_QIDX+:`CNR_QIDX_W];
+      status_next[S_QIDX+:`CNR_QIDX_W] = rec22[R_QIDX+:`CNR_QIDX_W];
     end
   end
 
@@ -220,37 +220,37 @@ module cnr_carrier_status #(
       sym_valid        <= 1'b0;
       status_wr_en_reg <= 1'b0;
     end else begin
-      sym_valid        <= rec20[R_VALID];
-      status_wr_en_reg <= rec20[R_VALID];
+      sym_valid        <= rec22[R_VALID];
+      status_wr_en_reg <= rec22[R_VALID];
     end
   end
 
   always @(posedge clk) begin
-    status_wr_ctx_reg <= status_ctx_pipe[20];
+    status_wr_ctx_reg <= status_ctx_pipe[22];
     status_wr_reg     <= status_next;
     freq_load_wr_reg  <= freq_load_next;
-    sym_carrier       <= rec20[R_CAR+:`CNR_CAR_W];
-    sym_strobe        <= rec20[R_VALID] && strobe;
-    sym_kind          <= rec20[R_KIND+:`CNR_KIND_W];
-    sym_i             <= rec20[R_ZI+:SW];
-    sym_q             <= rec20[R_ZQ+:SW];
-    sym_last          <= rec20[R_VALID] && strobe && rec20[R_LAST];
-    sym_launch        <= rec20[R_VALID] && rec20[R_LAUNCH];
-    sym_abort         <= rec20[R_VALID] && pass_abort;
-    sym_qidx          <= rec20[R_QIDX+:`CNR_QIDX_W];
-    sym_payload       <= rec20[R_PAY+:`CNR_PAY_W];
-    sym_gap           <= rec20[R_GAP];
-    sym_end           <= rec20[R_VALID] && (pass_end || fail);
-    sym_end_qidx      <= fail ? status_rd[S_QIDX+:`CNR_QIDX_W] : rec20[R_EQIDX+:`CNR_QIDX_W];
-    sym_outcome       <= fail ? `CNR_OUT_MISSED : rec20[R_OUTC+:`CNR_OUT_W];
-    sym_reason        <= fail ? fail_reason : rec20[R_RSN+:`CNR_RSN_W];
-    sym_tlock         <= fail ? (state_pipe[20] != `CNR_BST_TIMING) : rec20[R_TLOCK];
-    sym_clock         <= lock13_pipe[20];
-    sym_frozen        <= rec20[R_FROZEN];
-    sym_slips         <= slips_pipe[20];
+    sym_carrier       <= rec22[R_CAR+:`CNR_CAR_W];
+    sym_strobe        <= rec22[R_VALID] && strobe;
+    sym_kind          <= rec22[R_KIND+:`CNR_KIND_W];
+    sym_i             <= rec22[R_ZI+:SW];
+    sym_q             <= rec22[R_ZQ+:SW];
+    sym_last          <= rec22[R_VALID] && strobe && rec22[R_LAST];
+    sym_launch        <= rec22[R_VALID] && rec22[R_LAUNCH];
+    sym_abort         <= rec22[R_VALID] && pass_abort;
+    sym_qidx          <= rec22[R_QIDX+:`CNR_QIDX_W];
+    sym_payload       <= rec22[R_PAY+:`CNR_PAY_W];
+    sym_gap           <= rec22[R_GAP];
+    sym_end           <= rec22[R_VALID] && (pass_end || fail);
+    sym_end_qidx      <= fail ? status_rd[S_QIDX+:`CNR_QIDX_W] : rec22[R_EQIDX+:`CNR_QIDX_W];
+    sym_outcome       <= fail ? `CNR_OUT_MISSED : rec22[R_OUTC+:`CNR_OUT_W];
+    sym_reason        <= fail ? fail_reason : rec22[R_RSN+:`CNR_RSN_W];
+    sym_tlock         <= fail ? (state_pipe[22] != `CNR_BST_TIMING) : rec22[R_TLOCK];
+    sym_clock         <= lock13_pipe[22];
+    sym_frozen        <= rec22[R_FROZEN];
+    sym_slips         <= slips_pipe[22];
     sym_fine_freq     <= end_fine;
-    sym_arrival_lo    <= rec20[R_ARRLO+:`CNR_FRAME_LO_W];
-    sym_arrival_frac  <= rec20[R_ARRFR+:`CNR_ARRIVAL_FRAC_W];
+    sym_arrival_lo    <= rec22[R_ARRLO+:`CNR_FRAME_LO_W];
+    sym_arrival_frac  <= rec22[R_ARRFR+:`CNR_ARRIVAL_FRAC_W];
   end
 
   cnr_context_ram #(
@@ -276,7 +276,7 @@ module cnr_carrier_status #(
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_en     (status_rd_en),
-      .rd_carrier(status_ctx_pipe[19]),
+      .rd_carrier(status_ctx_pipe[21]),
       .rd_data   (status_rd),
       .wr_en     (status_wr_en_reg),
       .wr_carrier(status_wr_ctx_reg),

@@ -48,14 +48,19 @@ module cnr_eq #(
     input wire [`CNR_SAMPLE_W-1:0] rot_cos,
     input wire [`CNR_SAMPLE_W-1:0] rot_sin,
 
+    // centre sample of the emitted symbol before the rotation, to the carrier unit
+    output wire                     eqc_preamble,
+    output wire                     eqc_known,
+    output wire                     eqc_launch,
+    output wire [`CNR_SAMPLE_W-1:0] eqc_x_i,
+    output wire [`CNR_SAMPLE_W-1:0] eqc_x_q,
+
     // equalized record to the carrier unit
     output reg                           eqo_valid,
     output reg [         `CNR_CAR_W-1:0] eqo_carrier,
     output reg                           eqo_sym,
     output reg [      `CNR_SAMPLE_W-1:0] eqo_z_i,
     output reg [      `CNR_SAMPLE_W-1:0] eqo_z_q,
-    output reg [      `CNR_SAMPLE_W-1:0] eqo_x_i,
-    output reg [      `CNR_SAMPLE_W-1:0] eqo_x_q,
     output reg [                    2:0] eqo_decision,
     output reg [        `CNR_KIND_W-1:0] eqo_kind,
     output reg                           eqo_known,
@@ -408,8 +413,6 @@ module cnr_eq #(
   // stages 2 to 8: feed-forward sum, rotation, feedback and slicer
   wire [SW-1:0] z_re_out;
   wire [SW-1:0] z_im_out;
-  wire [SW-1:0] centre_re_out;
-  wire [SW-1:0] centre_im_out;
   wire [   2:0] slice_position;
 
   cnr_eq_ffsum #(
@@ -422,16 +425,21 @@ module cnr_eq #(
       .ff_taps   (state_pipe[2][L_TAPS+:FF_TAPS*CTAP_W]),
       .fb_taps   (state_pipe[2][L_DFE+:DFE_TAPS*CTAP_W]),
       .past      (past_pipe[2]),
-      .centre    (window_pipe[ROT_STAGE][CENTRE*CW+:CW]),
       .rot_cos   (rot_cos),
       .rot_sin   (rot_sin),
       .slice_mode(record_pipe[7][R_SMODE+:2]),
       .z_re      (z_re_out),
       .z_im      (z_im_out),
-      .x_re      (centre_re_out),
-      .x_im      (centre_im_out),
       .position  (slice_position)
   );
+
+  // stage 2: centre sample and labels of the emitted symbol
+  assign eqc_preamble = record_pipe[2][R_VALID] && record_pipe[2][R_SYM] &&
+      record_pipe[2][R_KIND+:`CNR_KIND_W] == `CNR_KIND_PREAMBLE;
+  assign eqc_known = record_pipe[2][R_KNOWN];
+  assign eqc_launch = record_pipe[2][R_VALID] && record_pipe[2][R_LAUNCH];
+  assign eqc_x_i = window_pipe[2][CENTRE*CW+:SW];
+  assign eqc_x_q = window_pipe[2][CENTRE*CW+SW+:SW];
 
   wire [R_W-1:0] out_record = record_pipe[OUT_STAGE-1];
   wire           out_known_kind = out_record[R_KIND+:`CNR_KIND_W] != `CNR_KIND_DATA;
@@ -449,8 +457,6 @@ module cnr_eq #(
     eqo_sym          <= out_record[R_VALID] && out_record[R_SYM];
     eqo_z_i          <= z_re_out;
     eqo_z_q          <= z_im_out;
-    eqo_x_i          <= centre_re_out;
-    eqo_x_q          <= centre_im_out;
     eqo_decision     <= out_known_kind ? known_pos_pipe[OUT_STAGE-1] : slice_position;
     eqo_kind         <= out_record[R_KIND+:`CNR_KIND_W];
     eqo_known        <= out_record[R_KNOWN];

@@ -14,9 +14,8 @@ module cnr_eq_ffsum #(
     input wire [DFE_TAPS*2*`CNR_SAMPLE_W-1:0] past,
 
     // stage 5
-    input wire [2*`CNR_SAMPLE_W-1:0] centre,
-    input wire [  `CNR_SAMPLE_W-1:0] rot_cos,
-    input wire [  `CNR_SAMPLE_W-1:0] rot_sin,
+    input wire [`CNR_SAMPLE_W-1:0] rot_cos,
+    input wire [`CNR_SAMPLE_W-1:0] rot_sin,
 
     // stage 7
     input wire [1:0] slice_mode,
@@ -24,8 +23,6 @@ module cnr_eq_ffsum #(
     // stage 8
     output reg  [`CNR_SAMPLE_W-1:0] z_re,
     output reg  [`CNR_SAMPLE_W-1:0] z_im,
-    output reg  [`CNR_SAMPLE_W-1:0] x_re,
-    output reg  [`CNR_SAMPLE_W-1:0] x_im,
     output wire [              2:0] position
 );
 
@@ -147,10 +144,6 @@ module cnr_eq_ffsum #(
   reg signed [WIDE-1:0] rot_is_reg;
   reg signed [WIDE-1:0] rot_ic_reg;
   reg signed [WIDE-1:0] rot_rs_reg;
-  reg signed [WIDE-1:0] centre_rc_reg;
-  reg signed [WIDE-1:0] centre_is_reg;
-  reg signed [WIDE-1:0] centre_ic_reg;
-  reg signed [WIDE-1:0] centre_rs_reg;
   reg signed [WIDE-1:0] fb_wide_re_reg;
   reg signed [WIDE-1:0] fb_wide_im_reg;
 
@@ -159,10 +152,6 @@ module cnr_eq_ffsum #(
     rot_is_reg     <= $signed(y_im_reg) * $signed(rot_sin);
     rot_ic_reg     <= $signed(y_im_reg) * $signed(rot_cos);
     rot_rs_reg     <= $signed(y_re_reg) * $signed(rot_sin);
-    centre_rc_reg  <= $signed(centre[SW-1:0]) * $signed(rot_cos);
-    centre_is_reg  <= $signed(centre[CW-1:SW]) * $signed(rot_sin);
-    centre_ic_reg  <= $signed(centre[CW-1:SW]) * $signed(rot_cos);
-    centre_rs_reg  <= $signed(centre[SW-1:0]) * $signed(rot_sin);
     fb_wide_re_reg <= $signed(fb16_re_reg) * UNIT_WIDE;
     fb_wide_im_reg <= $signed(fb16_im_reg) * UNIT_WIDE;
   end
@@ -170,14 +159,10 @@ module cnr_eq_ffsum #(
   // stage 6: feedback subtraction
   reg [SW-1:0] z_re_reg;
   reg [SW-1:0] z_im_reg;
-  reg [SW-1:0] centre_re_reg;
-  reg [SW-1:0] centre_im_reg;
 
   always @(posedge clk) begin
-    z_re_reg      <= sat_sample((rot_rc_reg + rot_is_reg - fb_wide_re_reg + HALF_Q12) >>> 12);
-    z_im_reg      <= sat_sample((rot_ic_reg - rot_rs_reg - fb_wide_im_reg + HALF_Q12) >>> 12);
-    centre_re_reg <= sat_sample((centre_rc_reg + centre_is_reg + HALF_Q12) >>> 12);
-    centre_im_reg <= sat_sample((centre_ic_reg - centre_rs_reg + HALF_Q12) >>> 12);
+    z_re_reg <= sat_sample((rot_rc_reg + rot_is_reg - fb_wide_re_reg + HALF_Q12) >>> 12);
+    z_im_reg <= sat_sample((rot_ic_reg - rot_rs_reg - fb_wide_im_reg + HALF_Q12) >>> 12);
   end
 
   // stages 7 and 8: slicer
@@ -194,8 +179,6 @@ module cnr_eq_ffsum #(
   always @(posedge clk) begin
     z_re <= z_re_reg;
     z_im <= z_im_reg;
-    x_re <= centre_re_reg;
-    x_im <= centre_im_reg;
   end
 
 endmodule

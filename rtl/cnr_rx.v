@@ -302,17 +302,16 @@ module cnr_rx #(
   // equalizer and carrier
   wire [  `CNR_SAMPLE_W-1:0] rot_cos;
   wire [  `CNR_SAMPLE_W-1:0] rot_sin;
+  wire                       eqc_preamble;
+  wire                       eqc_known;
+  wire                       eqc_launch;
+  wire [  `CNR_SAMPLE_W-1:0] eqc_x_i;
+  wire [  `CNR_SAMPLE_W-1:0] eqc_x_q;
   wire                       eqo_valid;
   wire [     `CNR_CAR_W-1:0] eqo_carrier;
   wire                       eqo_sym;
   wire [  `CNR_SAMPLE_W-1:0] eqo_z_i;
   wire [  `CNR_SAMPLE_W-1:0] eqo_z_q;
-  // the equalizer still forms the rotated centre sample, which no unit reads since the fine frequency
-  // is fitted to the detector error
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  `CNR_SAMPLE_W-1:0] eqo_x_i;
-  wire [  `CNR_SAMPLE_W-1:0] eqo_x_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                2:0] eqo_decision;
   wire [     `CNR_KIND_W-1:0] eqo_kind;
   wire                       eqo_known;
@@ -830,13 +829,16 @@ module cnr_rx #(
       .tm_arrival_frac  (tm_arrival_frac),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
+      .eqc_preamble     (eqc_preamble),
+      .eqc_known        (eqc_known),
+      .eqc_launch       (eqc_launch),
+      .eqc_x_i          (eqc_x_i),
+      .eqc_x_q          (eqc_x_q),
       .eqo_valid        (eqo_valid),
       .eqo_carrier      (eqo_carrier),
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
-      .eqo_x_i          (eqo_x_i),
-      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),
@@ -877,6 +879,11 @@ module cnr_rx #(
       .tm_freq          (tm_freq),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
+      .eqc_preamble     (eqc_preamble),
+      .eqc_known        (eqc_known),
+      .eqc_launch       (eqc_launch),
+      .eqc_x_i          (eqc_x_i),
+      .eqc_x_q          (eqc_x_q),
       .eqo_valid        (eqo_valid),
       .eqo_carrier      (eqo_carrier),
       .eqo_sym          (eqo_sym),

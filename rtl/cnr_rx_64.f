@@ -42,7 +42,8 @@ cnr_eq.v
 cnr_carrier_sincos.v
 cnr_carrier_detect.v
 cnr_carrier_loop.v
-cnr_carrier_fit.v
+cnr_carrier_cordic.v
+cnr_carrier_fine.v
 cnr_carrier_status.v
 cnr_carrier.v
 cnr_output_arb.v

@@ -16,24 +16,24 @@ module cnr_carrier_sva (
     input wire [`CNR_SLIP_W-1:0] sym_slips
 );
 
-  // the equalizer record follows the timing record by nine cycles, the output by twelve more
+  // the equalizer record follows the timing record by nine cycles, the output by fourteen more
   a_input_latency :
   assert property (@(posedge clk) disable iff (!rst_n) tm_valid |-> ##9 eqo_valid);
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) eqo_valid |-> ##12 sym_valid);
-  // carrier of each equalizer record, twelve records back
-  reg     [`CNR_CAR_W-1:0] carrier_pipe[1:12];
+  assert property (@(posedge clk) disable iff (!rst_n) eqo_valid |-> ##14 sym_valid);
+  // carrier of each equalizer record, fourteen records back
+  reg     [`CNR_CAR_W-1:0] carrier_pipe[1:14];
   integer                  k;
 
   always @(posedge clk) begin
     carrier_pipe[1] <= eqo_carrier;
-    for (k = 2; k <= 12; k = k + 1) begin
+    for (k = 2; k <= 14; k = k + 1) begin
       carrier_pipe[k] <= carrier_pipe[k-1];
     end
   end
 
   a_carrier :
-  assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> sym_carrier == carrier_pipe[12]);
+  assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> sym_carrier == carrier_pipe[14]);
   a_strobe_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sym_strobe || sym_end || sym_launch |-> sym_valid);
 
