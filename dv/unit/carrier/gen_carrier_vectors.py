@@ -4,7 +4,8 @@
 Every case is a burst after coarse derotation: the record carries the coarse
 frequency, the samples carry a residual frequency and phase that the carrier
 loop must find. Expected outcomes follow from the capture limit, the known
-residual and the slip rule, never from the design.
+residual and the slip rule, never from the design. The fine frequency must
+also equal the reference model's fixed-point estimate from the same samples.
 """
 
 import os
@@ -12,8 +13,11 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "eq"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "eq"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import gen_eq_vectors as eqv  # noqa: E402
+from cnrmodel import demod  # noqa: E402
 
 CAPTURE_LIMIT = 737
 TIMING_SYMBOLS = 8
@@ -70,7 +74,16 @@ def shared_launch(out_dir, seed=13):
     eqv.write_rows(os.path.join(out_dir, "shared_stim.txt"), rows)
     with open(os.path.join(out_dir, "shared_exp.txt"), "w") as f:
         for burst in bursts:
-            f.write(f"{burst.qidx} 1 1\n")
+            f.write(f"{burst.qidx} 1 1 {model_fine(burst, 64) & 0xFFFF:x}\n")
+
+
+def model_fine(burst, preamble):
+    """The model's fixed-point fine frequency from the burst's preamble strobes, the centre samples that
+    the equalizer passes on, in cycles per sample * 2^16."""
+    centre = burst.stream[eqv.LEAD:eqv.LEAD + 2 * preamble:2] / eqv.UNIT
+    known = 1.0 - 2.0 * np.array(burst.known[:preamble])
+    estimate = demod.fine_estimate(centre[None, :], known[None, :], True)[0]
+    return int(round(estimate * 65536 / 2))
 
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
@@ -134,7 +147,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
         reason = 0 if found else (6 if ambiguous else 5)
         f.write(f"{int(found)} {reason} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
-                f"{kinds.count(eqv.KIND_DATA)} {offset}\n")
+                f"{kinds.count(eqv.KIND_DATA)} {offset} {model_fine(burst, preamble) & 0xFFFF:x}\n")
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
 

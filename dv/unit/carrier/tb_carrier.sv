@@ -58,10 +58,11 @@ module tb_carrier;
   wire                           eqo_sym;
   wire [      `CNR_SAMPLE_W-1:0] eqo_z_i;
   wire [      `CNR_SAMPLE_W-1:0] eqo_z_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      `CNR_SAMPLE_W-1:0] eqo_x_i;
-  wire [      `CNR_SAMPLE_W-1:0] eqo_x_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           eqc_preamble;
+  wire                           eqc_known;
+  wire                           eqc_launch;
+  wire [      `CNR_SAMPLE_W-1:0] eqc_x_i;
+  wire [      `CNR_SAMPLE_W-1:0] eqc_x_q;
   wire [                    2:0] eqo_decision;
   wire [        `CNR_KIND_W-1:0] eqo_kind;
   wire                           eqo_known;
@@ -125,13 +126,16 @@ module tb_carrier;
       .tm_arrival_frac  (tm_arrival_frac),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
+      .eqc_preamble     (eqc_preamble),
+      .eqc_known        (eqc_known),
+      .eqc_launch       (eqc_launch),
+      .eqc_x_i          (eqc_x_i),
+      .eqc_x_q          (eqc_x_q),
       .eqo_valid        (eqo_valid),
       .eqo_carrier      (eqo_carrier),
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
-      .eqo_x_i          (eqo_x_i),
-      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),
@@ -209,6 +213,11 @@ module tb_carrier;
       .tm_freq          (tm_freq),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
+      .eqc_preamble     (eqc_preamble),
+      .eqc_known        (eqc_known),
+      .eqc_launch       (eqc_launch),
+      .eqc_x_i          (eqc_x_i),
+      .eqc_x_q          (eqc_x_q),
       .eqo_valid        (eqo_valid),
       .eqo_carrier      (eqo_carrier),
       .eqo_sym          (eqo_sym),
@@ -282,6 +291,7 @@ module tb_carrier;
   integer                    end_qidx_log      [0:3];
   integer                    end_outcome_log   [0:3];
   integer                    end_clock_log     [0:3];
+  reg     [`CNR_PHASE_W-1:0] end_fine_log      [0:3];
 
   task automatic fail(input string reason);
     begin
@@ -411,6 +421,7 @@ module tb_carrier;
             end_qidx_log[end_count]    = {27'd0, sym_end_qidx};
             end_outcome_log[end_count] = {30'd0, sym_outcome};
             end_clock_log[end_count]   = {31'd0, sym_clock};
+            end_fine_log[end_count]    = sym_fine_freq;
           end
           end_count   = end_count + 1;
           end_outcome = sym_outcome;
@@ -447,6 +458,7 @@ module tb_carrier;
     integer not_slipped;
     integer fine_diff;
     reg [15:0] fine;
+    reg [15:0] model_fine;
     begin
       load_rows({dir, "/", name, "_stim.txt"});
       row_next = 0;
@@ -464,8 +476,8 @@ module tb_carrier;
         $display("FAIL %s: cannot open expectations", test);
         $fatal(1);
       end
-      n = $fscanf(fd, "%d %d %h %d %d %d %d", found, reason, fine, slips, nsym, ndata, offset);
-      if (n != 7) fail("expectation header");
+      n = $fscanf(fd, "%d %d %h %d %d %d %d %h", found, reason, fine, slips, nsym, ndata, offset, model_fine);
+      if (n != 8) fail("expectation header");
       fine_diff = {{16{end_fine[15]}}, end_fine} - {{16{fine[15]}}, fine};
       wrong = 0;
       not_slipped = 0;
@@ -479,9 +491,9 @@ module tb_carrier;
       end
       $fclose(fd);
       $display(
-          "  %s: %0d strobes, %0d ends, outcome %0d reason %0d, fine %0d (residual %0d), slips %0d, clock %0d, %0d wrong, %0d uncorrected-region mismatches",
+          "  %s: %0d strobes, %0d ends, outcome %0d reason %0d, fine %0d (residual %0d, model %0d), slips %0d, clock %0d, %0d wrong, %0d uncorrected-region mismatches",
           name, strobe_count, end_count, end_outcome, end_reason, $signed(end_fine),
-          $signed(fine), end_slips, end_clock, wrong, not_slipped);
+          $signed(fine), $signed(model_fine), end_slips, end_clock, wrong, not_slipped);
       if (end_count != 1) fail($sformatf("%0d end records", end_count));
       if (strobes_after_end != 0) fail("strobes after the end");
       if (record_errors != 0) fail("record fields");
@@ -500,6 +512,8 @@ module tb_carrier;
       end
       if (fine_diff > 16 || fine_diff < -16)
         fail($sformatf("fine frequency off by %0d", fine_diff));
+      if (end_fine != model_fine)
+        fail($sformatf("fine frequency %0d, the model's %0d", $signed(end_fine), $signed(model_fine)));
     end
   endtask
 
@@ -511,6 +525,7 @@ module tb_carrier;
     integer qidx;
     integer found;
     integer locked;
+    reg [15:0] model_fine;
     begin
       load_rows({dir, "/shared_stim.txt"});
       row_next = 0;
@@ -529,11 +544,14 @@ module tb_carrier;
       $display("  shared: %0d strobes, %0d ends", strobe_count, end_count);
       if (end_count != 2) fail($sformatf("%0d end records, expected 2", end_count));
       for (b = 0; b < 2; b = b + 1) begin
-        n = $fscanf(fd, "%d %d %d", qidx, found, locked);
-        if (n != 3) fail("expectation line");
+        n = $fscanf(fd, "%d %d %d %h", qidx, found, locked, model_fine);
+        if (n != 4) fail("expectation line");
         if (b < end_count) begin
-          $display("  burst %0d: queue index %0d, outcome %0d, carrier lock %0d", b, end_qidx_log[b],
-                   end_outcome_log[b], end_clock_log[b]);
+          $display("  burst %0d: queue index %0d, outcome %0d, carrier lock %0d, fine %0d (model %0d)", b,
+                   end_qidx_log[b], end_outcome_log[b], end_clock_log[b], $signed(end_fine_log[b]),
+                   $signed(model_fine));
+          if (end_fine_log[b] != model_fine)
+            fail($sformatf("burst %0d fine frequency %0d", b, $signed(end_fine_log[b])));
           if (end_qidx_log[b] != qidx) fail($sformatf("end %0d names queue index %0d", b, end_qidx_log[b]));
           if ((end_outcome_log[b] == {30'd0, `CNR_OUT_FOUND}) != (found != 0))
             fail($sformatf("burst %0d outcome %0d", b, end_outcome_log[b]));

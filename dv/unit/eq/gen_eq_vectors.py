@@ -164,7 +164,7 @@ def model(burst, taps, rot, mu_train, mu_dd, thr, hi, lo, dfe_init=(0.0, 0.0)):
         if locked and state == STATE_TRAINING and not payload and power < thr:
             trained = True
         past = [ref, past[0]]
-        out.append(dict(z=z, y=y, position=position, frozen=frozen, power=power, centre=window[CENTRE] * rot))
+        out.append(dict(z=z, y=y, position=position, frozen=frozen, power=power, centre=window[CENTRE]))
     return out, w, b
 
 

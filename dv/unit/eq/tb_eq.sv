@@ -61,8 +61,11 @@ module tb_eq;
   wire                           eqo_sym;
   wire [      `CNR_SAMPLE_W-1:0] eqo_z_i;
   wire [      `CNR_SAMPLE_W-1:0] eqo_z_q;
-  wire [      `CNR_SAMPLE_W-1:0] eqo_x_i;
-  wire [      `CNR_SAMPLE_W-1:0] eqo_x_q;
+  wire                           eqc_preamble;
+  wire                           eqc_known;
+  wire                           eqc_launch;
+  wire [      `CNR_SAMPLE_W-1:0] eqc_x_i;
+  wire [      `CNR_SAMPLE_W-1:0] eqc_x_q;
   wire [                    2:0] eqo_decision;
   wire [        `CNR_KIND_W-1:0] eqo_kind;
   wire                           eqo_known;
@@ -126,13 +129,16 @@ module tb_eq;
       .tm_arrival_frac  (tm_arrival_frac),
       .rot_cos          (rot_cos),
       .rot_sin          (rot_sin),
+      .eqc_preamble     (eqc_preamble),
+      .eqc_known        (eqc_known),
+      .eqc_launch       (eqc_launch),
+      .eqc_x_i          (eqc_x_i),
+      .eqc_x_q          (eqc_x_q),
       .eqo_valid        (eqo_valid),
       .eqo_carrier      (eqo_carrier),
       .eqo_sym          (eqo_sym),
       .eqo_z_i          (eqo_z_i),
       .eqo_z_q          (eqo_z_q),
-      .eqo_x_i          (eqo_x_i),
-      .eqo_x_q          (eqo_x_q),
       .eqo_decision     (eqo_decision),
       .eqo_kind         (eqo_kind),
       .eqo_known        (eqo_known),
@@ -168,8 +174,11 @@ module tb_eq;
   integer                  got_z_q         [0:MAX_SYMS-1];
   integer                  got_pos         [0:MAX_SYMS-1];
   integer                  got_y           [0:MAX_SYMS-1];
+  integer                  centre_count;
+  integer                  centre_launches;
   integer                  got_x_i         [0:MAX_SYMS-1];
   integer                  got_x_q         [0:MAX_SYMS-1];
+  integer                  got_known       [0:MAX_SYMS-1];
   integer                  frozen_count;
   integer                  got_frozen      [0:MAX_SYMS-1];
   integer                  end_count;
@@ -306,13 +315,21 @@ module tb_eq;
       y_history[2] = y_history[1];
       y_history[1] = y_history[0];
       y_history[0] = {{16{dut.u_ffsum.y_re_reg[15]}}, dut.u_ffsum.y_re_reg};
+      // the centre sample leaves with the record at stage 2, which names its carrier
+      if (eqc_preamble && dut.record_pipe[2][dut.R_CAR+:`CNR_CAR_W] == CARRIER_ID &&
+          centre_count < MAX_SYMS) begin
+        got_x_i[centre_count] = {{16{eqc_x_i[15]}}, eqc_x_i};
+        got_x_q[centre_count] = {{16{eqc_x_q[15]}}, eqc_x_q};
+        got_known[centre_count] = {31'd0, eqc_known};
+        centre_count = centre_count + 1;
+      end
+      if (eqc_launch && dut.record_pipe[2][dut.R_CAR+:`CNR_CAR_W] == CARRIER_ID)
+        centre_launches = centre_launches + 1;
       if (eqo_valid && eqo_carrier == CARRIER_ID && eqo_sym && sym_count < MAX_SYMS) begin
         got_z_i[sym_count] = {{16{eqo_z_i[15]}}, eqo_z_i};
         got_z_q[sym_count] = {{16{eqo_z_q[15]}}, eqo_z_q};
         got_pos[sym_count] = {29'd0, eqo_decision};
         got_y[sym_count] = y_history[4];
-        got_x_i[sym_count] = {{16{eqo_x_i[15]}}, eqo_x_i};
-        got_x_q[sym_count] = {{16{eqo_x_q[15]}}, eqo_x_q};
         sym_count = sym_count + 1;
       end
       if (eqo_valid && eqo_carrier == CARRIER_ID && eqo_end) begin
@@ -366,6 +383,8 @@ module tb_eq;
       row_next = 0;
       cycle = 0;
       sym_count = 0;
+      centre_count = 0;
+      centre_launches = 0;
       frozen_count = 0;
       end_count = 0;
       record_errors = 0;
@@ -527,6 +546,8 @@ module tb_eq;
       row_next = 0;
       cycle = 0;
       sym_count = 0;
+      centre_count = 0;
+      centre_launches = 0;
       frozen_count = 0;
       end_count = 0;
       record_errors = 0;
@@ -578,7 +599,8 @@ module tb_eq;
     reg [31:0] e_xq;
     integer exp_xi[0:MAX_SYMS-1];
     integer exp_xq[0:MAX_SYMS-1];
-    integer worst_x;
+    integer centres;
+    integer centre_errors;
     integer exp_i[0:MAX_SYMS-1];
     integer exp_q[0:MAX_SYMS-1];
     integer exp_truth[0:MAX_SYMS-1];
@@ -630,7 +652,8 @@ module tb_eq;
       if (sym_count != count) fail($sformatf("%0d symbols, expected %0d", sym_count, count));
       worst = 0;
       worst_y = 0;
-      worst_x = 0;
+      centres = 0;
+      centre_errors = 0;
       decisions = 0;
       flips = 0;
       mismatch = 0;
@@ -644,12 +667,13 @@ module tb_eq;
         if (diff < 0) diff = -diff;
         if (diff > worst_y) worst_y = diff;
         if (got_pos[k] != exp_pos[k]) decisions = decisions + 1;
-        diff = got_x_i[k] - exp_xi[k];
-        if (diff < 0) diff = -diff;
-        if (diff > worst_x) worst_x = diff;
-        diff = got_x_q[k] - exp_xq[k];
-        if (diff < 0) diff = -diff;
-        if (diff > worst_x) worst_x = diff;
+        if (exp_kind[k] == 0) begin
+          if (centres >= centre_count || got_x_i[centres] != exp_xi[k] || got_x_q[centres] != exp_xq[k] ||
+              got_known[centres] != (exp_truth[k] == 4 ? 1 : 0)) begin
+            centre_errors = centre_errors + 1;
+          end
+          centres = centres + 1;
+        end
         diff = got_z_q[k] - exp_q[k];
         if (diff < 0) diff = -diff;
         if (diff > worst) worst = diff;
@@ -663,13 +687,20 @@ module tb_eq;
         if (got_frozen[k] != exp_frozen[k]) mismatch = mismatch + 1;
       end
       $display(
-          "  %s: %0d symbols, worst |z - model| %0d LSB (y %0d), error power first 10 %.4f last 100 %.5f, %0d data decisions wrong, %0d freeze flags differ, frozen %0d",
-          name, sym_count, worst, worst_y, err_head, err_tail, flips, mismatch, end_frozen);
+          "  %s: %0d symbols, worst |z - model| %0d LSB (y %0d), error power first 10 %.4f last 100 %.5f, %0d data decisions wrong, %0d freeze flags differ, frozen %0d, %0d preamble centre samples",
+          name, sym_count, worst, worst_y, err_head, err_tail, flips, mismatch, end_frozen,
+          centre_count);
       if (worst > tolerance) fail($sformatf("z differs from the model by %0d LSB", worst));
       if (worst_y > tolerance)
         fail($sformatf("feed-forward sum differs from the model by %0d LSB", worst_y));
-      if (worst_x > 2)
-        fail($sformatf("rotated centre sample differs from the model by %0d LSB", worst_x));
+      if (centres != centre_count || centre_errors != 0 || centre_launches != 1)
+        fail($sformatf(
+             "%0d of %0d preamble centre samples differ from the stream, %0d sent, %0d launches",
+             centre_errors,
+             centres,
+             centre_count,
+             centre_launches
+             ));
       if (decisions != 0) fail($sformatf("%0d references differ from the model", decisions));
       if (err_tail > 0.01 || err_tail > err_head / 20.0) fail("no convergence");
       if (frozen_count != count) fail("freeze flag count");
