@@ -176,8 +176,7 @@ payload                   after the last data symbol            none
 
 The frequency test compares the descriptor's frequency (coarse plus fine) with CAPTURE. When the carrier lock
 first asserted in the second half of the preamble (fewer than L / 2 preamble symbols from that symbol to the
-last, both counted), the coarse frequency from acquisition must lie within CAPTURE as well, because the fine
-estimate then follows a pull-in over most of the preamble.
+last, both counted), the coarse frequency from acquisition must lie within CAPTURE as well.
 
 A burst that fails before its payload ends missed and sends no data symbols, so its window closes with a
 no-data marker beat. In the payload a burst always

@@ -39,33 +39,25 @@ Missed targets
        whole-block run of commit 715a0d7 and +22 ps alone, and its layout meets it with +107.4 ps at WC after
        routing, so the miss comes from how synthesis trades slack for area over the whole block. Splitting the
        subtraction over two stages would lengthen the estimator by a cycle. That was not done.
-   * - Capture limit at 3 dB (``make targets-capture`` on commit c448404)
-     - Best figure after two attempts at the rule that every burst at +-2.5 % is missed (the whole-preamble
-       fit, then the sector fit error with the coarse test after a late lock): 1 of 2,000 RTL bursts found at
-       +-2.5 % in the run of 1,000 a point, and 2 of 8,000 a point in the model, both below. At L = 64 and 3 dB the RTL finds every burst at +2.0 % and at -2.0 % and misses every burst at +-2.5 %
-       with the frequency reason (200 bursts each). In a run of 1,000 bursts a point on commit 0300b8e, before
-       the Gardner error shift (``run_targets.py --full --size 1000 --seed 107 capture``), it finds 99.8 and 99.9 % at +-2.0 % and 1 of the 2,000 bursts at
-       +-2.5 % (at +2.5 %, estimate 2.228 %, SER 0.887), which fails the rule. The RTL of commit fa6a512, before the
-       sector fit error and the coarse test after a late lock (doc/units.rst, carrier), found 6 of those 2,000. The
-       descriptor's frequency has 0.066 to 0.069 % RMS error against the 0.054 % of the architecture's budget,
-       and the fit takes up only about 0.8 of a residual frequency at 3 dB, because the equalizer's training
-       turns its taps with part of it. The model on 8,000 bursts a point over the preambles of all carriers
-       (``capture.py --cases 64:3 --spread --bursts 8000``, commit c448404) finds 99.45 and 99.64 % at +-2.0 %
-       and 2 bursts at each sign of 2.5 % (on commit 0300b8e 1 and 2, and 19 and 17 with the earlier rule),
-       and its own runs (``make
-       test-model-capture`` and ``make model-full``) find none. The found bursts at 2.0 % decode at SER 0.255
-       and 0.247, above the 0.174 that theory allows 0.5 dB lower, which fails the decoding part of the
-       check. At 10 dB every figure is met. With 32-symbol preambles, reported only, every burst at 2.0 % is
-       found and every burst at 2.5 % missed at 10 dB, and at 3 dB 72.5 % and 72.0 % are found at +-2.0 % and
-       7.5 % and 5.0 % at +-2.5 % (fine frequency 0.17 to 0.18 % RMS). Before the whole-preamble fit the RTL
-       found 3.0 % of the 2.5 % bursts at L = 64 and 3 dB. The decoding loss does not come from the offset.
-       In the model on the same 400 bursts at 3 dB the SER is 0.247 at 0 % and 0.245 to 0.259 at +-1 and
-       +-2 %, and 14 to 15 % of the bursts slip by a quarter cycle in the payload. With the true frequency
-       loaded at the end of the preamble the SER falls to 0.174 to 0.179 with at most 2 slips, and with the
-       true frequency plus an error at the 64-symbol bound (0.054 % RMS) it is 0.211 to 0.221. No setting of
-       the tracking gains reached the rule (best 0.220). The decoding rule is therefore out of reach of the
-       decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the
-       table and the script.
+   * - Capture limit at 3 dB (``make test-targets-capture`` and ``capture.py`` on commit d19bf91)
+     - The fine frequency is the least-squares slope of the segment sums of the equalizer's centre samples
+       (doc/units.rst, carrier). The rule that every burst at +-2.5 % is missed holds in every run on it: the
+       model finds none of 4,000 bursts at each sign of 2.5 % at L = 64 and 3 dB and 99.58 and 99.50 % of
+       the bursts at +2.0 and -2.0 % (``capture.py --cases 64:3 32:3 128:3 --spread --bursts 4000``), and the
+       descriptor's frequency has 0.055 to 0.057 % RMS error and at most 0.23 % against the 0.054 % of the
+       architecture's budget. ``test-top-capture_edge_top`` misses its three bursts at -2.5 % with reason
+       FREQUENCY at -740 to -780 units. The reduced RTL run (``make test-targets-capture``, 4 bursts a point)
+       finds every burst at +-2.0 % and misses every burst at +-2.5 % with the frequency reason. The decoding
+       part of the check fails. The found bursts at 2.0 % decode at SER 0.354 and 0.309 in that run (the model
+       0.331 and 0.317 on the same bursts) and at 0.233 to 0.236 in the model's 4,000 bursts, above the 0.174
+       that theory allows 0.5 dB lower. With the true frequency loaded at the end of the preamble the model's
+       SER is 0.175 to 0.181, and with the true frequency plus an error at the 64-symbol bound (0.054 % RMS)
+       0.214 to 0.223. No setting of the tracking gains reached the rule (best 0.219). The decoding rule is
+       therefore out of reach of the decision-directed loop fed by a 64-symbol preamble. doc/model.rst
+       (decoding at 3 dB) gives the table and the script. At 10 dB every figure is met. With 32-symbol
+       preambles, reported only, the model finds 77.8 and 78.1 % at +-2.0 % and 3.9 and 4.3 % at +-2.5 % at
+       3 dB (0.160 to 0.164 % RMS against a bound of 0.153 %), and at 10 dB 99.95 and 100 % at 2.0 % and 0
+       and 2 of 4,000 bursts at +2.5 and -2.5 %.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit b9b4439)
      - On the RTL of release 1.1 (commit 8625b9f) the RTL reaches SER 9.918e-3 (9.805e-3 to 1.003e-2,
        2,949,120 symbols), still undecided and the best figure after two attempts, and 9.663e-3 with 1-symbol

@@ -235,14 +235,18 @@ theta = 0, theta is first set to the 1/8-cycle sector of z a and the update is
 then added. The lock metric ``M += 2^-3 (min(e^2, 65535 / 2^16) - M)`` starts
 at 65535 / 2^16, the largest value it holds, and latches lock the first time
 it falls below CARRIER_LOCK_THRESH, which switches the gains from the next
-symbol on. The fine frequency is the least-squares slope of the measured phase
-theta + e_fit (theta before the symbol's update) over preamble symbols 1 to
-L - 1. With w = z a, e_fit is Im(w) while abs(Im(w)) <= (53 / 128) Re(w), and
-otherwise s pi/4 + Im(w exp(-j s pi/4)) with s the sign of Im(w), so that the
-large errors of a pull-in after a seed two or three sectors off are not
-compressed to their sine (``Settings.fit_error``, "plain" for e). It replaces
-f for the first payload symbol, and coarse plus fine is reported. At the end of
-the preamble:
+symbol on. The fine frequency comes from the centre samples x_k of the
+preamble symbols before the feed-forward sum and the rotation, independent of
+the loop and the taps. The sums S_j of x_k a_k over segments of 8 symbols
+(``Settings.fine_segment``) give the increments d_j = arg(S_j S_(j-1)^*),
+and the fine frequency is sum_j j (J - j) d_j / (8 W(J)) cycles per symbol
+with J = L / 8 and W(J) = J (J^2 - 1) / 6, the least-squares slope of the
+unwrapped segment phases. The float model takes the angles exactly. With
+``Settings.fixed_point`` the model forms the RTL's word on sample words: the
+CORDIC angles in 2^-18 cycle, the weighted sum in integers and its scaling
+and rounding to 2^-16 cycle per sample (doc/units.rst, fine frequency). It
+replaces f for the first payload symbol, and coarse plus fine is reported.
+At the end of the preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
 2. the lock must have latched at some preamble symbol (else missed, carrier);
@@ -532,11 +536,11 @@ of that target.
      - ``make test-model-loss-8psk``, conditions as for QPSK
      - at theory + 0.5 dB (14.05 dB): SER 9.27e-3 without pilots, 9.28e-3 with pilots, no false slip
    * - capture limit, L = 64
-     - 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
-     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: 99.5 and 100 % found at +2.0 and -2.0 %, none found and 99.0 and 100 % missed by frequency at 2.5 % (the rest in training). Frequency error 0.027 to 0.028 % RMS at 10 dB, 0.063 to 0.072 % at 3 dB. Over 8,000 bursts a point and the preambles of all carriers (``--cases 64:3 --spread --bursts 8000``) 1 and 2 bursts are found at +2.5 and -2.5 % (missed)
+     - ``make test-model-capture``. 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
+     - 10 dB: all found at 2.0 % and all missed at 2.5 %. 3 dB: all found at +2.0 and -2.0 %, none found and 99.0 and 99.5 % missed by frequency at 2.5 % (the rest in training). Frequency error 0.023 to 0.025 % RMS at 10 dB, 0.054 to 0.059 % at 3 dB. Over 4,000 bursts a point and the preambles of all carriers (``capture.py --cases 64:3 --spread --bursts 4000``) 99.58 and 99.50 % are found at +2.0 and -2.0 % and none at +-2.5 %, with 0.055 to 0.057 % RMS and at most 0.23 % error
    * - capture limit, L = 32
-     - 3 dB, 200 bursts per point
-     - 2.0 %: 68 to 75 % found. 2.5 %: 4.5 to 5.5 % found. Frequency error 0.17 to 0.28 % RMS
+     - ``make test-model-capture``. 3 dB, 200 bursts per point
+     - 2.0 %: 66.5 to 77.5 % found. 2.5 %: 3.0 to 4.5 % found. Frequency error 0.16 to 0.29 % RMS (the larger with a burst located a segment off). Over 4,000 bursts a point and all preambles, 77.8 to 78.1 % at 2.0 % and 3.9 to 4.3 % at 2.5 %, 0.160 to 0.164 % RMS
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
      - QPSK: none (P = 1 and P = 2, SER 8.1e-4 and 9.6e-4). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
@@ -557,7 +561,7 @@ Loss budget
 runs one set of bursts through the receiver several times. Each run replaces one loop's output with the generator's truth:
 the strobe positions (timing), the carrier phase of the equalized main path
 (carrier), the residual frequency loaded at the end of the preamble in place of
-the fit (frequency), or fixed taps that minimize the squared error over the
+the fine estimate (frequency), or fixed taps that minimize the squared error over the
 whole burst with the true phase and the true symbols in the feedback line
 (equalizer). The rounded run uses the RTL's sample words, taps and phase
 rounding. A loss is the burst's Es/N0 less the Es/N0 at which theory gives the
@@ -634,29 +638,30 @@ Offset Model        Rounded Ideal   Ideal   Ideal   True       True
        (slipped)            timing  carrier taps    frequency  frequency
                                                     (slipped)  + 0.054 %
 ====== ============ ======= ======= ======= ======= ========== ===========
-0      0.247 (56)   0.248   0.246   0.165   0.260   0.176 (1)  0.217
-+1 %   0.245 (54)   0.246   0.247   0.166   0.251   0.174 (0)  0.211
--1 %   0.259 (61)   0.259   0.261   0.167   0.272   0.179 (1)  0.215
-+2 %   0.257 (61)   0.256   0.249   0.167   0.268   0.179 (2)  0.221
--2 %   0.255 (60)   0.256   0.257   0.168   0.251   0.178 (0)  0.215
+0      0.233 (44)   0.233   0.229   0.166   0.214   0.177 (1)  0.219
++1 %   0.232 (43)   0.231   0.227   0.166   0.221   0.175 (0)  0.214
+-1 %   0.248 (48)   0.248   0.251   0.168   0.232   0.179 (0)  0.214
++2 %   0.240 (44)   0.240   0.233   0.168   0.228   0.181 (2)  0.223
+-2 %   0.236 (47)   0.235   0.226   0.169   0.214   0.180 (1)  0.215
 ====== ============ ======= ======= ======= ======= ========== ===========
 
-Fixed least-squares taps give no gain at 3 dB, and a few bursts (1 to 6 of
-400) then fail the handoff checks.
+Fixed least-squares taps lower the SER by 0.011 to 0.022 at 3 dB, far from
+the rule, and a few bursts (2 to 6 of 400) then fail the handoff checks.
 
 The SER does not grow with the offset, so nothing in the front end or the
 coarse derotation degrades at 2 %. The loss is in the carrier loop. With the
 true residual frequency loaded at the end of the preamble the slips vanish and
-the SER is 0.174 to 0.179. With the true frequency plus a Gaussian error of
-0.054 % RMS, the bound for a 64-symbol preamble at 3 dB, it is 0.211 to 0.221
-(``--cases frequency --frequency-error 0.054``). The whole-preamble fit has
-0.063 to 0.072 % RMS error at 3 dB (capture results above). The residual
+the SER is 0.175 to 0.181. With the true frequency plus a Gaussian error of
+0.054 % RMS, the bound for a 64-symbol preamble at 3 dB, it is 0.214 to 0.223
+(``--cases frequency --frequency-error 0.054``). The fine estimate has
+0.054 to 0.059 % RMS error at 3 dB (capture results above). The residual
 frequency error therefore makes the payload loop slip by a quarter cycle
-before its integrator pulls the frequency in. Other tracking gains (kp from
-0.03 to 0.09 and ki from 3e-4 to 1e-3 rad per rad, on the same 400 bursts at
-0 and 2 % with the equalizer steps in force) brought the SER to 0.220 at best at 0 % and 0.227 at 2 %. A payload
-loop fed by any estimate from a 64-symbol preamble therefore stays above the
-rule.
+before its integrator pulls the frequency in. Other tracking gains (kp of
+0.03, 0.045, 0.06 and 0.09 with ki of 3e-4, 6e-4 and 1e-3 rad per rad, on the
+same 400 bursts at 0 and 2 %, ``--set carrier_kp_trk=... carrier_ki_trk=...``)
+brought the SER to 0.219 at best at 0 % and 0.220 at 2 %, both with kp 0.06
+and ki 6e-4. A payload loop fed by any estimate from a 64-symbol preamble
+therefore stays above the rule.
 
 Known limits
 ------------
@@ -664,12 +669,8 @@ Known limits
 - A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
   frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
   bursts, 12 have no peak, 5 fail the training and 3 the carrier lock.
-- The whole-preamble fit of the fine frequency has 0.066 % RMS error at L = 64
-  and 3 dB, above the 0.054 % of the bound, and takes up about 0.8 of a
-  residual frequency, because the equalizer's training turns its taps with part
-  of it. At L = 64 and 2.5 % 1 to 2 in 8,000 bursts pass the capture check.
 - Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
-  offset, 0.245 to 0.259 at L = 64. The loss budget above bounds it.
+  offset, 0.232 to 0.248 at L = 64. The loss budget above bounds it.
 - A half-symbol echo moves the estimated arrival towards the echo, because the
   estimator finds the peak of the received pulse. The arrival target is
   specified without echo.

@@ -243,18 +243,48 @@ top of the seed. A lock metric L, which starts at 65535 / 2^16, is smoothed as L
 / 8 and switches to the tracking gains the first time it falls below CR_LOCK. The start value is the largest that
 L holds, so a larger squared error counts as that value. The burst moves from timing to training on the symbol
 at which the timing lock asserts, and the equalizer's error power runs from the training state on. The fine
-frequency is the least-squares slope of the measured phase, which is the loop's unwrapped phase before the
-symbol's update plus the fit error. The fit runs over preamble symbols 1 to L - 1, because the error of
-symbol 0 is taken before the seed, and the result replaces the loop frequency at the first payload symbol.
+frequency of the preamble replaces the loop frequency at the first payload symbol.
 
-The fit error is taken from w = z a. It equals Im(w) while abs(Im(w)) x 128 <= 53 Re(w), that is while w lies
-within pi/8 (tan(pi/8) taken as 53 / 128) of the real axis. Otherwise it is s pi/4 + Im(w exp(-j s pi/4)),
-with s the sign of Im(w) (+1 for zero), so it grows past pi/4 like the phase of w instead of turning back like
-its sine. Both are in radians at unit radius, pi/4 as 3217 / 4096. A seed taken from one symbol at 3 dB can
-land two or three sectors off, and the loop then pulls in an error of up to 2.7 rad over the whole preamble.
-With e in the fit those early phases were compressed, and the fine frequency of such a burst lay 0.25 to
-0.5 % of the symbol rate short of the truth or past it, enough to carry a burst at 2.5 % inside CAPTURE. The
-loop itself keeps e, whose sine shape limits the pull of a single noisy symbol.
+Fine frequency
+~~~~~~~~~~~~~~
+
+The fine frequency is estimated from the equalizer's centre sample x_k of every preamble symbol k, taken ahead
+of the feed-forward sum and the carrier rotation, so it depends neither on the carrier loop nor on the taps. The
+equalizer passes that sample at stage 2 with the symbol's preamble and known-value labels and the launch. With
+a_k the known symbol (+1 or -1), the products x_k a_k are summed over segments of 8 symbols::
+
+   S_j = sum over i = 0..7 of x_(8j+i) a_(8j+i),   j = 0 .. J - 1,   J = L / 8
+
+L comes from the command's segment count, so it is always a multiple of 8. The angle phi_j of each S_j is
+formed by a vectoring CORDIC in units of 2^-18 cycle: a half turn when Re(S_j) < 0, then 12 iterations, each
+turning the vector towards the real axis by atan(2^-i), i = 0 .. 11, with the shifted rails rounded down and the
+angles rounded to the unit (``rtl/gen_carrier_tables.py``). The increments d_j = phi_j - phi_(j-1),
+j = 1 .. J - 1, are wrapped to half a turn, and the fine frequency is the least-squares slope of the unwrapped
+segment phases, written on the increments::
+
+   fine = sum over j of j (J - j) d_j / (8 W(J))   cycles per symbol,   W(J) = J (J^2 - 1) / 6
+
+The unit keeps two running sums per carrier, line += j d_j and slope += line, so that after each segment slope
+equals the weighted sum of the segments so far, and no preamble length is needed before the end. The reported
+word, in cycles per sample x 2^16, is ((slope >> s) m + 2^21) >> 22 with s the position of the leading one of
+W(J) and m = round(2^(s + 16) / W(J)), tabulated for J = 4 to 32. The fixed-point estimate lies within one unit
+of the same estimate in floating point on every burst of ``make model-fine-freq``, with 0.29 unit RMS, which is
+the rounding of the word.
+
+``make model-fine-freq`` measures the estimate against the generator's truth over QPSK bursts at Es/N0 3 dB
+(2,000 per length, frequency uniform over +-2 % of the symbol rate, +-100 ppm, roll-off 0.25), beside the
+Cramer-Rao bound of a data-aided estimate over L known symbols and the same estimate with 16-symbol segments.
+Errors are in % of the symbol rate over the located bursts, coarse estimate included.
+
+========= ======== ======== ============ ============ ============= =============
+Preamble  Located  Bound    RMS, 8       Max, 8       RMS, 16       Max, 16
+========= ======== ======== ============ ============ ============= =============
+32        1,875    0.153 %  0.161 %      0.55 %       0.179 %       0.63 %
+64        2,000    0.054 %  0.056 %      0.21 %       0.057 %       0.24 %
+128       2,000    0.019 %  0.020 %      0.066 %      0.019 %       0.068 %
+========= ======== ======== ============ ============ ============= =============
+
+Segments of 16 symbols gain nothing at L = 128 and lose at 32 and 64, so the segments hold 8 symbols.
 
 End-of-preamble checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -278,100 +308,71 @@ between misses and wrong sectors. ``make model-handoff`` runs each rule over the
 point with 16 data symbols, frequency uniform over +-2 % of the symbol rate, +-100 ppm and roll-off 0.25. A
 found burst counts as a wrong sector when the mean of z s^* over its first 16 data symbols (s the sent symbol)
 lies more than pi / 4 from zero. The detector column counts windows without a passing candidate, and the
-training column bursts that end in the timing or training state. Rules A and B are the earlier RTL and model,
-and F is the one in force.
+training column bursts that end in the timing or training state. E is the rule in force.
 
-==== ======================= ========================== ============================= ===============
-Rule Lock test               Fit span                   Ambiguity sum                 Sectors
-==== ======================= ========================== ============================= ===============
-A    last preamble symbol    from the first lock        from the first lock           1/8 cycle
-B    any preamble symbol     from the first lock        from the first lock           1/8 cycle
-C    any preamble symbol     symbols 1 to L - 1         from the first lock           1/8 cycle
-D    any preamble symbol     symbols 1 to L - 1         symbols 1 to L - 1            1/8 cycle
-E    last preamble symbol    symbols 1 to L - 1         from the first lock           2 pi / M
-F    any preamble symbol     symbols 1 to L - 1         from the first lock           2 pi / M
-G    none                    symbols 1 to L - 1         symbols L / 2 to L - 1        2 pi / M
-==== ======================= ========================== ============================= ===============
-
-Rules A and B also need at least 8 fit symbols for the carrier lock.
+==== ======================= ============================= ===============
+Rule Lock test               Ambiguity sum                 Sectors
+==== ======================= ============================= ===============
+A    last preamble symbol    from the first lock           1/8 cycle
+B    any preamble symbol     from the first lock           1/8 cycle
+C    any preamble symbol     symbols 1 to L - 1            1/8 cycle
+D    last preamble symbol    from the first lock           2 pi / M
+E    any preamble symbol     from the first lock           2 pi / M
+F    none                    symbols L / 2 to L - 1        2 pi / M
+==== ======================= ============================= ===============
 
 ===== ====== ========== ======== ======== ======== ======== ========= ========= ============
 L     Es/N0  Rule       Found    Detector Training Carrier  Frequency Ambiguity Wrong sector
 ===== ====== ========== ======== ======== ======== ======== ========= ========= ============
-32    3 dB   A          75.7 %   72       24       118      19        10        13
-32    3 dB   B          77.9 %   72       24       90       20        15        13
-32    3 dB   C          85.1 %   72       24       20       2         31        9
-32    3 dB   D          71.9 %   72       24       20       2         163       6
-32    3 dB   E          83.9 %   72       24       63       1         1         9
-32    3 dB   F          88.1 %   72       24       20       2         1         11
-32    3 dB   G          89.5 %   72       24       0        2         7         11
-32    10 dB  A, B       99.9 %   0        0        0        1         0         0
-32    10 dB  C, E, F, G 100.0 %  0        0        0        0         0         0
-32    10 dB  D          97.8 %   0        0        0        0         22        0
-64    3 dB   A, B       99.7 %   0        0        0        1         2         3
-64    3 dB   C          99.8 %   0        0        0        0         2         1
-64    3 dB   D          94.5 %   0        0        0        0         55        0
-64    3 dB   E, F, G    99.9 %   0        0        0        0         1         1
+32    3 dB   A          81.1 %   80       22       70       0         17        7
+32    3 dB   B          84.3 %   80       22       20       1         34        8
+32    3 dB   C          72.1 %   80       22       20       1         156       5
+32    3 dB   D          82.8 %   80       22       70       0         0         7
+32    3 dB   E          87.6 %   80       22       20       1         1         9
+32    3 dB   F          89.4 %   80       22       0        1         3         9
+32    10 dB  C          97.6 %   0        0        0        0         24        0
+32    10 dB  others     100.0 %  0        0        0        0         0         0
+64    3 dB   A, B       99.7 %   0        0        0        0         3         0
+64    3 dB   C          94.9 %   0        0        0        0         51        0
+64    3 dB   D, E, F    100.0 %  0        0        0        0         0         0
 64    10 dB  all        100.0 %  0        0        0        0         0         0
-128   3 dB   A          99.5 %   0        0        1        0         4         2
-128   3 dB   B, C       99.6 %   0        0        0        0         4         2
-128   3 dB   D          99.4 %   0        0        0        0         6         2
-128   3 dB   E          99.8 %   0        0        1        0         1         2
-128   3 dB   F          99.9 %   0        0        0        0         1         2
-128   3 dB   G          100.0 %  0        0        0        0         0         2
+128   3 dB   A          99.5 %   0        0        1        0         4         0
+128   3 dB   B          99.6 %   0        0        0        0         4         0
+128   3 dB   C          99.5 %   0        0        0        0         5         0
+128   3 dB   D          99.8 %   0        0        1        0         1         0
+128   3 dB   E          99.9 %   0        0        0        0         1         0
+128   3 dB   F          100.0 %  0        0        0        0         0         0
 128   10 dB  all        100.0 %  0        0        0        0         0         0
 ===== ====== ========== ======== ======== ======== ======== ========= ========= ============
 
-The whole-preamble fit (C against B) saves most carrier and capture misses at L = 32, because a burst that
-locks late no longer lacks fit symbols and its fine frequency no longer rests on a few of them. With 1/8-cycle
-sectors such a burst then fails the ambiguity check on its short sum. Sectors of 2 pi / M (F against C) remove
-30 of the 31 ambiguity misses at L = 32 and 3 dB for 2 more wrong sectors in 881 found bursts, because a
-residual below pi / M is pulled in by the payload's decisions and only a larger one puts the payload in
-another sector. An 8PSK burst keeps 1/8-cycle sectors. Summing over the whole preamble (D) costs 132 more
-misses at L = 32 and 53 more at L = 64, since the symbols before the loop has settled pull the sum across a
-sector edge. Testing the lock at the last symbol (E against F) loses 42 bursts at L = 32 for 2 fewer wrong
-sectors, since the lock metric crosses CR_LOCK in both directions at 3 dB. Dropping the lock test (G) would
-find 14 more bursts at L = 32 with no more wrong sectors in this run, but the specification asks for an
-explicit lock criterion at every handoff, so the latched lock stays. Lengths above 128 were not run and
-follow the rule of 128.
+Sectors of 2 pi / M (E against B) remove 33 of the 34 ambiguity misses at L = 32 and 3 dB for 1 more wrong
+sector in 876 found bursts, because a residual below pi / M is pulled in by the payload's decisions and only a
+larger one puts the payload in another sector. An 8PSK burst keeps 1/8-cycle sectors. Summing over the whole
+preamble (C) costs 122 more misses at L = 32 and 48 more at L = 64, since the symbols before the loop has
+settled pull the sum across a sector edge. Testing the lock at the last symbol (D against E) loses 48 bursts
+at L = 32 for 2 fewer wrong sectors, since the lock metric crosses CR_LOCK in both directions at 3 dB. Dropping
+the lock test (F) would find 18 more bursts at L = 32 with no more wrong sectors in this run, but the
+specification asks for an explicit lock criterion at every handoff, so the latched lock stays. Lengths above
+128 were not run and follow the rule of 128.
 
-``make model-fine-freq`` compares the two fit spans of the same fit error over the same QPSK bursts at
-Es/N0 3 dB (2,000 per length, the other conditions as above). The whole-preamble fit is taken over every
-located burst, and both fits over the bursts with at least 8 symbols from the first lock.
+The coarse test after a late lock was measured with ``capture.py --cases 64:3 32:3 128:3 --spread --bursts
+4000``, once with ``--rule coarse`` (the rule in force) and once with ``--rule plain`` (no coarse test), on the
+same QPSK bursts at Es/N0 3 dB with 256 data symbols, +-100 ppm and the preambles of all 32 carriers. The
+frequency error is that of the descriptor over the located bursts.
 
-========= ============ =============== ============== =============== ===============
-Preamble  Located      Whole preamble  With 8 from    Whole preamble  From the lock
-                       RMS             the lock       RMS             RMS
-========= ============ =============== ============== =============== ===============
-32        1,875        0.187 %         1,694          0.183 %         0.534 %
-64        2,000        0.066 %         2,000          0.066 %         0.100 %
-128       2,000        0.025 %         2,000          0.025 %         0.029 %
-========= ============ =============== ============== =============== ===============
+===== ====== ====================== ====================== ================ ================
+L     Rule   Found at +2.0 / -2.0 % Found at +2.5 / -2.5 % RMS error        Max error
+===== ====== ====================== ====================== ================ ================
+32    coarse 77.78 / 78.08 %        157 / 173 of 4,000     0.160 to 0.164 % 0.57 to 0.69 %
+32    plain  79.63 / 79.83 %        184 / 185 of 4,000     0.160 to 0.164 % 0.57 to 0.69 %
+64    coarse 99.58 / 99.50 %        0 / 0 of 4,000         0.055 to 0.057 % 0.20 to 0.23 %
+64    plain  99.60 / 99.53 %        0 / 0 of 4,000         0.055 to 0.057 % 0.20 to 0.23 %
+128   both   99.80 / 99.72 %        0 / 0 of 4,000         0.019 to 0.020 % 0.065 to 0.088 %
+===== ====== ====================== ====================== ================ ================
 
-The fit error and the coarse test after a late lock were measured with ``capture.py --cases 64:3 --spread
---bursts 8000``, once with ``--rule plain`` (the fit on e and no coarse test) and once with ``--rule both``
-(the rule in force), on the same QPSK bursts at Es/N0 3 dB, L = 64, 256 data symbols, +-100 ppm and the
-preambles of all 32 carriers.
-
-====== ======================== ======================== ==================
-Rule   Found at +2.0 / -2.0 %   Found at +2.5 / -2.5 %   RMS error
-====== ======================== ======================== ==================
-plain  99.34 / 99.48 %          19 / 17 of 8,000         0.069 to 0.072 %
-both   99.48 / 99.62 %          1 / 2 of 8,000           0.067 to 0.069 %
-====== ======================== ======================== ==================
-
-With the Gardner error shift of the timing loop the rule in force gives 99.45 / 99.64 % and 2 / 2 of 8,000
-on the same bursts.
-
-With e in the fit, a burst whose seed lands two or three sectors off gets a fine frequency 0.25 to 0.5 % off
-in either direction. Such bursts make most of the passes at 2.5 % and most of the frequency misses at 2.0 %.
-The sector error alone still leaves the bursts with an error past 3 pi/8 for most of the preamble, whose lock
-comes after symbol 40, and the coarse test catches those. The three bursts still found at 2.5 % before that shift locked at
-symbols 14 to 20, and their estimate lies within 0.035 % inside the limit. A periodogram of the same noisy
-preambles at the true timing gives 2.29 to 2.41 %, so the fit rather than the preamble carries them inside.
-The fit takes up about 0.8 of a residual frequency at 3 dB and 0.9 at 10 dB and above, because the
-equalizer's training turns its taps with part of the residual (with the training step at zero it takes up
-all of it), and these bursts also have a coarse error of 0.13 to 0.21 % towards the limit.
+The coarse test costs one burst in 4,000 at each sign of 2.0 % at L = 64, with no burst found at 2.5 % either
+way, and 1.8 % of the bursts at 2.0 % at L = 32, where it keeps 39 of 8,000 bursts at 2.5 % from being found.
+At 10 dB both rules give the same outcome on every burst at every length.
 
 At each pilot block the running sum of z p over the block is taken, and its phase is rounded to a multiple of
 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK). A slip is declared when that multiple is non-zero and the same
@@ -383,19 +384,36 @@ Stage     Equalizer and carrier loop (phase read at 0, written at 14)
 ========= ============================================================================================
 0         record in, equalizer and phase contexts read
 1         window select, pending-symbol logic, octant fold of the phase
-2         feed-forward and feedback products, sine and cosine table
+2         feed-forward and feedback products, sine and cosine table, centre sample to the carrier unit
 3         feed-forward partial sums, feedback sum, octant sign and swap
 4         feed-forward sum y, rotation register
-5         y exp(-j theta) products, centre-sample products
-6         z = rotated sum - feedback, rotated centre sample
+5         y exp(-j theta) products
+6         z = rotated sum - feedback
 7         slicer boundary products
 8         slicer decision, record to the carrier unit
 9         detector inputs, pilot and ambiguity sums
-10        error select, sector products, fit error
-11        kp e, ki e, e^2, fit error / 2 pi, sectors, slip test, seed
-12        theta, f and unwrapped phase update, lock metric
-13        snap, lock compare, fit sums
+10        error select, sector products
+11        kp e, ki e, e^2, sectors, slip test, seed
+12        theta and f update, lock metric
+13        snap, lock compare, ambiguity sum and lock count, pilot block history
 14        context writes
+========= ============================================================================================
+
+========= ============================================================================================
+Stage     Fine frequency and end of the preamble (segment context read at 1 and written at 3, slope
+          context read at 15 and written at 19, status read at 21 and written at 23)
+========= ============================================================================================
+2         segment sum S_j + x_k a_k
+3         segment context write, half turn of a closed sum
+4 to 15   CORDIC iterations 0 to 11
+16        increment d_j from the last segment's angle
+17        j d_j
+18        line and slope sums
+19        slope context write, pre-shift by s
+20        product with m, rounding constant
+21        fine word, capture compare
+22        end-of-preamble decision, fine frequency to the loaded frequency
+23        status and loaded frequency written, symbol record to the output unit
 ========= ============================================================================================
 
 ========= ============================================================================================
