@@ -213,7 +213,14 @@ end one of the 200 worst endpoints. The block sum is divided at stage 9 from its
 select behind the stage-8 sum the same run missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to
 ``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops. The burst control
 and output rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds
-the marker bits, the closed bit of every queue entry and the tag table.
+the marker bits, the closed bit of every queue entry and the tag table. The equalizer and carrier rows come
+from the unit runs of ``make pnr-unit-cnr_eq`` and ``make pnr-unit-cnr_carrier`` on the RTL of commit d19bf91,
+whose carrier unit estimates the fine frequency from the equalizer's centre samples (doc/units.rst). On the
+RTL before it (commit 5556028) ``make synth-unit-cnr_eq`` and ``make synth-unit-cnr_carrier`` with
+``SYNTH_THREADS=3`` gave 83,112 cells, 15,396 registers and +19 ps (equalizer) and 26,470 cells, 7,522
+registers and +6 ps (carrier). The equalizer lost the multipliers of its rotated centre sample. The carrier
+gained the arctangent pipeline and two contexts of 32 x 49 and 32 x 76 bits, which stay in flops, and its loop
+context shrank from 261 to 168 bits, 4 macros instead of 6.
 
 Macros of the 32-carrier build, from the ``make synth`` run on the RTL of commit 1911ecf:
 
@@ -245,8 +252,9 @@ burst_ctrl       68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` r
                                                         ``u_search.p2_launch_diff_reg``
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
 timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
-eq               84,774   15,395     +7        +382     ``u_lms.eb_re_reg`` to ``gf_ri_reg``
-carrier          25,666   7,413      +6        +484     ``loop_wr_reg`` to ``u_fit.fit_scaled_reg``
+eq               80,771   15,172     +14       +496     ``u_lms.eb_im_reg`` to ``gf_ir_reg``
+carrier          40,427   12,087     +50       +586     ``u_fine.u_segment_ctx.bypass_reg`` to
+                                                        ``u_fine.segment_wr_reg`` (segment sum)
 output           26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
                                                         (round-robin pick to the next upper mask)
 ================ ======== ========== ========= ======== ==========================================================
@@ -256,8 +264,8 @@ adders and selects are rebuilt as slower, smaller chains until little slack is l
 alone therefore shows how far that trade went, not how deep the logic is, and a change that shortens the
 logic can leave the printed slack where it was (the output unit below). The worst path of every unit above
 holds one 16x16 multiply, one add of up to 32 bits or one select, with two exceptions: the 48-bit frame
-count of the ingest unit (an increment) and the fit product of the carrier unit, whose factor is
-incremented in the same stage. The speed column changes with the depth of the logic.
+count of the ingest unit (an increment) and the segment sum of the carrier unit, a 20-bit add behind the
+select of its context's bypass. The speed column changes with the depth of the logic.
 
 Acquisition history width
 -------------------------
@@ -436,9 +444,11 @@ arrival, or an equivalence that was not proved. ``make pnr`` checks every unit o
 Layout results
 --------------
 
-Every unit was laid out on the RTL of release 1.1 (commit 98a93d7, the RTL of every later commit) with
-``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=3``, two units at a time, and ``make pnr-check`` passed all
-ten. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
+Every unit was laid out on the RTL of release 1.1 (commit 98a93d7) with ``make pnr-unit-<module>
+pnr-eq-<module> PNR_CORES=3``, two units at a time, and ``make pnr-check`` passed all ten. The equalizer and
+the carrier unit were laid out again on the RTL of commit d19bf91, one after the other with the same targets,
+and ``pnr/check_layout.py`` passed both. Their rows below are from those layouts. The other eight units have
+the same RTL in both commits. Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
 are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival at
 the unit's reference pin and, in parentheses, the clock latency of the tree at the registers and macros, at
 each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine shared with other
@@ -455,15 +465,15 @@ acq        178,962 40,108 +107.4 +38.0 +803.4 +16.3 0   0        equivalent  658
 burst_ctrl 85,403  25,101 +132.4 +47.9 +664.9 +20.3 0   0        equivalent  166+36  420.5 (176.7-447.4) 225.8 (95.3-256.5)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  72+13   485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     110,566 18,574 +97.8  +39.1 +847.9 +16.8 0   0        equivalent  563+102 239.3 (205.7-246.1) 149.0 (122.2-158.4) PASS
-eq         90,813  14,665 +71.7  +31.7 +722.5 +17.6 0   0        equivalent  124+99  326.9 (119.6-337.6) 190.7 (69.7-199.8)  PASS
-carrier    28,746  4,804  +67.4  +39.6 +717.5 +18.8 0   0        equivalent  56+37   157.3 (133.7-161.8) 97.1 (79.1-100.1)   PASS
+eq         87,232  14,269 +84.6  +23.3 +731.0 +15.1 0   0        equivalent  119+88  354.8 (130.8-359.4) 203.6 (75.4-205.9)  PASS
+carrier    43,016  6,925  +91.2  +46.9 +729.7 +18.1 0   0        equivalent  67+41   187.6 (165.3-192.6) 112.6 (97.4-118.6)  PASS
 output     30,888  7,301  +256.8 +39.9 +737.6 +16.5 0   0        equivalent  95+7    222.5 (55.0-233.3)  131.5 (42.0-140.5)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
 Each unit's ``rst_n`` port meets setup and hold at both corners, the least being +22.1 ps of hold at BC in
-timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
-``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst hold path to an output
-port has +27.6 ps (mf) or more. Regs, ingest, mf and replay give exactly the figures of their layouts on
+timing and in eq. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
+``u_derotator.e1_gain_reg[14]``), +15.1 ps in eq and +16.5 ps or more in the other units, and the worst hold
+path to an output port has +27.6 ps (mf) or more. Regs, ingest, mf and replay give exactly the figures of their layouts on
 earlier commits.
 
 ``make pnr BUILD=build/full PNR_CORES=8`` on the RTL of commit bf74dbc laid out and proved all ten units one
