@@ -18,12 +18,13 @@ def main():
     parser.add_argument("tags", type=int, nargs="+", help="software tags of the bursts to keep")
     parser.add_argument("--full", action="store_true", help="the run at the specification's counts")
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--size", type=int, help="the run's size, when it was not the default")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
 
     plan_of, full_size, reduced_size, _, seed = run_targets.FIGURES[args.figure]
-    layout = plan_of(full_size if args.full else reduced_size,
-                     seed if args.seed is None else args.seed).scenario()
+    size = args.size or (full_size if args.full else reduced_size)
+    layout = plan_of(size, seed if args.seed is None else args.seed).scenario()
 
     # every earlier burst of a kept carrier stays, because the front end's filters remember it
     last = {}

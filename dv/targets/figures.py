@@ -62,7 +62,7 @@ class Plan:
             "seed": int(rng.integers(1 << 31)),
         }
         info = dict(info, modulation=modulation, preamble=preamble, payload=payload,
-                    esn0_db=esn0_db, freq=spec["freq"], pilots=pilot_len > 0)
+                    esn0_db=esn0_db, freq=spec["freq"], pilots=pilot_len > 0, seed=spec["seed"])
         spec["tag"] = self.next_tag(info)
         self.bursts.append(spec)
         duration = generator.burst_duration(BurstSpec(
@@ -176,6 +176,34 @@ def plan_capture(per_point, seed):
             esn0 = CAPTURE_LEVELS[carrier // half]
             plan.burst(carrier, {}, preamble=preamble, payload=256, esn0_db=esn0, freq=freq)
     return plan
+
+
+SCREEN_LEVEL = 3.0
+SCREEN_PAYLOAD = 128
+SCREEN_WINDOW = 8
+
+
+def plan_capture_screen(per_sign, seed, offset):
+    """Bursts at +offset and -offset in turn on every carrier, at 3 dB and 64 LSB of noise."""
+    if per_sign % (NUM_CARRIERS // 2):
+        raise ValueError(f"{per_sign} bursts per sign do not fill the {NUM_CARRIERS} carriers evenly")
+    plan = Plan(seed)
+    for carrier in range(NUM_CARRIERS):
+        plan.carrier(carrier, SCREEN_LEVEL)
+    for round_ in range(2 * per_sign // NUM_CARRIERS):
+        for carrier in range(NUM_CARRIERS):
+            freq = offset if (round_ + carrier) % 2 == 0 else -offset
+            plan.burst(carrier, {}, preamble=64, payload=SCREEN_PAYLOAD, esn0_db=SCREEN_LEVEL,
+                       freq=freq, window=SCREEN_WINDOW)
+    return plan
+
+
+def plan_capture_beyond(per_sign, seed):
+    return plan_capture_screen(per_sign, seed, CAPTURE_MISSED)
+
+
+def plan_capture_limit(per_sign, seed):
+    return plan_capture_screen(per_sign, seed, CAPTURE_FOUND)
 
 
 # evaluation, each returning (passed, report lines)
@@ -340,7 +368,7 @@ def model_ser(windows, model_soft):
     """Symbol error rate of the model's soft values for the same bursts."""
     errors = symbols = 0
     for window in windows:
-        soft = model_soft.get((window.carrier, window.tag))
+        soft = model_soft.get((window.info["run_seed"], window.carrier, window.tag))
         if soft is not None:
             errors += results.Window(window.tag, window.carrier, window.info, window.truth, soft=soft,
                                    sent=window.sent).symbol_errors()
@@ -399,3 +427,86 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
                  f"{margin_db} dB of theory, at least {share:.0%} missed (frequency) and none found "
                  "at 2.5 %")
     return all(ok for ok, _, _ in checks), lines + check_lines(checks)
+
+
+def frequency_error(window):
+    """Descriptor frequency against the truth, as a fraction of the symbol rate."""
+    return window.desc.frequency * params.SPS / 65536 - window.info["freq"]
+
+
+def symbol_error_rate(window):
+    return window.symbol_errors() / len(window.soft) if window.found and len(window.soft) else None
+
+
+def window_table(windows):
+    """One line per window of a screening run, for its record."""
+    lines = ["# run_seed tag carrier offset_% burst_seed outcome reason frequency frequency_error_% "
+             "tlock clock count SER"]
+    for window in windows:
+        desc = window.desc
+        ser = symbol_error_rate(window)
+        lines.append(f"{window.info['run_seed']} {window.tag} {window.carrier} "
+                     f"{100 * window.info['freq']:+.2f} {window.info['seed']} {desc.outcome} "
+                     f"{receiver.REASONS.get(desc.reason, desc.reason)} {desc.frequency} "
+                     f"{100 * frequency_error(window):+.4f} {desc.tlock} {desc.clock} {desc.count} "
+                     f"{'-' if ser is None else f'{ser:.4f}'}")
+    return lines
+
+
+def evaluate_capture_screen(windows, model_soft, full, share=0.99):
+    offset = abs(windows[0].info["freq"])
+    beyond = offset > CAPTURE_FOUND
+    lines = ["offset   bursts  found  near truth (Wilson interval)     missed by reason"
+             "                               freq error RMS  bias       over"]
+    checks, found_lines = [], []
+    for freq in (offset, -offset):
+        part = [window for window in windows if window.info["freq"] == freq]
+        found = [window for window in part if window.found]
+        located = sum(rtl_detected(window) for window in part)
+        complete = sum(len(window.soft) == window.info["payload"] and window.desc.erasures == 0
+                       for window in found)
+        reasons = {}
+        for window in part:
+            if not window.found:
+                name = receiver.REASONS.get(window.desc.reason, str(window.desc.reason))
+                if window.desc.outcome == results.OUTCOME_ABORTED:
+                    name = "aborted " + name
+                reasons[name] = reasons.get(name, 0) + 1
+        judged = [frequency_error(window) for window in part
+                  if window.found or window.desc.reason == REASON_FREQUENCY]
+        rms = 100 * np.sqrt(np.mean(np.square(judged))) if judged else float("nan")
+        bias = 100 * np.mean(judged) if judged else float("nan")
+        missed = ", ".join(f"{name} {count}" for name, count in sorted(reasons.items())) or "none"
+        low, high = results.wilson(located, len(part))
+        lines.append(f"{100 * freq:+5.2f}%  {len(part):6d}  {len(found):5d}  {located:5d} "
+                     f"{located / len(part):6.4f} ({low:6.4f} to {high:6.4f})  {missed:45s}  "
+                     f"{rms:.4f} %      {bias:+.4f} %  {len(judged)}")
+        for window in found if beyond else []:
+            ser = symbol_error_rate(window)
+            found_lines.append(
+                f"  found at {100 * freq:+.2f} %: run seed {window.info['run_seed']}, tag {window.tag}, "
+                f"carrier {window.carrier}, burst seed {window.info['seed']}, frequency "
+                f"{window.desc.frequency} ({100 * window.desc.frequency * params.SPS / 65536:+.3f} %), "
+                f"tlock {window.desc.tlock}, clock {window.desc.clock}, count {len(window.soft)}, "
+                f"SER {ser:.3f}")
+        label = f"capture screen {SCREEN_LEVEL:.1f} dB {100 * freq:+.2f} %"
+        frequency = reasons.get("frequency", 0)
+        if beyond:
+            checks.append((not found and frequency / len(part) >= share, f"{label} missed",
+                           f"{len(found)} found, {frequency} of {len(part)} missed (frequency), "
+                           f"target none found and {share:.0%} missed"))
+        else:
+            errors = sum(window.symbol_errors() for window in found)
+            symbols = sum(len(window.soft) for window in found)
+            lines.append(f"        SER of the found bursts {errors / max(symbols, 1):.3e} over "
+                         f"{symbols} symbols")
+            checks.append((located / len(part) >= share, f"{label} found",
+                           f"{located} of {len(part)} found near the truth, target {share:.0%}"))
+            checks.append((complete == len(found), f"{label} full count",
+                           f"{complete} of {len(found)} found bursts whole without erasures"))
+    if beyond:
+        lines.append(f"beyond the capture range: none found and at least {share:.0%} missed "
+                     "(frequency) at each sign")
+    else:
+        lines.append(f"at the capture limit: at least {share:.0%} found near the truth at each sign")
+    return all(ok for ok, _, _ in checks), lines + found_lines + check_lines(checks)

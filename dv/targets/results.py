@@ -33,6 +33,8 @@ DESCRIPTOR_FIELDS = {
     "tag": (16, 16, False),
     "arrival": (32, 55, False),       # 1/256 symbol on the sample counter
     "frequency": (96, 16, True),      # cycles per sample x 2^16
+    "tlock": (200, 1, False),
+    "clock": (201, 1, False),
     "count": (216, 13, False),
     "erasures": (232, 13, False),
 }
@@ -46,6 +48,8 @@ class Descriptor:
     tag: int
     arrival: int
     frequency: int
+    tlock: int
+    clock: int
     count: int
     erasures: int
 

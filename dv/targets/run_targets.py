@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import multiprocessing
 import pathlib
 import shlex
 import sys
@@ -28,7 +29,16 @@ FIGURES = {
     "loss-8psk": (lambda size, seed: figures.plan_loss("8psk", size, seed), 60, 1,
                   lambda *run: figures.evaluate_loss(*run, target=1e-2), 105),
     "capture": (figures.plan_capture, 200, 4, figures.evaluate_capture, 106),
+    "capture-beyond": (figures.plan_capture_beyond, 15360, 32, figures.evaluate_capture_screen, 107),
+    "capture-limit": (figures.plan_capture_limit, 3072, 32, figures.evaluate_capture_screen, 108),
 }
+
+# full runs of these are split into parts, each a bench run of its own well under the bench's hour, with
+# the stimulus of a run with seed 1000 x seed + part and the part's share of the size
+FULL_PARTS = {"capture-beyond": 60, "capture-limit": 12}
+
+# figures that write one line per window into windows.txt
+WINDOW_TABLES = ("capture-beyond", "capture-limit")
 
 # full runs that also run the model on their stimulus, which takes about 0.2 s per window
 MODEL_FULL = ("arrival", "detect")
@@ -75,15 +85,56 @@ def bench_test(name, clocks):
 
 def run(args, name, case, vectors, with_model, started):
     export(case, vectors, with_model)
-    print(f"export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}", flush=True)
+    print(f"{name}: export {time.time() - started:.0f} s, model {'on' if with_model else 'off'}",
+          flush=True)
     clocks = sum(1 for _ in open(vectors / "samples.hex"))
     bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool=args.tool,
-                                    verilator_flags=args.verilator_flags, dut=None, jobs=args.jobs,
+                                    verilator_flags=args.verilator_flags, dut=args.dut, jobs=args.jobs,
                                     sim_cmd=args.sim_cmd, error_pattern=args.error_pattern)
     line = run_top.run_test(bench_test(name, clocks), bench_args, pathlib.Path(args.build).resolve(),
                             {})
-    print(f"bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
+    print(f"{name}: bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
           flush=True)
+
+
+class Part:
+    """One bench run of a figure: its stimulus, folders and windows."""
+
+    def __init__(self, args, figure, name, size, seed):
+        plan_of = FIGURES[figure][0]
+        build_root = pathlib.Path(args.build).resolve()
+        self.name, self.seed = name, seed
+        self.vectors = build_root / "targets-vectors" / name
+        self.vectors.mkdir(parents=True, exist_ok=True)
+        self.plan = plan_of(size, seed)
+        self.layout = self.plan.scenario()
+        self.case = self.vectors.parent / f"{name}.json"
+        self.outdir = build_root / name
+        for info in self.plan.meta.values():
+            info["run_seed"] = seed
+
+    def run(self, args, with_model, started):
+        self.case.write_text(json.dumps(self.layout))
+        run(args, self.name, self.case, self.vectors, with_model, started)
+
+    def windows(self, error_pattern):
+        log = (self.outdir / "run.log").read_text(errors="replace")
+        # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
+        assertions = sum(error_pattern in text and "finish_test" not in text
+                         for text in log.splitlines())
+        stopped = [text for text in log.splitlines() if text.startswith(f"FAIL {self.name}: timeout")]
+        windows = results.collect(self.outdir, self.vectors, self.plan.meta)
+        model_soft = {(self.seed,) + key: soft for key, soft in
+                      results.read_truth_symbols(self.vectors / "expected_soft.txt").items()}
+        return windows, model_soft, assertions, stopped
+
+
+def run_part(part, args, with_model, started):
+    try:
+        part.run(args, with_model, started)
+    except (run_top.TestError, OSError, ValueError) as error:
+        return f"{part.name}: {error}"
+    return None
 
 
 def main():
@@ -112,6 +163,11 @@ def main():
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
     parser.add_argument("--build-only", action="store_true", help="make the Verilator bench build of the "
                         "runs and run nothing")
+    parser.add_argument("--parts", type=int, help="bench runs the figure is split into (default: 1, and "
+                        "for a full run the figure's own count)")
+    parser.add_argument("--processes", type=int, default=1, help="parts run at the same time")
+    parser.add_argument("--dut", help="the rtl/ folder of another tree, whose RTL and checkers the bench "
+                        "runs instead of this tree's")
     args = parser.parse_args()
     build_root = pathlib.Path(args.build).resolve()
 
@@ -127,7 +183,7 @@ def main():
     if not args.figure:
         parser.error("a figure is needed")
 
-    plan_of, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
+    _, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
     size = args.size or (full_size if args.full else reduced_size)
     seed = seed if args.seed is None else args.seed
     name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}"
@@ -135,31 +191,46 @@ def main():
         name += f"_seed{seed}"
     if args.tool == "sim":
         name += "_sim"
-    vectors = build_root / "targets-vectors" / name
-    vectors.mkdir(parents=True, exist_ok=True)
+    count = args.parts or (FULL_PARTS.get(args.figure, 1) if args.full else 1)
+    if size % count:
+        parser.error(f"a size of {size} does not split into {count} parts")
 
     started = time.time()
-    plan = plan_of(size, seed)
-    layout = plan.scenario()
-    case = vectors.parent / f"{name}.json"
-    if not args.evaluate_only:
-        case.write_text(json.dumps(layout))
-    print(f"{args.figure}: {len(plan.meta)} windows on {figures.NUM_CARRIERS} carriers, "
-          f"{layout['frames']} frames, seed {seed}", flush=True)
+    if count == 1:
+        parts = [Part(args, args.figure, name, size, seed)]
+    else:
+        parts = [Part(args, args.figure, f"{name}_part{index}", size // count, 1000 * seed + index)
+                 for index in range(count)]
+    windows_total = sum(len(part.plan.meta) for part in parts)
+    frames = sum(part.layout["frames"] for part in parts)
+    print(f"{args.figure}: {windows_total} windows on {figures.NUM_CARRIERS} carriers, {frames} frames, "
+          f"seed {seed}" + (f", {count} parts of seeds {parts[0].seed} to {parts[-1].seed}"
+                            if count > 1 else ""), flush=True)
 
     with_model = (args.model or ("on" if not args.full or args.figure in MODEL_FULL else "off")) == "on"
-    outdir = build_root / name
     try:
         if not args.evaluate_only:
-            run(args, name, case, vectors, with_model, started)
-        log = (outdir / "run.log").read_text(errors="replace")
-        # the bench ends a run with mismatches by a fatal assertion of its own, which is not counted
-        assertions = sum(args.error_pattern in text and "finish_test" not in text
-                         for text in log.splitlines())
-        stopped = [text for text in log.splitlines() if text.startswith(f"FAIL {name}: timeout")]
-        windows = results.collect(outdir, vectors, plan.meta)
-        model_soft = results.read_truth_symbols(vectors / "expected_soft.txt")
+            if args.processes > 1 and count > 1:
+                with multiprocessing.Pool(min(args.processes, count)) as pool:
+                    problems = pool.starmap(run_part, [(part, args, with_model, started) for part in parts])
+            else:
+                problems = [run_part(part, args, with_model, started) for part in parts]
+            problems = [problem for problem in problems if problem]
+            if problems:
+                raise run_top.TestError("; ".join(problems))
+        windows, model_soft, assertions, stopped = [], {}, 0, []
+        for part in parts:
+            part_windows, part_soft, part_assertions, part_stopped = part.windows(args.error_pattern)
+            windows += part_windows
+            model_soft.update(part_soft)
+            assertions += part_assertions
+            stopped += part_stopped
         passed, lines = evaluate(windows, model_soft, args.full)
+        if args.figure in WINDOW_TABLES:
+            table = build_root / name / "windows.txt"
+            table.parent.mkdir(parents=True, exist_ok=True)
+            table.write_text("\n".join(figures.window_table(windows)) + "\n")
+            lines.append(f"one line per window in {table}")
     except (run_top.TestError, results.LogError, OSError, ValueError) as error:
         print(f"FAIL targets-{args.figure}: {error}")
         return 1

@@ -1,11 +1,14 @@
 TARGETS_DIR := dv/targets
 TARGETS_FIGURES := arrival detect false-alarm loss-qpsk loss-8psk capture
+TARGETS_SCREENS := capture-beyond capture-limit
+TARGETS_PROCESSES ?= 3
+TARGETS_DUT ?=
 TARGETS_VERILATOR_FLAGS ?=
 TARGETS_RUN = $(PYTHON) $(TARGETS_DIR)/run_targets.py $(if $(TB_JOBS),--jobs $(TB_JOBS)) \
 	$(if $(TARGETS_VERILATOR_FLAGS),--verilator-flags='$(TARGETS_VERILATOR_FLAGS)')
 
-.PHONY: targets $(addprefix targets-,$(TARGETS_FIGURES)) $(addprefix test-targets-,$(TARGETS_FIGURES)) \
-  test-targets-build
+.PHONY: targets $(addprefix targets-,$(TARGETS_FIGURES) $(TARGETS_SCREENS)) \
+  $(addprefix test-targets-,$(TARGETS_FIGURES)) test-targets-build
 
 # the specification's counts in the simulator, outside CI. SIM_TOP_CMD comes from tools/
 targets: $(addprefix targets-,$(TARGETS_FIGURES))
@@ -13,6 +16,13 @@ targets: $(addprefix targets-,$(TARGETS_FIGURES))
 $(addprefix targets-,$(TARGETS_FIGURES)): targets-%:
 	$(TARGETS_RUN) --build $(BUILD)/tb-sim --tool sim --sim-cmd '$(SIM_TOP_CMD)' \
 		--error-pattern '$(SIM_ERROR_PATTERN)' --full $*
+
+# long screens of the capture check in the simulator, outside CI and make targets, in parts that run
+# TARGETS_PROCESSES at a time, on the RTL of this tree or of the rtl/ folder in TARGETS_DUT
+$(addprefix targets-,$(TARGETS_SCREENS)): targets-%:
+	$(TARGETS_RUN) --build $(BUILD)/tb-sim --tool sim --sim-cmd '$(SIM_TOP_CMD)' \
+		--error-pattern '$(SIM_ERROR_PATTERN)' --full --processes $(TARGETS_PROCESSES) \
+		$(if $(TARGETS_DUT),--dut $(TARGETS_DUT)) $*
 
 # reduced counts in Verilator, in the test list
 $(addprefix test-targets-,$(TARGETS_FIGURES)): test-targets-%:

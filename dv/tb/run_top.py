@@ -167,19 +167,23 @@ def export_vectors(test, outdir):
 
 def file_list(test, dut, outdir):
     params = test["params"]
-    if dut:
+    rtl_dir = ROOT / "rtl"
+    if dut and not pathlib.Path(dut).is_dir():
         dut = pathlib.Path(dut).resolve()
         rtl = ["-f", str(dut)] if dut.suffix == ".f" else [str(dut)]
     else:
-        flist = ROOT / "rtl" / f"cnr_rx_{params['NUM_CARRIERS']}.f"
+        # a folder stands for the rtl/ of another tree, file lists and checkers included
+        if dut:
+            rtl_dir = pathlib.Path(dut).resolve()
+        flist = rtl_dir / f"cnr_rx_{params['NUM_CARRIERS']}.f"
         if not flist.exists():
-            flist = ROOT / "rtl" / "cnr_rx_32.f"
+            flist = rtl_dir / "cnr_rx_32.f"
         if not flist.exists():
-            raise TestError("no RTL file list rtl/cnr_rx_*.f")
+            raise TestError(f"no RTL file list {rtl_dir}/cnr_rx_*.f")
         rtl = ["-F", str(flist)]
         # the file lists carry no checkers, and the bench runs with every bound checker
-        rtl += [str(path) for path in sorted((ROOT / "rtl" / "sva").glob("*.sv"))]
-    lines = ["--timescale", "1ns/1ps", "+incdir+" + str(ROOT / "rtl"), "+incdir+" + str(TB_DIR)]
+        rtl += [str(path) for path in sorted((rtl_dir / "sva").glob("*.sv"))]
+    lines = ["--timescale", "1ns/1ps", "+incdir+" + str(rtl_dir), "+incdir+" + str(TB_DIR)]
     lines += [f"-G{key}={value}" for key, value in params.items()]
     lines += rtl
     lines += [str(TB_DIR / source) for source in TB_SOURCES]
@@ -211,7 +215,9 @@ def plusargs(test, files, outdir):
 
 def build_verilator(test, dut, build_root, built, extra_flags=(), jobs=None):
     tag = build_name(test["params"])
-    if dut:
+    if dut and pathlib.Path(dut).is_dir():
+        tag += "_rtl_" + hashlib.sha1(str(pathlib.Path(dut).resolve()).encode()).hexdigest()[:8]
+    elif dut:
         tag += "_shell"
     # other options, coverage among them, get a folder of their own
     if extra_flags:
@@ -340,8 +346,8 @@ def main():
     parser.add_argument("--jobs", type=int, help="parallel jobs of a Verilator build (default: the "
                         "number of cores)")
     parser.add_argument("--vectors", help="folder of exported vectors, one subfolder per test")
-    parser.add_argument("--dut", help="a stand-in source or file list for the top, instead of "
-                        "rtl/cnr_rx_*.f")
+    parser.add_argument("--dut", help="a stand-in source or file list for the top, or the rtl/ folder "
+                        "of another tree, instead of rtl/cnr_rx_*.f")
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator options for the bench build (give as --verilator-flags=...)")
     parser.add_argument("--plusargs", default="",
