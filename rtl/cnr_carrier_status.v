@@ -215,13 +215,24 @@ module cnr_carrier_status #(
     end
   end
 
+  // the record's flags clear with its valid, so that none outlives a one-cycle reset
   always @(posedge clk) begin
     if (!rst_n) begin
       sym_valid        <= 1'b0;
       status_wr_en_reg <= 1'b0;
+      sym_strobe       <= 1'b0;
+      sym_last         <= 1'b0;
+      sym_launch       <= 1'b0;
+      sym_abort        <= 1'b0;
+      sym_end          <= 1'b0;
     end else begin
       sym_valid        <= rec22[R_VALID];
       status_wr_en_reg <= rec22[R_VALID];
+      sym_strobe       <= rec22[R_VALID] && strobe;
+      sym_last         <= rec22[R_VALID] && strobe && rec22[R_LAST];
+      sym_launch       <= rec22[R_VALID] && rec22[R_LAUNCH];
+      sym_abort        <= rec22[R_VALID] && pass_abort;
+      sym_end          <= rec22[R_VALID] && (pass_end || fail);
     end
   end
 
@@ -230,17 +241,12 @@ module cnr_carrier_status #(
     status_wr_reg     <= status_next;
     freq_load_wr_reg  <= freq_load_next;
     sym_carrier       <= rec22[R_CAR+:`CNR_CAR_W];
-    sym_strobe        <= rec22[R_VALID] && strobe;
     sym_kind          <= rec22[R_KIND+:`CNR_KIND_W];
     sym_i             <= rec22[R_ZI+:SW];
     sym_q             <= rec22[R_ZQ+:SW];
-    sym_last          <= rec22[R_VALID] && strobe && rec22[R_LAST];
-    sym_launch        <= rec22[R_VALID] && rec22[R_LAUNCH];
-    sym_abort         <= rec22[R_VALID] && pass_abort;
     sym_qidx          <= rec22[R_QIDX+:`CNR_QIDX_W];
     sym_payload       <= rec22[R_PAY+:`CNR_PAY_W];
     sym_gap           <= rec22[R_GAP];
-    sym_end           <= rec22[R_VALID] && (pass_end || fail);
     sym_end_qidx      <= fail ? status_rd[S_QIDX+:`CNR_QIDX_W] : rec22[R_EQIDX+:`CNR_QIDX_W];
     sym_outcome       <= fail ? `CNR_OUT_MISSED : rec22[R_OUTC+:`CNR_OUT_W];
     sym_reason        <= fail ? fail_reason : rec22[R_RSN+:`CNR_RSN_W];

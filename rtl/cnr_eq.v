@@ -444,17 +444,25 @@ module cnr_eq #(
   wire [R_W-1:0] out_record = record_pipe[OUT_STAGE-1];
   wire           out_known_kind = out_record[R_KIND+:`CNR_KIND_W] != `CNR_KIND_DATA;
 
+  // the record's flags clear with its valid, so that none outlives a one-cycle reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      eqo_valid <= 1'b0;
+      eqo_valid  <= 1'b0;
+      eqo_sym    <= 1'b0;
+      eqo_launch <= 1'b0;
+      eqo_abort  <= 1'b0;
+      eqo_end    <= 1'b0;
     end else begin
-      eqo_valid <= out_record[R_VALID];
+      eqo_valid  <= out_record[R_VALID];
+      eqo_sym    <= out_record[R_VALID] && out_record[R_SYM];
+      eqo_launch <= out_record[R_VALID] && out_record[R_LAUNCH];
+      eqo_abort  <= out_record[R_VALID] && out_record[R_ABORT];
+      eqo_end    <= out_record[R_VALID] && out_record[R_END];
     end
   end
 
   always @(posedge clk) begin
     eqo_carrier      <= out_record[R_CAR+:`CNR_CAR_W];
-    eqo_sym          <= out_record[R_VALID] && out_record[R_SYM];
     eqo_z_i          <= z_re_out;
     eqo_z_q          <= z_im_out;
     eqo_decision     <= out_known_kind ? known_pos_pipe[OUT_STAGE-1] : slice_position;
@@ -463,13 +471,10 @@ module cnr_eq #(
     eqo_pre_end      <= out_record[R_PRE];
     eqo_last         <= out_record[R_LAST];
     eqo_state        <= out_record[R_STATE+:`CNR_BST_W];
-    eqo_launch       <= out_record[R_VALID] && out_record[R_LAUNCH];
-    eqo_abort        <= out_record[R_VALID] && out_record[R_ABORT];
     eqo_qidx         <= out_record[R_QIDX+:`CNR_QIDX_W];
     eqo_mod          <= out_record[R_MOD+:`CNR_MOD_W];
     eqo_payload      <= out_record[R_PAY+:`CNR_PAY_W];
     eqo_gap          <= out_record[R_GAP];
-    eqo_end          <= out_record[R_VALID] && out_record[R_END];
     eqo_end_qidx     <= out_record[R_EQIDX+:`CNR_QIDX_W];
     eqo_outcome      <= out_record[R_OUTC+:`CNR_OUT_W];
     eqo_reason       <= out_record[R_RSN+:`CNR_RSN_W];
