@@ -215,22 +215,25 @@ module cnr_carrier_fine #(
     end
   end
 
-  // stage 17: increment times the segment index
+  // stage 17: increment times the segment index, and the two running sums added ahead of it, so that
+  // stage 18 has no three-operand add
+  wire signed [LINE_W-1:0] line17 = slope_pipe[ANGLE_STAGE+1][P_LINE+:LINE_W];
+  wire signed [SLOPE_W-1:0] slope_sum17 = slope_pipe[ANGLE_STAGE+1][P_SLOPE+:SLOPE_W];
   reg signed [TERM_W-1:0] term_reg;
+  reg signed [SLOPE_W-1:0] base_reg;
 
   always @(posedge clk) begin
     term_reg <= $signed(step_reg) * $signed({1'b0, segment_pipe[ANGLE_STAGE+1]});
+    base_reg <= slope_sum17 + {{(SLOPE_W - LINE_W) {line17[LINE_W-1]}}, line17};
   end
 
   // stage 18: the running sums. line_j = line_(j-1) + j d_j and slope_j = slope_(j-1) + line_j give
   // slope_(J-1) = sum j (J - j) d_j without knowing J, and a first segment adds nothing since j = 0
   wire [P_W-1:0] slope18 = slope_pipe[SLOPE_WRITE_STAGE-1];
   wire signed [LINE_W-1:0] line18 = slope18[P_LINE+:LINE_W];
-  wire signed [SLOPE_W-1:0] slope_sum18 = slope18[P_SLOPE+:SLOPE_W];
   wire signed [LINE_W-1:0] term_wide = {{(LINE_W - TERM_W) {term_reg[TERM_W-1]}}, term_reg};
   wire signed [LINE_W-1:0] line_next = line18 + term_wide;
-  wire signed [SLOPE_W-1:0] slope_next = slope_sum18 + {{(SLOPE_W - LINE_W) {line18[LINE_W-1]}}, line18} +
-      {{(SLOPE_W - LINE_W) {term_wide[LINE_W-1]}}, term_wide};
+  wire signed [SLOPE_W-1:0] slope_next = base_reg + {{(SLOPE_W - LINE_W) {term_wide[LINE_W-1]}}, term_wide};
 
   reg [P_W-1:0] slope_wr_next;
   reg slope_wr_en_reg;
