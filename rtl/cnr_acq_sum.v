@@ -11,6 +11,8 @@ module cnr_acq_sum #(
 );
 
   localparam integer LEAVES = 1 << LEVELS;
+  localparam integer LOW_W = (OUT_W + 1) / 2;
+  localparam integer HIGH_W = OUT_W - LOW_W;
 
   // heap order, node n adds nodes 2n and 2n+1, leaves from LEAVES up
   wire [2*LEAVES*OUT_W-1:OUT_W] node;
@@ -32,10 +34,19 @@ module cnr_acq_sum #(
       end
     end
 
+    // each add is split in halves with the upper half formed for both carries, because the whole block's
+    // synthesis built full-width node adds as ripple chains that missed the clock
     for (n = 1; n < LEAVES; n = n + 1) begin : g_node
+      wire [OUT_W-1:0] left = node[2*n*OUT_W+:OUT_W];
+      wire [OUT_W-1:0] right = node[(2*n+1)*OUT_W+:OUT_W];
+      wire [LOW_W:0] low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+      wire [HIGH_W-1:0] high = left[OUT_W-1:LOW_W] + right[OUT_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_carry = left[OUT_W-1:LOW_W] + right[OUT_W-1:LOW_W] + 1'b1;
+
       assign node[n*OUT_W+:OUT_W] = node_reg[n*OUT_W+:OUT_W];
+
       always @(posedge clk) begin
-        node_reg[n*OUT_W+:OUT_W] <= node[2*n*OUT_W+:OUT_W] + node[(2*n+1)*OUT_W+:OUT_W];
+        node_reg[n*OUT_W+:OUT_W] <= {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
       end
     end
   endgenerate
