@@ -82,7 +82,36 @@ def mutate(text):
     return None, None
 
 
-def candidates(rtl, kind, units):
+def blamed_lines(path, commits):
+    """Numbers of the lines of path that git blame, ignoring whitespace, gives to one of commits."""
+    out = subprocess.run(["git", "blame", "-w", "--porcelain", "--", path.name], cwd=path.parent,
+                         capture_output=True, text=True, check=True)
+    numbers = set()
+    for line in out.stdout.splitlines():
+        match = re.match(r"([0-9a-f]{40}) \d+ (\d+)", line)
+        if match and match.group(1) in commits:
+            numbers.add(int(match.group(2)))
+    return numbers
+
+
+def parse_lines(specs, rtl):
+    """Map each file named in specs to the commits whose lines it offers, or to None for all its lines."""
+    selection = {}
+    for spec in specs:
+        name, _, revision = spec.partition("@")
+        if not (rtl / name).exists():
+            raise SystemExit("no file %s in %s" % (name, rtl))
+        if not revision:
+            selection[name] = None
+            continue
+        commit = subprocess.run(["git", "rev-parse", "--verify", revision + "^{commit}"], cwd=rtl,
+                                capture_output=True, text=True, check=True).stdout.strip()
+        if name not in selection or selection[name] is not None:
+            selection.setdefault(name, set()).add(commit)
+    return selection
+
+
+def candidates(rtl, kind, units, selection=None):
     # only lines whose text is unique in the RTL, so that a row can follow its line if it moves
     seen = {}
     for path in rtl.glob("cnr_*.v"):
@@ -93,7 +122,13 @@ def candidates(rtl, kind, units):
         unit = unit_of(path)
         if unit is None or UNITS[unit][0] != kind or unit not in units:
             continue
+        if selection is not None and path.name not in selection:
+            continue
+        commits = selection.get(path.name) if selection is not None else None
+        allowed = blamed_lines(path, commits) if commits else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if allowed is not None and number not in allowed:
+                continue
             if logic_line(text) and seen[text.strip()] == 1 and mutate(text)[0]:
                 rows.append("%s:%d" % (path.name, number))
     return rows
@@ -115,9 +150,13 @@ def main():
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--units", nargs="+", default=sorted(UNITS), help="units to draw from")
+    parser.add_argument("--lines", nargs="+", metavar="FILE[@COMMIT]",
+                        help="draw only from these files, and where a commit is given only from the lines that "
+                             "git blame gives to it (a file may be named with several commits)")
     args = parser.parse_args()
 
     rtl = pathlib.Path(args.rtl)
+    selection = parse_lines(args.lines, rtl) if args.lines else None
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
     header = "id\tunit\tkind\tfile\tline\toperator\told\tnew\tcatching_test"
@@ -128,7 +167,7 @@ def main():
 
     rows = []
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        pool = [c for c in candidates(rtl, kind, args.units) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidates(rtl, kind, args.units, selection) if tuple(c.split(":")) not in taken]
         for pick in shuf(pool, count, args.seed):
             name, number = pick.split(":")
             path = rtl / name
