@@ -18,8 +18,9 @@ define eq_bench
 	  for test in $(2); do \
 	    $(1)/obj$$taps/tb_eq +test=$$test +dir=$(1)/vec$$taps > $(1)/$$test$$taps.log 2>&1 \
 	      || status=1; \
-	    grep -E '^(PASS|FAIL)' $(1)/$$test$$taps.log | sed "s/$$/ ($$taps taps)/" \
-	      || { echo "FAIL $$test: no verdict ($$taps taps)"; status=1; }; \
+	    { grep -E '^(PASS|FAIL)' $(1)/$$test$$taps.log || echo "FAIL $$test: no verdict"; } \
+	      | sed "s/$$/ ($$taps taps)/"; \
+	    grep -q '^PASS' $(1)/$$test$$taps.log || status=1; \
 	  done; \
 	done; \
 	exit $$status
