@@ -74,7 +74,7 @@ def shared_launch(out_dir, seed=13):
     eqv.write_rows(os.path.join(out_dir, "shared_stim.txt"), rows)
     with open(os.path.join(out_dir, "shared_exp.txt"), "w") as f:
         for burst in bursts:
-            f.write(f"{burst.qidx} 1 1 {model_fine(burst, 64) & 0xFFFF:x}\n")
+            f.write(f"{burst.qidx} 1 1 {model_fine(burst, 64) & 0xFFFF:x} {len(burst.kinds)}\n")
 
 
 def model_fine(burst, preamble):

@@ -292,6 +292,9 @@ module tb_carrier;
   integer                    end_outcome_log   [0:3];
   integer                    end_clock_log     [0:3];
   reg     [`CNR_PHASE_W-1:0] end_fine_log      [0:3];
+  integer                    last_count;
+  integer                    last_strobe_log   [0:3];
+  integer                    stray_lasts;
 
   task automatic fail(input string reason);
     begin
@@ -416,6 +419,11 @@ module tb_carrier;
           end
           strobe_count = strobe_count + 1;
         end
+        // a last flag belongs on its burst's last strobe, which also carries the end
+        if (sym_last) begin
+          if (last_count < 4) last_strobe_log[last_count] = sym_strobe && sym_end ? strobe_count : -1;
+          last_count = last_count + 1;
+        end
         if (sym_end) begin
           if (end_count < 4) begin
             end_qidx_log[end_count]    = {27'd0, sym_end_qidx};
@@ -438,6 +446,8 @@ module tb_carrier;
         if (sym_launch && (sym_qidx != 5'd3 || sym_payload == 13'd0))
           record_errors = record_errors + 1;
         if (sym_abort || sym_gap) record_errors = record_errors + 1;
+      end else if (sym_valid && sym_last) begin
+        stray_lasts = stray_lasts + 1;
       end
     end
 
@@ -467,6 +477,8 @@ module tb_carrier;
       end_count = 0;
       strobes_after_end = 0;
       record_errors = 0;
+      last_count = 0;
+      stray_lasts = 0;
       running = 1'b1;
       while (row_next < row_count) @(posedge clk);
       repeat (96) @(posedge clk);
@@ -505,11 +517,16 @@ module tb_carrier;
         if ({28'd0, end_slips} != slips)
           fail($sformatf("%0d slips, expected %0d", end_slips, slips));
         if (!end_clock) fail("carrier not locked at the end");
+        if (last_count != 1) fail($sformatf("%0d last flags", last_count));
+        else if (last_strobe_log[0] != nsym)
+          fail($sformatf("last flag on strobe %0d, expected %0d with the end", last_strobe_log[0], nsym));
       end else begin
         if (end_outcome != `CNR_OUT_MISSED || {28'd0, end_reason} != reason)
           fail("not missed with the expected reason");
         if (strobe_count > nsym - ndata) fail("symbols after the preamble");
+        if (last_count != 0) fail($sformatf("%0d last flags", last_count));
       end
+      if (stray_lasts != 0) fail($sformatf("%0d last flags on other carriers", stray_lasts));
       if (fine_diff > 16 || fine_diff < -16)
         fail($sformatf("fine frequency off by %0d", fine_diff));
       if (end_fine != model_fine)
@@ -525,6 +542,8 @@ module tb_carrier;
     integer qidx;
     integer found;
     integer locked;
+    integer nsym;
+    integer strobes;
     reg [15:0] model_fine;
     begin
       load_rows({dir, "/shared_stim.txt"});
@@ -532,6 +551,8 @@ module tb_carrier;
       cycle = 0;
       strobe_count = 0;
       end_count = 0;
+      last_count = 0;
+      stray_lasts = 0;
       running = 1'b1;
       while (row_next < row_count) @(posedge clk);
       repeat (96) @(posedge clk);
@@ -543,9 +564,16 @@ module tb_carrier;
       end
       $display("  shared: %0d strobes, %0d ends", strobe_count, end_count);
       if (end_count != 2) fail($sformatf("%0d end records, expected 2", end_count));
+      if (last_count != 2) fail($sformatf("%0d last flags, expected 2", last_count));
+      if (stray_lasts != 0) fail($sformatf("%0d last flags on other carriers", stray_lasts));
+      strobes = 0;
       for (b = 0; b < 2; b = b + 1) begin
-        n = $fscanf(fd, "%d %d %d %h", qidx, found, locked, model_fine);
-        if (n != 4) fail("expectation line");
+        n = $fscanf(fd, "%d %d %d %h %d", qidx, found, locked, model_fine, nsym);
+        if (n != 5) fail("expectation line");
+        strobes = strobes + nsym;
+        if (b < last_count && last_strobe_log[b] != strobes)
+          fail($sformatf("burst %0d last flag on strobe %0d, expected %0d with the end", b, last_strobe_log[b],
+                         strobes));
         if (b < end_count) begin
           $display("  burst %0d: queue index %0d, outcome %0d, carrier lock %0d, fine %0d (model %0d)", b,
                    end_qidx_log[b], end_outcome_log[b], end_clock_log[b], $signed(end_fine_log[b]),
