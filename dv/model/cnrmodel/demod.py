@@ -313,13 +313,23 @@ def fine_estimate(centre, known, fixed_point, segment=params.FINE_SEGMENT):
     per sample."""
     batch, length = centre.shape
     segments = length // segment
-    order = np.arange(1, segments)
-    weights = order * (segments - order)
     if not fixed_point:
+        order = np.arange(1, segments)
+        weights = order * (segments - order)
         product = centre[:, :segments * segment] * np.conj(known[:, :segments * segment])
         sums = product.reshape(batch, segments, segment).sum(axis=-1)
         steps = np.angle(sums[:, 1:] * np.conj(sums[:, :-1]))
         return np.sum(weights * steps, axis=-1) / fine_weight(segments) / segment / (2 * np.pi)
+    return fine_word(fine_sum(centre, known, segment), segments) * params.SPS / 65536.0
+
+
+def fine_sum(centre, known, segment=params.FINE_SEGMENT):
+    """Fixed-point weighted sum of the J segments' phase increments, sum j (J - j) d_j, in cycles *
+    2^FINE_ANGLE_W, from the same inputs as fine_estimate."""
+    batch, length = centre.shape
+    segments = length // segment
+    order = np.arange(1, segments)
+    weights = order * (segments - order)
     # sample words times the sign of the real known symbol
     word = saturate_word(centre[:, :segments * segment]) * params.UNIT
     sign = np.where(np.real(known[:, :segments * segment]) < 0, -1, 1)
@@ -330,11 +340,14 @@ def fine_estimate(centre, known, fixed_point, segment=params.FINE_SEGMENT):
     angles = vector_angle(sums_re, sums_im)
     half = 1 << (params.FINE_ANGLE_W - 1)
     steps = ((angles[:, 1:] - angles[:, :-1] + half) & ((1 << params.FINE_ANGLE_W) - 1)) - half
-    total = np.sum(weights * steps, axis=-1)
+    return np.sum(weights * steps, axis=-1)
+
+
+def fine_word(total, segments):
+    """The fine-frequency word, in cycles per sample * 2^16, of a weighted sum of J = segments increments."""
     shift, mantissa = fine_scale(segments)
     post = params.FINE_POST_SHIFT
-    word = ((total >> shift) * mantissa + (1 << (post - 1))) >> post
-    return word * params.SPS / 65536.0
+    return ((total >> shift) * mantissa + (1 << (post - 1))) >> post
 
 
 def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, cut=None):
