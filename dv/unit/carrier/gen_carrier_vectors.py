@@ -77,12 +77,17 @@ def shared_launch(out_dir, seed=13):
             f.write(f"{burst.qidx} 1 1 {model_fine(burst, 64) & 0xFFFF:x} {len(burst.kinds)}\n")
 
 
-def model_fine(burst, preamble):
-    """The model's fixed-point fine frequency from the burst's preamble strobes, the centre samples that
-    the equalizer passes on, in cycles per sample * 2^16."""
+def preamble_centres(burst, preamble):
+    """The burst's preamble strobes, the centre samples that the equalizer passes on, and their known
+    values, as one row each."""
     centre = burst.stream[eqv.LEAD:eqv.LEAD + 2 * preamble:2] / eqv.UNIT
     known = 1.0 - 2.0 * np.array(burst.known[:preamble])
-    estimate = demod.fine_estimate(centre[None, :], known[None, :], True)[0]
+    return centre[None, :], known[None, :]
+
+
+def model_fine(burst, preamble):
+    """The model's fixed-point fine frequency from the burst's preamble, in cycles per sample * 2^16."""
+    estimate = demod.fine_estimate(*preamble_centres(burst, preamble), True)[0]
     return int(round(estimate * 65536 / 2))
 
 
@@ -150,6 +155,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
                 f"{kinds.count(eqv.KIND_DATA)} {offset} {model_fine(burst, preamble) & 0xFFFF:x}\n")
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
+    return burst
 
 
 def main():
@@ -186,6 +192,14 @@ def main():
     # thresholds are at their reset values (TRAIN_THR is 1). The error power starts at 1, and the last
     # preamble symbol's own error at 20 dB brings it below, so training ends there and the burst is found
     make_case(out_dir, "lastlock", eqv.MOD_QPSK, 200, 0.0005, timing_symbols=64, seed=16)
+
+    # 32-symbol preambles whose slope sum lies within J = 4 units of a step of the fine word, above the step
+    # in stepdown and below the next one in stepup, so that a bias of J in the running sums changes the word
+    for name, seed, direction in (("stepdown", 159, -1), ("stepup", 438, 1)):
+        burst = make_case(out_dir, name, eqv.MOD_QPSK, 100, 0.0004, preamble=32, payload=64, seed=seed)
+        total = demod.fine_sum(*preamble_centres(burst, 32))[0]
+        if demod.fine_word(total + direction * 4, 4) == demod.fine_word(total, 4):
+            raise SystemExit(f"{name}: slope sum {total} is not next to a step of the fine word")
 
 
 if __name__ == "__main__":
