@@ -181,7 +181,7 @@ output unit's release ready into ``u_burst_ctrl/u_queue.flush_count_reg[8][3]``)
 +64.3 ps (``regs_rst_n_reg`` to ``s_axil_arready``), and the worst path of that build was the divisor's at
 -113 ps.
 
-The RTL of release 1.1 (commit 98a93d7, the RTL of every later commit) gave 535,804 cells, 122,271 registers
+The RTL of release 1.1 (commit 98a93d7) gave 535,804 cells, 122,271 registers
 and 166,292.9 um2 in ``make synth SYNTH_THREADS=6``, and the same netlist with ``SYNTH_THREADS=3``. It misses
 the clock by 42.6 ps on ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, and by 41.2 ps on
 ``diff1_reg[28]``. That stage subtracts the neighbour before the peak from the neighbour after it at the full
@@ -194,6 +194,29 @@ whole block, described below. doc/known_issues.rst lists the miss. The reset pat
 path to an output is +60.6 ps (``u_burst_ctrl/u_queue.report_ptr_reg[7][1]`` through the top's gate to
 ``s_axis_cmd_tready``), then +142.5 ps from ``output_rst_n_reg`` to ``m_axis_desc_tvalid``, and no path from
 a reset register is among the latest paths between registers.
+
+Three runs followed on the RTL after release 1.1 (``make synth SYNTH_THREADS=3``):
+
+======= ======= ========= ========== ======== ================================================================
+RTL     cells   registers area um2   slack    worst path
+======= ======= ========= ========== ======== ================================================================
+ffaff5f 539,617 122,299   166,609.4  -3.3 ps  ``u_acq/u_corr.mask_tag_reg[15]`` to
+                                              ``u_acq/u_corr.u_power_tag.node_reg[459]`` (a first-level add of
+                                              the tagged power sum, 23 full adders)
+060728b 550,543 126,640   168,132.1  -35.8 ps ``u_carrier/u_fine.slope_pipe[18][46]`` to ``slope_wr_reg[75]``
+                                              (the three-operand add of the slope sum), then -9.3 ps from
+                                              ``u_acq/u_est.u_freq.u_sum_im.node_reg[94]`` to
+                                              ``node_reg[60]`` (the root add of the frequency sum)
+8d1c0bf 552,374 126,671   168,358.5  +8.6 ps  ``u_timing/u_loop.s12_ki_term_reg[8]`` to
+                                              ``u_timing/u_loop.s13_step_sum_reg[31]``
+======= ======= ========= ========== ======== ================================================================
+
+The first run has the fraction differences split over two stages, the second the fine-frequency estimator
+and the flags of the symbol records cleared in reset as well. The third adds the slope and line sums of the
+fine-frequency estimator a stage ahead of the increment and forms the upper half of every add of the
+acquisition sum trees for both carries (Failing paths), and meets the clock. ``make sim-gate`` and ``make
+sim-gate-reset-x`` pass on its netlist. The acquisition path that missed on release 1.1 (``diff1_reg``) is
+not among the worst paths of any of the three.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -357,6 +380,22 @@ Fraction difference in acquisition
   ``u_est.u_freq.u_sum_re.node_reg[279]`` to ``node_reg[152]`` (the frequency estimator's sum tree), and no
   register of the first three fraction stages is among its 200 worst endpoints.
 
+Slope sum in the carrier unit's fine frequency
+  From ``u_carrier/u_fine.slope_pipe[18][46]`` to ``slope_wr_reg[75]``, -35.8 ps in the whole-block run on the
+  RTL of commit 060728b. Stage 18 added the slope sum, the line sum and the increment's term in one 31-bit
+  three-operand add. The slope and line sums are now added at stage 17, beside the term's product, so stage
+  18 holds two two-operand adds. The fine word is unchanged (``make test-carrier``, bit-exact against the
+  model), and the path is not among the worst of the run on commit 8d1c0bf.
+
+Sum-tree adds in acquisition
+  From ``u_acq/u_est.u_freq.u_sum_im.node_reg[94]`` to ``node_reg[60]``, -9.3 ps in the whole-block run on the
+  RTL of commit 060728b, and from ``u_acq/u_corr.mask_tag_reg[15]`` to ``u_power_tag.node_reg[459]``, -3.3 ps
+  in the run on commit ffaff5f. Synthesis built the full-width node adds of the acquisition's sum trees
+  (``cnr_acq_sum``) as ripple chains, which met the clock in the unit run (+9 ps on the first path) and
+  missed it in the whole block. Every node now adds its low half and forms its high half for both carries,
+  picked by the low half's carry, so no node carries a full-width chain. ``make test-acq`` gives the same
+  results, and neither path is among the worst of the run on commit 8d1c0bf.
+
 Command lead in burst control intake
   From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
   in the flat run. Stage 1 of ``cnr_bc_intake`` computes the low half of the lead as start minus offset
@@ -458,11 +497,11 @@ arrival, or an equivalence that was not proved. ``make pnr`` checks every unit o
 Layout results
 --------------
 
-Every unit was laid out on the RTL of release 1.1 (commit 98a93d7) with ``make pnr-unit-<module>
-pnr-eq-<module> PNR_CORES=3``, two units at a time, and ``make pnr-check`` passed all ten. The acq row comes
-from a later layout of that unit alone, by the same targets on the RTL of commit 790992a, and the eq and
-carrier rows from layouts on the RTL of commit d19bf91, one after the other. ``pnr/check_layout.py`` passed
-each of them. Cells count every placed instance but fill and tap cells, macros included, and the area is
+The acq, eq and carrier units were laid out on the RTL of commit 8d1c0bf (in the tree of commit 45d6b18) with
+``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=3``, acq beside carrier and then eq, and
+``pnr/check_layout.py`` passed all three. The other seven have the RTL of release 1.1 (commit 98a93d7), on
+which every unit was laid out with the same targets, two units at a time, and ``make pnr-check`` passed all
+ten. Cells count every placed instance but fill and tap cells, macros included, and the area is
 theirs. Slacks are the worst after routing, with extracted parasitics, in ps. The reference columns give the
 clock arrival at the unit's reference pin and, in parentheses, the clock latency of the tree at the registers
 and macros, at each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine
@@ -475,20 +514,19 @@ unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence tim
 regs       22,740  3,191  +344.9 +50.3 +771.5 +19.6 0   0        equivalent  52+5    157.4 (135.3-160.6) 95.4 (81.7-100.7)   PASS
 ingest     12,034  1,803  +141.1 +50.0 +940.8 +20.7 0   0        equivalent  42+1    132.6 (115.3-135.3) 77.5 (66.9-82.5)    PASS
 mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  43+9    271.0 (95.4-273.1)  154.8 (60.8-158.6)  PASS
-acq        177,863 40,032 +93.2  +44.2 +792.3 +19.7 0   0        equivalent  252+65  467.9 (259.5-493.8) 270.7 (150.9-281.4) PASS
+acq        179,673 40,163 +119.2 +41.5 +806.8 +19.6 0   0        equivalent  192+54  470.5 (227.6-473.0) 269.8 (141.3-284.0) PASS
 burst_ctrl 85,403  25,101 +132.4 +47.9 +664.9 +20.3 0   0        equivalent  166+36  420.5 (176.7-447.4) 225.8 (95.3-256.5)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  72+13   485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     110,566 18,574 +97.8  +39.1 +847.9 +16.8 0   0        equivalent  563+102 239.3 (205.7-246.1) 149.0 (122.2-158.4) PASS
-eq         87,232  14,269 +84.6  +23.3 +731.0 +15.1 0   0        equivalent  119+88  354.8 (130.8-359.4) 203.6 (75.4-205.9)  PASS
-carrier    43,016  6,925  +91.2  +46.9 +729.7 +18.1 0   0        equivalent  67+41   187.6 (165.3-192.6) 112.6 (97.4-118.6)  PASS
+eq         87,382  14,261 +77.5  +43.4 +723.1 +20.2 0   0        equivalent  111+76  351.3 (136.3-361.5) 193.6 (83.2-202.5)  PASS
+carrier    43,673  6,926  +69.0  +42.5 +724.0 +17.9 0   0        equivalent  76+38   184.3 (161.3-189.6) 111.7 (96.0-119.2)  PASS
 output     30,888  7,301  +256.8 +39.9 +737.6 +16.5 0   0        equivalent  95+7    222.5 (55.0-233.3)  131.5 (42.0-140.5)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
 Each unit's ``rst_n`` port meets setup and hold at both corners, the least being +22.1 ps of hold at BC in
-timing and in eq. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
-``u_derotator.e1_gain_reg[14]``), +15.1 ps in eq and +16.5 ps or more in the other units, and the worst hold
-path to an output port has +27.6 ps (mf) or more. Regs, ingest, mf and replay give exactly the figures of their layouts on
-earlier commits.
+timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
+``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst hold path to an
+output port has +27.6 ps (mf) or more.
 
 ``make pnr BUILD=build/full PNR_CORES=8`` on the RTL of commit bf74dbc laid out and proved all ten units one
 after another in 33.5 minutes.
