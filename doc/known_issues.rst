@@ -15,11 +15,12 @@ Missed targets
 
    * - Target
      - Status
-   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit b9b4439)
-     - On the RTL of release 1.1 (commit 8625b9f) the RTL finds 90.9 % of 1,000 bursts (88.96 to 92.53 %), as
-       the model does on the same bursts, with 52 misses at the detector, 13 in training, 17 in the carrier
-       lock, 8 at the capture check and 1 at the ambiguity check in both, and 100 % and 99.6 % at L = 64 and
-       128. The figures that follow are from commit b9b4439. The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
+   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit 45d6b18)
+     - The RTL finds 91.6 % of 1,000 bursts (89.72 to 93.16 %), as the model does on the same bursts, with 52
+       misses at the detector, 13 in training, 17 in the carrier lock, 1 at the capture check and 1 at the
+       ambiguity check in both, and 100 % and 99.6 % at L = 64 and 128. The RTL and the model differ in the
+       outcome of two bursts (stimulus commands 915 and 1983), one found by each. On the RTL of release 1.1
+       (commit 8625b9f) the RTL found 90.9 %, with 8 misses at the capture check. The figures that follow are from commit b9b4439. The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
        end-of-preamble rule of doc/units.rst. The reference model finds 92.3 % of the same bursts, 93.3 % of
        300 of its own (``make test-model-detect-32``) and 91.8 % of 2,000 of its own (``make model-full``).
        64- and 128-symbol preambles reach 99.8 % and 99.7 % in the RTL. On commit eddac5e the RTL found 91.2 %
@@ -29,39 +30,27 @@ Missed targets
        conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak, which
        leaves nothing for the checks after the detector. This target therefore stays missed with the
        false-alarm point unchanged.
-   * - Clock of the whole block (``make synth`` on the RTL of release 1.1, commit 98a93d7)
-     - Best figure after two attempts: -42.6 ps by the layout estimate at the slow corner, on
-       ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]`` (and -41.2 ps to ``diff1_reg[28]``),
-       the subtraction of the peak's two neighbours at the full width of the sums (30 bits), which synthesis
-       built as a chain of 23 full adders. Every other path meets the clock. The two attempts in the
-       acquisition estimator were the split of the denominator over two stages and the non-restoring divider
-       (doc/synthesis.rst, Failing paths). The same acquisition RTL met the clock with +29 ps in the
-       whole-block run of commit 715a0d7 and +22 ps alone, and its layout meets it with +107.4 ps at WC after
-       routing, so the miss comes from how synthesis trades slack for area over the whole block. Splitting the
-       subtraction over two stages would lengthen the estimator by a cycle. That was not done.
-   * - Capture limit at 3 dB (``make test-targets-capture`` and ``capture.py`` on commit d19bf91)
-     - The fine frequency is the least-squares slope of the segment sums of the equalizer's centre samples
-       (doc/units.rst, carrier). The rule that every burst at +-2.5 % is missed holds in every run on it: the
-       model finds none of 4,000 bursts at each sign of 2.5 % at L = 64 and 3 dB and 99.58 and 99.50 % of
-       the bursts at +2.0 and -2.0 % (``capture.py --cases 64:3 32:3 128:3 --spread --bursts 4000``), and the
-       descriptor's frequency has 0.055 to 0.057 % RMS error and at most 0.23 % against the 0.054 % of the
-       architecture's budget. ``test-top-capture_edge_top`` misses its three bursts at -2.5 % with reason
-       FREQUENCY at -740 to -780 units. The reduced RTL run (``make test-targets-capture``, 4 bursts a point)
-       finds every burst at +-2.0 % and misses every burst at +-2.5 % with the frequency reason. The decoding
-       part of the check fails. The found bursts at 2.0 % decode at SER 0.354 and 0.309 in that run (the model
-       0.331 and 0.317 on the same bursts) and at 0.233 to 0.236 in the model's 4,000 bursts, above the 0.174
-       that theory allows 0.5 dB lower. With the true frequency loaded at the end of the preamble the model's
-       SER is 0.175 to 0.181, and with the true frequency plus an error at the 64-symbol bound (0.054 % RMS)
-       0.214 to 0.223. No setting of the tracking gains reached the rule (best 0.219). The decoding rule is
-       therefore out of reach of the decision-directed loop fed by a 64-symbol preamble. doc/model.rst
-       (decoding at 3 dB) gives the table and the script. At 10 dB every figure is met. With 32-symbol
-       preambles, reported only, the model finds 77.8 and 78.1 % at +-2.0 % and 3.9 and 4.3 % at +-2.5 % at
-       3 dB (0.160 to 0.164 % RMS against a bound of 0.153 %), and at 10 dB 99.95 and 100 % at 2.0 % and 0
-       and 2 of 4,000 bursts at +2.5 and -2.5 %.
-   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit b9b4439)
-     - On the RTL of release 1.1 (commit 8625b9f) the RTL reaches SER 9.918e-3 (9.805e-3 to 1.003e-2,
-       2,949,120 symbols), still undecided and the best figure after two attempts, and 9.663e-3 with 1-symbol
-       pilots. On commit b9b4439: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
+   * - Decoding at the capture limit, 3 dB (``make targets-capture`` on commit 45d6b18)
+     - The capture check's rule that every burst at +-2.5 % is missed holds. On the RTL of commit 45d6b18 the
+       screen at the requirements' corner (QPSK, L = 64, N = 128, 3 dB, all 32 carriers, +-100 ppm) finds none
+       of 15,360 bursts at each sign of 2.5 % and misses 15,317 and 15,315 with the frequency reason, the rest
+       in timing, training or the detector (``make targets-capture-beyond``), and finds 99.48 and 99.58 % of
+       3,072 bursts at +2.0 and -2.0 % (``make targets-capture-limit``). The descriptor's frequency has
+       0.056 to 0.057 % RMS error there against the 0.054 % of the architecture's budget. The decoding part of
+       the check fails: the found bursts at 2.0 % decode at SER 0.214 and 0.213 in that screen, and 0.240 and
+       0.225 in ``make targets-capture`` (200 bursts a point), above the 0.174 that theory allows 0.5 dB lower.
+       With the true frequency loaded at the end of the preamble the model's SER is 0.175 to 0.181, and with
+       the true frequency plus an error at the 64-symbol bound (0.054 % RMS) 0.214 to 0.223. No setting of the
+       tracking gains reached the rule (best 0.219). The decoding rule is therefore out of reach of the
+       decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the table
+       and the script. At 10 dB every figure is met. With 32-symbol preambles, reported only, the model finds
+       77.8 and 78.1 % at +-2.0 % and 3.9 and 4.3 % at +-2.5 % at 3 dB (0.160 to 0.164 % RMS against a bound
+       of 0.153 %), and at 10 dB 99.95 and 100 % at 2.0 % and 0 and 2 of 4,000 bursts at +2.5 and -2.5 %
+       (``capture.py --cases 64:3 32:3 128:3 --spread --bursts 4000`` on the model of commit b32b3c8).
+   * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit 45d6b18)
+     - On the RTL of commit 45d6b18 the RTL reaches SER 9.889e-3 (9.776e-3 to 1.000e-2, 2,949,120 symbols),
+       still undecided and the best figure after two attempts, and 9.648e-3 with 1-symbol pilots. On the RTL
+       of release 1.1 (commit 8625b9f) it reached 9.918e-3 (9.805e-3 to 1.003e-2). On commit b9b4439: the RTL reaches SER 9.947e-3 (Wilson interval 9.834e-3 to 1.006e-2,
        2,949,120 symbols, 1,440 bursts) at theory + 0.5 dB against 1e-2, which the interval does not decide,
        so the full run fails as undecided. With 1-symbol pilots every 16 symbols it reaches 9.724e-3 (interval
        9.532e-3 to 9.920e-3, 983,040 symbols), below the target. Commit ffb0655 gave the same figures. The
@@ -249,43 +238,24 @@ Failing tests
    * - ``test-top-training_end_top``
      - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
        preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
-       (443 bursts on 11 carriers). Before the carrier unit took the end-of-preamble tracking check, the RTL
-       ended all 13 with reason TRAINING. It now gives each the model's outcome. With the timing NCO's update
-       after two strobes in one sample, no soft value lies outside the bound, where 13 bursts did before.
-       The test still fails on 21 arrivals that lie 17 to 33/256 symbol from the truth against the bench's
-       tolerance of 16, where the model's lie as far from the truth and the RTL's within 4/256 of the
-       model's. Since the launch moved to 7 samples ahead of the peak, which turns every burst by one step of
-       its coarse frequency, one burst (command 49, carrier 16) seeds its carrier phase in another sector
-       than the model, which gives 15 soft values outside the bound and a frequency outside its tolerance,
-       and in another burst one decision of 11 after an explained difference disagrees. The scoreboard
-       counts 37 failures.
+       (443 bursts on 11 carriers). The RTL gives each of the 13 the model's outcome. The test fails on 21
+       arrivals that lie 17 to 33/256 symbol from the truth against the bench's tolerance of 16, where the
+       model's lie as far from the truth and the RTL's within 4/256 of the model's, and on one burst (command
+       49, carrier 16) that the RTL seeds in another carrier sector than the model, which gives 15 soft values
+       outside the bound. The scoreboard counts 36 failures.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
-       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.462 at +2 % and
-       0.267 at -2 % against 0.174 (the model 0.413 and 0.268 on the same bursts), which fails the two SER
-       checks at 3 dB. With the fit error of e alone they decoded at 0.368 and 0.252 (the model 0.372 and
-       0.252), and with the earlier equalizer steps the +2 % bursts at 0.433 (the model 0.436).
+       burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.354 at +2 % and
+       0.309 at -2 % against 0.174 (the model 0.331 and 0.317 on the same bursts), which fails the two SER
+       checks at 3 dB. Decoding at the capture limit, above, gives the cause.
    * - ``test-model-detect-32``
-     - The model finds 93.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
+     - The model finds 92.7 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
-   * - ``test-top-capture_edge_top``
-     - Three QPSK bursts at -2.5 % and 3 dB with the stimulus of ``test-top-capture_limit_top``, taken from
-       a further screen of 7,680 bursts as those whose frequency estimate lies within 10 units of CAPTURE.
-       The RTL misses two with reason FREQUENCY and finds the one on carrier 14, as the model does, and its
-       data symbols decode as noise. The requirements ask for every burst at 2.5 % to be missed with reason
-       FREQUENCY.
-
-   * - ``test-top-frequency_top``
-     - Since the launch moved to 7 samples ahead of the peak, the QPSK burst of command 5 (carrier 12, 3 dB)
-       has a decision whose model soft value lies 0.006 LSB from its boundary (0.333 before), which the RTL
-       decides the other way. That is an explained difference, but a second decision 0.117 LSB from its
-       boundary differs later, so 32 of the 33 later decisions agree, under the 99 % of the rule. Both lie
-       inside the 0.77 LSB rounding budget of doc/model.rst. Lock states and the frequency estimate agree.
    * - ``test-model-bound``
-     - Since the launch moved to 7 samples ahead of the peak, one 8PSK burst at 14 dB with the echo has all
-       its data decisions equal in the float and the rounded model and still differs by up to 2.33 soft LSB,
-       over the 1.0 LSB bound, and another of the 30 bursts has a differing decision. The other three cases
-       stay within 0.56 LSB. The differing lock or sector decisions behind this were not traced.
+     - One 8PSK burst at 14 dB with the echo differs by up to 2.33 soft LSB between the float and the rounded
+       model, over the 1.0 LSB bound, and not every burst of that case takes the same decisions in both
+       (0.967 in the same-decisions column). The other three cases stay within 0.59 LSB. The differing lock
+       or sector decisions behind this were not traced.
 
 Missing features and weaknesses
 -------------------------------
@@ -339,21 +309,14 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - On the RTL of release 1.1 the whole block misses 600 MHz by 42.6 ps (see Missed targets). On the RTL
-       of commit 715a0d7, whose acquisition unit is the same, it met the clock with 29 ps to spare by the
-       layout estimate of synthesis, which times every path, the reset included, with the worst path a sum
-       of tap products in the equalizer (``u_eq/u_ffsum.ff_ir_reg[4][1]`` to ``tail_im_reg[34]``). The runs on the RTL of commits 9f5c8ca and 504b069 missed by 68 ps and 80 ps on a step of the
-       acquisition estimator's restoring divider, which has since been made non-restoring. The earlier runs
-       met the clock. On the RTL of commit b9b4439 the whole block had 23 ps to spare, on a path in the timing unit's
-       estimator (``u_timing/u_estimator.ev_bit_pipe[12]`` to ``s13_d_q_reg[25]``). The run before it, on commit
-       eddac5e, gave 48 ps on a sum of tap products in the equalizer, and the two runs before that, on RTL
-       that differs only outside the equalizer, gave 32 ps and 4 ps, both on equalizer products. In the last ``make synth-units`` run, made on earlier RTL, nine
-       of the ten units had less than 40 ps to spare and the acquisition unit 0 ps. The output unit, synthesized
-       alone after its soft buffer change, has 5 ps. Each of those worst paths holds
-       one multiply, one add or one select, and synthesis gives up slack for area on every path that meets
-       the clock, so shorter logic does not raise the printed slack (doc/synthesis.rst). The wires of a unit
-       layout can therefore take those paths past the clock, but every unit layout of release 1.1 meets setup
-       at WC, by +67.4 ps at least (carrier).
+     - The whole block meets 600 MHz with +8.6 ps by the layout estimate of synthesis on the RTL of commit
+       8d1c0bf, which times every path, the reset included, with the worst path an add of the timing loop
+       (``u_timing/u_loop.s12_ki_term_reg[8]`` to ``s13_step_sum_reg[31]``). The margin is thin, and it moves
+       with changes anywhere in the block, because synthesis gives up slack for area on every path that meets
+       the clock: the RTL of release 1.1 missed by 42.6 ps in acquisition, and runs on the RTL after it missed
+       by 3.3 ps and 35.8 ps on other adds before those were restructured (doc/synthesis.rst). The wires of a
+       unit layout can take such paths past the clock, but every unit layout meets setup at WC, by +69.0 ps
+       at least (carrier).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -372,8 +335,7 @@ Missing features and weaknesses
        the symbols still held in the output unit's soft ring and end list, and the checker's closed streams,
        which no checker states. PDR was undecided after 9 minutes 30 seconds (20 minutes with fair lanes),
        before these invariants were added. The window bound (96 cycles in the harness build) is checked only
-       under random stimulus, where the longest time seen was 84 cycles (80 with one ``tlast`` per window and
-       the no-data markers, whose free, steady and window tasks pass at the same depths). The reach, next,
+       under random stimulus, where the longest time seen in the last ``make formal-bc-out`` was 85 cycles. The reach, next,
        prove, pdr and live tasks were not run again with the markers. The same properties and invariants
        run as assertions under random stimulus and in every top-level test. The ``live`` task of
        ``dv/formal/bc``, which ``make formal-bc`` does not run, has a descriptor sink that is ready at least
@@ -381,10 +343,10 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - Every unit passes every check of ``pnr/check_layout.py``: acquisition on the RTL of commit 8a4e510,
-       regs, eq and carrier on that of commit b9b4439, burst control and the output unit on that of commit
-       1911ecf, timing on that of commit ad429e2, and the others on that of commit eddac5e
-       (doc/synthesis.rst). No unit was laid out on the merged RTL of all these changes.
+     - The acq, eq and carrier units pass every check of ``pnr/check_layout.py`` on the RTL of commit 8d1c0bf,
+       and the other seven on the RTL of release 1.1 (commit 98a93d7), which they still have. The ten were not
+       laid out again together on one commit, so ``make pnr-check`` was last run over all ten on release 1.1
+       (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
