@@ -669,9 +669,9 @@ therefore stays above the rule.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 93.3 % of bursts at 3 dB with +-2 % of
-  frequency offset (``make test-model-detect-32``). Of the 20 misses in 300
-  bursts, 12 have no peak, 5 fail the training and 3 the carrier lock.
+- A 32-symbol preamble is found in 92.7 % of bursts at 3 dB with +-2 % of
+  frequency offset (``make test-model-detect-32``). Of the 22 misses in 300
+  bursts, 12 have no peak, 5 fail the training and 5 the carrier lock.
 - Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
   offset, 0.232 to 0.248 at L = 64. The loss budget above bounds it.
 - A half-symbol echo moves the estimated arrival towards the echo, because the
