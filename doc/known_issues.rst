@@ -257,6 +257,17 @@ Failing tests
        (0.967 in the same-decisions column). The other three cases stay within 0.59 LSB. The differing lock
        or sector decisions behind this were not traced.
 
+   * - ``mutants``
+     - Row M84 of the mutant table, the segment context's write enable of the fine-frequency estimator taken
+       as an OR (``valid || (preamble || launch)``), survives every test. On a valid record that is neither a
+       preamble symbol nor a launch it writes back the word read two cycles earlier, which changes nothing
+       while one carrier's records are at least 3 cycles apart, as the slot order makes them. It is believed
+       equivalent but not proved. eqy at the unit's ports cannot assume the slot order (its partition for
+       ``segment_wr_en_reg`` ended unknown). A SymbiYosys miter of the original and the mutated unit at 4
+       carriers, with the slot order assumed, passed k-induction only with one multiplier's equality assumed,
+       and that equality and the miter without it stayed undecided. The other rows that ``make mutants`` runs
+       are killed (48) or proved equivalent (2). The runner prints ``FAIL mutants: M84 survived``.
+
 Missing features and weaknesses
 -------------------------------
 

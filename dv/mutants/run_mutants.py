@@ -192,6 +192,13 @@ def main():
 
     print("mutants: %d killed, %d proved equivalent, %d survived, %d without a verdict"
           % (len(killed), len(proved), len(survivors), len(broken)))
+    # one verdict line for each row that fails the table, in the test runner's failing-line form
+    for ident in survivors:
+        print("FAIL mutants: %s survived" % ident)
+    for ident in broken:
+        print("FAIL mutants: %s without a verdict" % ident)
+    for target in sorted(set(shared) - prepared):
+        print("FAIL mutants: shared build of %s" % target)
     return 1 if survivors or broken or set(shared) - prepared else 0
 
 
