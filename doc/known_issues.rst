@@ -363,6 +363,13 @@ Missing features and weaknesses
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
        between the trees of two units, is not laid out, so a port path between units is timed on the
        assumption that the far register sees the clock as the reference register does.
+   * - CI time on two cores
+     - ``.ci/run`` on two cores of an 8-core machine took 84 s for lint and 37.4 minutes for ``make test`` on
+       commit bdf21bc. ``make signoff`` used 81 minutes of processor time in the eight-core run of commit
+       de07f86, so on two cores it needs at least 40.5 minutes, and the whole run about 80 minutes or more,
+       at or over the 80 minutes allowed on two cores. That signoff was not run to its end on two cores. The
+       largest shares are the mutant table (31 minutes of processor time), the window proof of burst
+       control with the output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes).
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
