@@ -251,12 +251,12 @@ descriptor of every window leaves after the window's ``tlast`` beat has been tak
 soft sink that stalls also holds the descriptors of windows without data. Across carriers the order is free.
 
 With both sinks ready, a window's descriptor leaves within a bounded time of the latest of three events: the
-end of the window (frame S + 2W of the internal frame index), the end of every window commanded earlier on its
-carrier, and the handshake of its command. The time is the datapath's answer to the window plus that of burst
-control and the output unit. The datapath answers after the search delay of 2 MAX_PREAMBLE - 1 valid samples
-of the carrier and, for a launched burst, after its replay D valid samples later and its 2(T - 1) + 5 samples
-from the peak to the end of its footprint. Burst control and the output unit add at most
-5 QUEUE_DEPTH (NUM_CARRIERS + 1) + 8 NUM_CARRIERS + 64 cycles, with QUEUE_DEPTH = D / 32:
+end of the window (frame S + 2W of the internal frame index), the transfer of the descriptor of every window
+commanded earlier on its carrier, and the handshake of its command. The time is the datapath's answer to the
+window plus that of burst control and the output unit. The datapath answers after the search delay of
+2 MAX_PREAMBLE - 1 valid samples of the carrier and, for a launched burst, after its replay D valid samples
+later and its 2(T - 1) + 5 samples from the peak to the end of its footprint. Burst control and the output
+unit add at most 5 QUEUE_DEPTH (NUM_CARRIERS + 1) + 8 NUM_CARRIERS + 64 cycles, with QUEUE_DEPTH = D / 32:
 
 ============ =========== ============= ============
 NUM_CARRIERS QUEUE_DEPTH MAX_PREAMBLE  Cycles
