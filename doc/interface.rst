@@ -170,13 +170,25 @@ training                  equalizer error below TRAIN_THR       TRAINING (3)
                           within TRAIN_TIMEOUT symbols
 tracking                  at the end of the preamble: carrier   CARRIER (4), FREQUENCY (5),
                           lock, coarse plus fine frequency      AMBIGUITY (6)
-                          within CAPTURE, ambiguity resolved
+                          within CAPTURE - G_L, ambiguity
+                          resolved
 payload                   after the last data symbol            none
 ========================= ===================================== ================================
 
-The frequency test compares the descriptor's frequency (coarse plus fine) with CAPTURE. When the carrier lock
-first asserted in the second half of the preamble (fewer than L / 2 preamble symbols from that symbol to the
-last, both counted), the coarse frequency from acquisition must lie within CAPTURE as well.
+The frequency test passes when the magnitude of the descriptor's frequency (coarse plus fine) is at most
+CAPTURE - G_L. The guard G_L narrows the limit for the short preambles, whose estimate spreads more. With
+CAPTURE at its reset value, a burst at 2.5 % of the symbol rate then lies as many standard deviations of its
+estimate outside the limit at every preamble length as at L = 64. G_L is given in the descriptor's frequency
+units:
+
+===================== ==== ==== ==== ==== ========
+Preamble length L     32   40   48   56   64 on
+G_L                   153  86   46   19   0
+===================== ==== ==== ==== ==== ========
+
+A CAPTURE below G_L passes no burst. When the carrier lock first asserted in the second half of the preamble
+(fewer than L / 2 preamble symbols from that symbol to the last, both counted), the coarse frequency from
+acquisition must also lie within CAPTURE, without the guard.
 
 A burst that fails before its payload ends missed and sends no data symbols, so its window closes with a
 no-data marker beat. In the payload a burst always
