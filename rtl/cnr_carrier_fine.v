@@ -46,6 +46,8 @@ module cnr_carrier_fine #(
   localparam integer SCALED_W = 19;
   localparam integer PRODUCT_W = SCALED_W + 17;
   localparam integer POST_SHIFT = 22;
+  localparam integer GUARD_W = 8;
+  localparam integer LIMIT_W = `CNR_PHASE_W + 1;
   localparam integer WIDE = 40;
 
   // pipeline stages, cycles after the timing record
@@ -217,10 +219,10 @@ module cnr_carrier_fine #(
 
   // stage 17: increment times the segment index, and the two running sums added ahead of it, so that
   // stage 18 has no three-operand add
-  wire signed [LINE_W-1:0] line17 = slope_pipe[ANGLE_STAGE+1][P_LINE+:LINE_W];
+  wire signed [ LINE_W-1:0] line17 = slope_pipe[ANGLE_STAGE+1][P_LINE+:LINE_W];
   wire signed [SLOPE_W-1:0] slope_sum17 = slope_pipe[ANGLE_STAGE+1][P_SLOPE+:SLOPE_W];
-  reg signed [TERM_W-1:0] term_reg;
-  reg signed [SLOPE_W-1:0] base_reg;
+  reg signed  [ TERM_W-1:0] term_reg;
+  reg signed  [SLOPE_W-1:0] base_reg;
 
   always @(posedge clk) begin
     term_reg <= $signed(step_reg) * $signed({1'b0, segment_pipe[ANGLE_STAGE+1]});
@@ -308,6 +310,29 @@ module cnr_carrier_fine #(
     product_reg  <= scaled_reg * $signed({1'b0, mantissa_reg}) + (1 <<< (POST_SHIFT - 1));
   end
 
+  // stages 19 and 20: capture limit less the guard of J = j + 1 segments. A CAPTURE below the guard
+  // passes no burst. Its borrow is kept as a flag beside the limit, so that the compare's operands stay
+  // as wide as before and its depth does not grow
+  reg [GUARD_W-1:0] guard;
+
+  always @(*) begin
+    case (segment_pipe[SLOPE_WRITE_STAGE])
+      `include "cnr_carrier_guard_table.vh"
+      default: guard = {GUARD_W{1'b0}};
+    endcase
+  end
+
+  reg [GUARD_W-1:0] guard_reg;
+  reg [`CNR_PHASE_W-1:0] limit_reg;
+  reg below_guard_reg;
+  wire [LIMIT_W-1:0] limit_next = {1'b0, cfg_capture_limit} - {{(LIMIT_W - GUARD_W) {1'b0}}, guard_reg};
+
+  always @(posedge clk) begin
+    guard_reg       <= guard;
+    limit_reg       <= limit_next[`CNR_PHASE_W-1:0];
+    below_guard_reg <= limit_next[LIMIT_W-1];
+  end
+
   wire [`CNR_PHASE_W-1:0] fine21 = {
     {(`CNR_PHASE_W - PRODUCT_W + POST_SHIFT) {product_reg[PRODUCT_W-1]}},
     product_reg[PRODUCT_W-1:POST_SHIFT]
@@ -315,7 +340,7 @@ module cnr_carrier_fine #(
 
   // stage 14 on: the checks' inputs beside the estimate. A lock in the second half of the preamble,
   // fewer than L / 2 = 4 J symbols from the lock to the end, both counted, needs the coarse estimate
-  // within the limit as well, because the loop then pulled in over most of the preamble
+  // within CAPTURE as well, because the loop then pulled in over most of the preamble
   reg [`CNR_PHASE_W-1:0] coarse_pipe[15:OUT_STAGE-1];
   reg late_pipe[15:OUT_STAGE-1];
   reg lock_pipe[15:OUT_STAGE];
@@ -342,13 +367,17 @@ module cnr_carrier_fine #(
   wire signed [WIDE-1:0] fine_wide = $signed(
       {{(WIDE - `CNR_PHASE_W) {fine21[`CNR_PHASE_W-1]}}, fine21}
   );
-  wire signed [WIDE-1:0] limit_wide = $signed({{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit});
+  wire signed [WIDE-1:0] limit_wide = $signed({{(WIDE - `CNR_PHASE_W) {1'b0}}, limit_reg});
+  wire signed [WIDE-1:0] capture_wide = $signed(
+      {{(WIDE - `CNR_PHASE_W) {1'b0}}, cfg_capture_limit}
+  );
   wire signed [WIDE-1:0] total_hi = coarse_wide + fine_wide - limit_wide;
   wire signed [WIDE-1:0] total_lo = coarse_wide + fine_wide + limit_wide;
-  wire coarse_pass = coarse_wide <= limit_wide && coarse_wide + limit_wide >= 0;
+  wire sum_pass = !below_guard_reg && total_hi <= 0 && total_lo >= 0;
+  wire coarse_pass = coarse_wide <= capture_wide && coarse_wide + capture_wide >= 0;
 
   always @(posedge clk) begin
-    freq_pass <= total_hi <= 0 && total_lo >= 0 && (!late_pipe[OUT_STAGE-1] || coarse_pass);
+    freq_pass <= sum_pass && (!late_pipe[OUT_STAGE-1] || coarse_pass);
     fine      <= fine21;
   end
 
