@@ -3,9 +3,10 @@
 
 Every case is a burst after coarse derotation: the record carries the coarse
 frequency, the samples carry a residual frequency and phase that the carrier
-loop must find. Expected outcomes follow from the capture limit, the known
-residual and the slip rule, never from the design. The fine frequency must
-also equal the reference model's fixed-point estimate from the same samples.
+loop must find. Expected outcomes follow from the capture limit less the
+guard of the preamble length, the known residual and the slip rule, never from
+the design. The fine frequency must also equal the reference model's
+fixed-point estimate from the same samples.
 """
 
 import os
@@ -20,9 +21,17 @@ import gen_eq_vectors as eqv  # noqa: E402
 from cnrmodel import demod  # noqa: E402
 
 CAPTURE_LIMIT = 737
+# G_L of doc/interface.rst by preamble length, zero from 64 on
+CAPTURE_GUARD = {32: 153, 40: 86, 48: 46, 56: 19}
 TIMING_SYMBOLS = 8
+GUARD_MARGIN = 10
+GUARD_RESIDUAL = 13
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
+
+
+def capture_limit(preamble, capture=CAPTURE_LIMIT):
+    return capture - CAPTURE_GUARD.get(preamble, 0)
 
 
 def layout(rng, preamble, payload, mod, pilot_len, spacing):
@@ -93,7 +102,7 @@ def model_fine(burst, preamble):
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
               spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3, phase0=1.0, ambiguous=False,
-              open_loop=False, timing_symbols=TIMING_SYMBOLS):
+              open_loop=False, timing_symbols=TIMING_SYMBOLS, capture=CAPTURE_LIMIT):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -120,7 +129,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
 
     # expected outcome
     fine = residual / 2 * 65536
-    found = abs(coarse + fine) <= CAPTURE_LIMIT and not ambiguous
+    found = abs(coarse + fine) <= capture_limit(preamble, capture) and not ambiguous
     classes = [IGNORE if kind == eqv.KIND_PREAMBLE else CARE for kind in kinds]
     if pilot_turn is not None:
         classes = [IGNORE if kind != eqv.KIND_DATA else CARE for kind in kinds]
@@ -200,6 +209,28 @@ def main():
         total = demod.fine_sum(*preamble_centres(burst, 32))[0]
         if demod.fine_word(total + direction * 4, 4) == demod.fine_word(total, 4):
             raise SystemExit(f"{name}: slope sum {total} is not next to a step of the fine word")
+
+    # coarse plus residual just inside and just outside the guarded limit at each guarded length, the outer
+    # case still within CAPTURE, and one inside the unguarded limit at 64. At 30 dB the estimate's error is
+    # a few units, well below the margin, and the model's estimate must fall on the same side as the truth
+    for preamble, sign, seed in ((32, 1, 40), (40, -1, 41), (48, 1, 42), (56, -1, 43), (64, 1, 44)):
+        limit = capture_limit(preamble)
+        sides = (("in", -GUARD_MARGIN), ("out", GUARD_MARGIN)) if preamble < 64 else (("in", -GUARD_MARGIN),)
+        for side, offset in sides:
+            name = f"guard{preamble}{side}"
+            target = sign * (limit + offset)
+            residual = sign * GUARD_RESIDUAL / 32768
+            coarse = target - sign * GUARD_RESIDUAL
+            burst = make_case(out_dir, name, eqv.MOD_QPSK, coarse, residual, esn0_db=30.0, preamble=preamble,
+                              payload=64, seed=seed)
+            estimate = coarse + model_fine(burst, preamble)
+            if (abs(estimate) <= limit) != (side == "in"):
+                raise SystemExit(f"{name}: the estimate {estimate} lies on the other side of {limit}")
+            assert abs(target) <= CAPTURE_LIMIT
+
+    # CAPTURE 100 (set by the bench) lies below the guard of 32, so a burst at the nominal frequency is missed
+    make_case(out_dir, "guardlow", eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=30.0, preamble=32, payload=64,
+              seed=40, capture=100)
 
 
 if __name__ == "__main__":

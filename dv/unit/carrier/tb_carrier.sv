@@ -24,6 +24,7 @@ module tb_carrier;
   reg  [                   15:0] cfg_freeze_hi = 16'd7373;
   reg  [                   15:0] cfg_freeze_lo = 16'd4915;
   reg  [     `CNR_TIMEOUT_W-1:0] cfg_train_timeout = 12'd200;
+  reg  [       `CNR_PHASE_W-1:0] cfg_capture_limit = 16'd737;
 
   reg                            tm_valid;
   reg  [         `CNR_CAR_W-1:0] tm_carrier;
@@ -206,7 +207,7 @@ module tb_carrier;
       .cfg_cr_kp_trk    (cr_kp_trk),
       .cfg_cr_ki_trk    (cr_ki_trk),
       .cfg_cr_lock_thr  (cr_lock_thr),
-      .cfg_capture_limit(16'd737),
+      .cfg_capture_limit(cfg_capture_limit),
       .tm_valid         (tm_valid),
       .tm_carrier       (tm_carrier),
       .tm_launch        (tm_launch),
@@ -602,6 +603,8 @@ module tb_carrier;
       cfg_freeze_hi = 16'd19661;
       cfg_freeze_lo = 16'd16384;
     end
+    // a CAPTURE below the guard of a 32-symbol preamble
+    if (test == "guardlow") cfg_capture_limit = 16'd100;
     if (test == "openq" || test == "open8") begin
       open_loop = 1'b1;
       cfg_lms_mu_train = 4'd15;
