@@ -294,14 +294,25 @@ At the last preamble symbol the burst needs, in order:
 * the tracking state, reached at that symbol at the latest,
 * carrier lock, which holds when the lock metric fell below CR_LOCK at any preamble symbol (the gear switch
   latches it),
-* abs(coarse + fine) <= CAPTURE, and abs(coarse) <= CAPTURE as well when fewer than L / 2 preamble symbols
-  lie from the first lock to the last preamble symbol, both counted (the lock came in the second half),
+* abs(coarse + fine) <= CAPTURE - G_L, and abs(coarse) <= CAPTURE as well when fewer than L / 2 preamble
+  symbols lie from the first lock to the last preamble symbol, both counted (the lock came in the second half),
 * the phase of sum z a, summed from the symbol at which the lock first asserts to the last preamble symbol,
   rounded to a multiple of 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK), equal to zero.
 
 The first failure gives the reason CARRIER, FREQUENCY or AMBIGUITY. The carrier lock flag of the descriptor is
 the lock as it stands at the burst's last symbol, and it is taken before a launch on the same record clears the
 context.
+
+The guard G_L of doc/interface.rst is tabulated for J = 4 to 32 by ``rtl/gen_carrier_tables.py`` as::
+
+   G_L = max(0, ceil(4.5 (s_L - s_64))),   s_L = 1.05 sqrt(6 / ((2 pi)^2 snr L (L^2 - 1))) x 32768
+
+where s_L is the Cramer-Rao bound of a frequency estimate over L known symbols at Es/N0 3 dB (snr = 10^0.3)
+in cycles per symbol, widened by the spread of the fixed-point estimate over the bound (1.05, from the table
+above) and scaled to the descriptor's units. At the reset CAPTURE, a burst at 2.5 % of the symbol rate then
+lies at least as many standard deviations of its estimate outside the limit at every preamble length as at
+L = 64 (about 4.4). The unit registers CAPTURE - G_L ahead of the compare, and the subtraction's borrow, set
+when CAPTURE is below G_L, blocks the pass.
 
 The same rule holds at every preamble length from 32 to MAX_PREAMBLE. It was chosen from the trade below
 between misses and wrong sectors. ``make model-handoff`` runs each rule over the same 1,000 QPSK bursts per
@@ -356,9 +367,9 @@ specification asks for an explicit lock criterion at every handoff, so the latch
 128 were not run and follow the rule of 128.
 
 The coarse test after a late lock was measured with ``capture.py --cases 64:3 32:3 128:3 --spread --bursts
-4000``, once with ``--rule coarse`` (the rule in force) and once with ``--rule plain`` (no coarse test), on the
-same QPSK bursts at Es/N0 3 dB with 256 data symbols, +-100 ppm and the preambles of all 32 carriers. The
-frequency error is that of the descriptor over the located bursts.
+4000``, once with ``--rule coarse`` (the rule in force) and once with ``--rule plain`` (no coarse test), with
+no guard (G_L = 0 at every length), on the same QPSK bursts at Es/N0 3 dB with 256 data symbols, +-100 ppm and
+the preambles of all 32 carriers. The frequency error is that of the descriptor over the located bursts.
 
 ===== ====== ====================== ====================== ================ ================
 L     Rule   Found at +2.0 / -2.0 % Found at +2.5 / -2.5 % RMS error        Max error
@@ -409,8 +420,8 @@ Stage     Fine frequency and end of the preamble (segment context read at 1 and 
 16        increment d_j from the last segment's angle
 17        j d_j
 18        line and slope sums
-19        slope context write, pre-shift by s
-20        product with m, rounding constant
+19        slope context write, pre-shift by s, guard G_L
+20        product with m, rounding constant, limit CAPTURE - G_L
 21        fine word, capture compare
 22        end-of-preamble decision, fine frequency to the loaded frequency
 23        status and loaded frequency written, symbol record to the output unit
