@@ -250,11 +250,20 @@ At the end of the preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
 2. the lock must have latched at some preamble symbol (else missed, carrier);
-3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT, nor ``|coarse|`` when
-   the lock latched in the second half of the preamble, that is when
-   2 (L - lock symbol) < L (else missed, frequency; ``Settings.late_lock_coarse``);
+3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT less the guard G_L of the
+   preamble length (else missed, frequency). When the lock latched in the second
+   half of the preamble, that is when 2 (L - lock symbol) < L, ``|coarse|`` must
+   not exceed CAPTURE_LIMIT either, without the guard (``Settings.late_lock_coarse``);
 4. the phase of sum z a over the preamble symbols from the lock symbol on,
    rounded to a multiple of 2 pi / M, must be 0 (else missed, ambiguity).
+
+CAPTURE_LIMIT is the reset CAPTURE, 2 x 737 / 2^16 of the symbol rate. The table
+CAPTURE_GUARD in ``params.py`` holds the guard G_L of doc/interface.rst by preamble
+length in the descriptor's units, and the test takes 2 G_L / 2^16 off the limit, so
+a limit below the guard passes no burst. In fixed point coarse and fine frequency
+lie on the descriptor's grid and the test is exact, a frequency word equal to
+CAPTURE - G_L included. ``Settings.capture_guard`` set to false tests every length
+against CAPTURE_LIMIT alone, for comparison.
 
 At the end of each pilot block the phase of the block's sum z p is rounded to
 a multiple of 2 pi / M, with M = 2, 4 and 8 for BPSK, QPSK and 8PSK. A slip is

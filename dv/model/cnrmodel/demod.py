@@ -50,6 +50,7 @@ class Settings:
     fine_segment: int = params.FINE_SEGMENT   # symbols per segment of the fine estimate, 8 in the RTL
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
+    capture_guard: bool = True            # the frequency test takes G_L off the limit, False for one limit
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
     pin_centre: bool = True
     load_fine: bool = True
@@ -662,7 +663,11 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             lock_fail = ok & ~lock_now
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
-            freq_fail = ok & (np.abs(coarse + fine) > settings.capture_limit)
+            # the limit is negative when G_L exceeds it, and then no burst passes
+            limit = settings.capture_limit
+            if settings.capture_guard:
+                limit = limit - params.capture_guard(preamble)
+            freq_fail = ok & (np.abs(coarse + fine) > limit)
             # a lock in the second half of the preamble follows a long pull-in, so the coarse
             # estimate must then lie within the limit as well
             if settings.late_lock_coarse:

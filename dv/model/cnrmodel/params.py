@@ -82,6 +82,16 @@ FINE_CORDIC_STEPS = 12           # arctangent iterations
 FINE_POST_SHIFT = 22             # final shift of the scaled slope
 CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
+# guard G_L taken off the capture limit of the short preambles, cycles per sample * 2^16,
+# by preamble length, and none from L = 64 on
+CAPTURE_GUARD = {32: 153, 40: 86, 48: 46, 56: 19}
+
 
 def eta_code(eta):
     return min((1 << ETA_W) - 1, int(math.ceil(eta * (1 << ETA_W))))
+
+
+def capture_guard(preamble):
+    """G_L as a fraction of the symbol rate, on the scale of CAPTURE_LIMIT."""
+    guard = CAPTURE_GUARD[preamble] if preamble < 64 else 0
+    return SPS * guard / 2 ** PHASE_W
