@@ -19,10 +19,12 @@ def main():
     parser.add_argument("--full", action="store_true", help="the run at the specification's counts")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--size", type=int, help="the run's size, when it was not the default")
+    run_targets.add_screen_options(parser)
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
 
-    plan_of, full_size, reduced_size, _, seed = run_targets.FIGURES[args.figure]
+    _, full_size, reduced_size, _, seed = run_targets.FIGURES[args.figure]
+    plan_of, _ = run_targets.screen_options(parser, args)
     size = args.size or (full_size if args.full else reduced_size)
     layout = plan_of(size, seed if args.seed is None else args.seed).scenario()
 

@@ -178,32 +178,39 @@ def plan_capture(per_point, seed):
     return plan
 
 
-SCREEN_LEVEL = 3.0
+# Es/N0 of a screen and its noise per rail, which put the constellation at 128 and 107 LSB
+SCREEN_LEVELS = {3: (3.0, 64.0), 10: (10.0, 24.0)}
+SCREEN_LENGTHS = tuple(range(32, params.MAX_PREAMBLE + 1, params.SEGMENT))
 SCREEN_PAYLOAD = 128
 SCREEN_WINDOW = 8
 
 
-def plan_capture_screen(per_sign, seed, offset):
-    """Bursts at +offset and -offset in turn on every carrier, at 3 dB and 64 LSB of noise."""
+def plan_capture_screen(per_sign, seed, offset, preamble=64, level=3):
+    """Bursts at +offset and -offset in turn on every carrier, at one preamble length or one drawn per
+    burst (preamble None)."""
     if per_sign % (NUM_CARRIERS // 2):
         raise ValueError(f"{per_sign} bursts per sign do not fill the {NUM_CARRIERS} carriers evenly")
+    esn0, noise = SCREEN_LEVELS[level]
     plan = Plan(seed)
     for carrier in range(NUM_CARRIERS):
-        plan.carrier(carrier, SCREEN_LEVEL)
+        plan.carrier(carrier, noise_rms=noise)
     for round_ in range(2 * per_sign // NUM_CARRIERS):
         for carrier in range(NUM_CARRIERS):
             freq = offset if (round_ + carrier) % 2 == 0 else -offset
-            plan.burst(carrier, {}, preamble=64, payload=SCREEN_PAYLOAD, esn0_db=SCREEN_LEVEL,
+            length = preamble
+            if length is None:
+                length = SCREEN_LENGTHS[int(plan.rng.integers(len(SCREEN_LENGTHS)))]
+            plan.burst(carrier, {}, preamble=length, payload=SCREEN_PAYLOAD, esn0_db=esn0,
                        freq=freq, window=SCREEN_WINDOW)
     return plan
 
 
-def plan_capture_beyond(per_sign, seed):
-    return plan_capture_screen(per_sign, seed, CAPTURE_MISSED)
+def plan_capture_beyond(per_sign, seed, **options):
+    return plan_capture_screen(per_sign, seed, CAPTURE_MISSED, **options)
 
 
-def plan_capture_limit(per_sign, seed):
-    return plan_capture_screen(per_sign, seed, CAPTURE_FOUND)
+def plan_capture_limit(per_sign, seed, **options):
+    return plan_capture_screen(per_sign, seed, CAPTURE_FOUND, **options)
 
 
 # evaluation, each returning (passed, report lines)
@@ -440,12 +447,12 @@ def symbol_error_rate(window):
 
 def window_table(windows):
     """One line per window of a screening run, for its record."""
-    lines = ["# run_seed tag carrier offset_% burst_seed outcome reason frequency frequency_error_% "
-             "tlock clock count SER"]
+    lines = ["# run_seed tag carrier preamble offset_% burst_seed outcome reason frequency "
+             "frequency_error_% tlock clock count SER"]
     for window in windows:
         desc = window.desc
         ser = symbol_error_rate(window)
-        lines.append(f"{window.info['run_seed']} {window.tag} {window.carrier} "
+        lines.append(f"{window.info['run_seed']} {window.tag} {window.carrier} {window.info['preamble']} "
                      f"{100 * window.info['freq']:+.2f} {window.info['seed']} {desc.outcome} "
                      f"{receiver.REASONS.get(desc.reason, desc.reason)} {desc.frequency} "
                      f"{100 * frequency_error(window):+.4f} {desc.tlock} {desc.clock} {desc.count} "
@@ -455,58 +462,67 @@ def window_table(windows):
 
 def evaluate_capture_screen(windows, model_soft, full, share=0.99):
     offset = abs(windows[0].info["freq"])
+    esn0 = windows[0].info["esn0_db"]
     beyond = offset > CAPTURE_FOUND
-    lines = ["offset   bursts  found  near truth (Wilson interval)     missed by reason"
+    lines = ["   L  offset   bursts  found  near truth (Wilson interval)     missed by reason"
              "                               freq error RMS  bias       over"]
     checks, found_lines = [], []
-    for freq in (offset, -offset):
-        part = [window for window in windows if window.info["freq"] == freq]
-        found = [window for window in part if window.found]
-        located = sum(rtl_detected(window) for window in part)
-        complete = sum(len(window.soft) == window.info["payload"] and window.desc.erasures == 0
-                       for window in found)
-        reasons = {}
-        for window in part:
-            if not window.found:
-                name = receiver.REASONS.get(window.desc.reason, str(window.desc.reason))
-                if window.desc.outcome == results.OUTCOME_ABORTED:
-                    name = "aborted " + name
-                reasons[name] = reasons.get(name, 0) + 1
-        judged = [frequency_error(window) for window in part
-                  if window.found or window.desc.reason == REASON_FREQUENCY]
-        rms = 100 * np.sqrt(np.mean(np.square(judged))) if judged else float("nan")
-        bias = 100 * np.mean(judged) if judged else float("nan")
-        missed = ", ".join(f"{name} {count}" for name, count in sorted(reasons.items())) or "none"
-        low, high = results.wilson(located, len(part))
-        lines.append(f"{100 * freq:+5.2f}%  {len(part):6d}  {len(found):5d}  {located:5d} "
-                     f"{located / len(part):6.4f} ({low:6.4f} to {high:6.4f})  {missed:45s}  "
-                     f"{rms:.4f} %      {bias:+.4f} %  {len(judged)}")
-        for window in found if beyond else []:
-            ser = symbol_error_rate(window)
-            found_lines.append(
-                f"  found at {100 * freq:+.2f} %: run seed {window.info['run_seed']}, tag {window.tag}, "
-                f"carrier {window.carrier}, burst seed {window.info['seed']}, frequency "
-                f"{window.desc.frequency} ({100 * window.desc.frequency * params.SPS / 65536:+.3f} %), "
-                f"tlock {window.desc.tlock}, clock {window.desc.clock}, count {len(window.soft)}, "
-                f"SER {ser:.3f}")
-        label = f"capture screen {SCREEN_LEVEL:.1f} dB {100 * freq:+.2f} %"
-        frequency = reasons.get("frequency", 0)
-        if beyond:
-            checks.append((not found and frequency / len(part) >= share, f"{label} missed",
-                           f"{len(found)} found, {frequency} of {len(part)} missed (frequency), "
-                           f"target none found and {share:.0%} missed"))
-        else:
+    for preamble in sorted({window.info["preamble"] for window in windows}):
+        for freq in (offset, -offset):
+            part = [window for window in windows
+                    if window.info["preamble"] == preamble and window.info["freq"] == freq]
+            if not part:
+                continue
+            found = [window for window in part if window.found]
+            located = sum(rtl_detected(window) for window in part)
+            complete = sum(len(window.soft) == window.info["payload"] and window.desc.erasures == 0
+                           for window in found)
+            reasons = {}
+            for window in part:
+                if not window.found:
+                    name = receiver.REASONS.get(window.desc.reason, str(window.desc.reason))
+                    if window.desc.outcome == results.OUTCOME_ABORTED:
+                        name = "aborted " + name
+                    reasons[name] = reasons.get(name, 0) + 1
+            judged = [frequency_error(window) for window in part
+                      if window.found or window.desc.reason == REASON_FREQUENCY]
+            rms = 100 * np.sqrt(np.mean(np.square(judged))) if judged else float("nan")
+            bias = 100 * np.mean(judged) if judged else float("nan")
+            missed = ", ".join(f"{name} {count}" for name, count in sorted(reasons.items())) or "none"
+            low, high = results.wilson(located, len(part))
+            lines.append(f"{preamble:4d}  {100 * freq:+5.2f}%  {len(part):6d}  {len(found):5d}  "
+                         f"{located:5d} {located / len(part):6.4f} ({low:6.4f} to {high:6.4f})  "
+                         f"{missed:45s}  {rms:.4f} %      {bias:+.4f} %  {len(judged)}")
+            for window in found if beyond else []:
+                ser = symbol_error_rate(window)
+                found_lines.append(
+                    f"  found at L = {preamble}, {100 * freq:+.2f} %: run seed {window.info['run_seed']}, "
+                    f"tag {window.tag}, carrier {window.carrier}, burst seed {window.info['seed']}, "
+                    f"frequency {window.desc.frequency} "
+                    f"({100 * window.desc.frequency * params.SPS / 65536:+.3f} %), tlock "
+                    f"{window.desc.tlock}, clock {window.desc.clock}, count {len(window.soft)}, "
+                    f"SER {ser:.3f}")
+            label = f"capture screen {esn0:.1f} dB L = {preamble} {100 * freq:+.2f} %"
+            frequency = reasons.get("frequency", 0)
+            if beyond:
+                checks.append((not found and frequency / len(part) >= share, f"{label} missed",
+                               f"{len(found)} found, {frequency} of {len(part)} missed (frequency), "
+                               f"target none found and {share:.0%} missed"))
+                continue
             errors = sum(window.symbol_errors() for window in found)
             symbols = sum(len(window.soft) for window in found)
             lines.append(f"        SER of the found bursts {errors / max(symbols, 1):.3e} over "
                          f"{symbols} symbols")
-            checks.append((located / len(part) >= share, f"{label} found",
-                           f"{located} of {len(part)} found near the truth, target {share:.0%}"))
+            # the capture limit holds its share at L = 64, and shorter preambles are rejected more
+            if preamble == 64:
+                checks.append((located / len(part) >= share, f"{label} found",
+                               f"{located} of {len(part)} found near the truth, target {share:.0%}"))
             checks.append((complete == len(found), f"{label} full count",
                            f"{complete} of {len(found)} found bursts whole without erasures"))
     if beyond:
-        lines.append(f"beyond the capture range: none found and at least {share:.0%} missed "
-                     "(frequency) at each sign")
+        lines.append(f"beyond the capture range at Es/N0 {esn0:.0f} dB: none found and at least "
+                     f"{share:.0%} missed (frequency) at each length and sign")
     else:
-        lines.append(f"at the capture limit: at least {share:.0%} found near the truth at each sign")
+        lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB: at least {share:.0%} found near the "
+                     "truth at each sign at L = 64, and the other lengths reported")
     return all(ok for ok, _, _ in checks), lines + found_lines + check_lines(checks)

@@ -2,6 +2,7 @@
 """Measure one of the specification's targets on the RTL at the top level."""
 
 import argparse
+import functools
 import json
 import multiprocessing
 import pathlib
@@ -17,7 +18,7 @@ sys.path[:0] = [str(HERE), str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "model"),
 import figures  # noqa: E402
 import results  # noqa: E402
 import run_top  # noqa: E402
-from cnrmodel import generator, receiver, scenario  # noqa: E402
+from cnrmodel import generator, params, receiver, scenario  # noqa: E402
 
 # (plan, its size in full and reduced runs, evaluation, seed)
 FIGURES = {
@@ -33,12 +34,14 @@ FIGURES = {
     "capture-limit": (figures.plan_capture_limit, 3072, 32, figures.evaluate_capture_screen, 108),
 }
 
-# full runs of these are split into parts, each a bench run of its own well under the bench's hour, with
-# the stimulus of a run with seed 1000 x seed + part and the part's share of the size
-FULL_PARTS = {"capture-beyond": 60, "capture-limit": 12}
+# full runs of these are split into parts of this many bursts per sign, each a bench run of its own well
+# under the bench's hour, with the stimulus of a run with seed 1000 x seed + part and the part's size
+PART_SIZE = {"capture-beyond": 256, "capture-limit": 256}
 
-# figures that write one line per window into windows.txt
-WINDOW_TABLES = ("capture-beyond", "capture-limit")
+# screens of the capture check, which take a preamble and a level and write one line per window into
+# windows.txt
+SCREENS = ("capture-beyond", "capture-limit")
+SCREEN_DEFAULTS = {"preamble": "64", "level": 3}
 
 # full runs that also run the model on their stimulus, which takes about 0.2 s per window
 MODEL_FULL = ("arrival", "detect")
@@ -97,11 +100,46 @@ def run(args, name, case, vectors, with_model, started):
           flush=True)
 
 
+def preamble_choice(text):
+    if text == "mixed":
+        return text
+    if not text.isdigit() or int(text) not in figures.SCREEN_LENGTHS:
+        raise argparse.ArgumentTypeError(f"{text} is neither mixed nor a preamble length from "
+                                         f"{figures.SCREEN_LENGTHS[0]} to {figures.SCREEN_LENGTHS[-1]} "
+                                         f"in steps of {params.SEGMENT}")
+    return text
+
+
+def add_screen_options(parser):
+    parser.add_argument("--preamble", type=preamble_choice,
+                        help="preamble length of a screen, or mixed for one drawn per burst from "
+                        f"{figures.SCREEN_LENGTHS[0]} to {figures.SCREEN_LENGTHS[-1]} (default "
+                        f"{SCREEN_DEFAULTS['preamble']})")
+    parser.add_argument("--level", type=int, choices=sorted(figures.SCREEN_LEVELS),
+                        help="Es/N0 of a screen in dB, 3 on 64 LSB of noise per rail or 10 on 24 LSB "
+                        f"(default {SCREEN_DEFAULTS['level']})")
+
+
+def screen_options(parser, args):
+    """The plan of the figure with the screen options filled in, and the suffix of its run's name."""
+    plan_of = FIGURES[args.figure][0]
+    if args.figure not in SCREENS:
+        if args.preamble is not None or args.level is not None:
+            parser.error("--preamble and --level are options of the capture screens")
+        return plan_of, ""
+    preamble = args.preamble or SCREEN_DEFAULTS["preamble"]
+    level = args.level or SCREEN_DEFAULTS["level"]
+    plan_of = functools.partial(plan_of, preamble=None if preamble == "mixed" else int(preamble),
+                                level=level)
+    suffix = "" if preamble == SCREEN_DEFAULTS["preamble"] else f"_L{preamble}"
+    suffix += "" if level == SCREEN_DEFAULTS["level"] else f"_{level}db"
+    return plan_of, suffix
+
+
 class Part:
     """One bench run of a figure: its stimulus, folders and windows."""
 
-    def __init__(self, args, figure, name, size, seed):
-        plan_of = FIGURES[figure][0]
+    def __init__(self, args, plan_of, name, size, seed):
         build_root = pathlib.Path(args.build).resolve()
         self.name, self.seed = name, seed
         self.vectors = build_root / "targets-vectors" / name
@@ -164,8 +202,9 @@ def main():
     parser.add_argument("--build-only", action="store_true", help="make the Verilator bench build of the "
                         "runs and run nothing")
     parser.add_argument("--parts", type=int, help="bench runs the figure is split into (default: 1, and "
-                        "for a full run the figure's own count)")
+                        "for a full screen one per 256 bursts per sign)")
     parser.add_argument("--processes", type=int, default=1, help="parts run at the same time")
+    add_screen_options(parser)
     parser.add_argument("--dut", help="the rtl/ folder of another tree, whose RTL and checkers the bench "
                         "runs instead of this tree's")
     args = parser.parse_args()
@@ -184,22 +223,24 @@ def main():
         parser.error("a figure is needed")
 
     _, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
+    plan_of, suffix = screen_options(parser, args)
     size = args.size or (full_size if args.full else reduced_size)
     seed = seed if args.seed is None else args.seed
-    name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}"
+    name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}{suffix}"
     if args.seed is not None:
         name += f"_seed{seed}"
     if args.tool == "sim":
         name += "_sim"
-    count = args.parts or (FULL_PARTS.get(args.figure, 1) if args.full else 1)
+    count = args.parts or (max(1, size // PART_SIZE[args.figure])
+                           if args.full and args.figure in PART_SIZE else 1)
     if size % count:
-        parser.error(f"a size of {size} does not split into {count} parts")
+        parser.error(f"a size of {size} does not split into {count} parts (give --parts)")
 
     started = time.time()
     if count == 1:
-        parts = [Part(args, args.figure, name, size, seed)]
+        parts = [Part(args, plan_of, name, size, seed)]
     else:
-        parts = [Part(args, args.figure, f"{name}_part{index}", size // count, 1000 * seed + index)
+        parts = [Part(args, plan_of, f"{name}_part{index}", size // count, 1000 * seed + index)
                  for index in range(count)]
     windows_total = sum(len(part.plan.meta) for part in parts)
     frames = sum(part.layout["frames"] for part in parts)
@@ -226,7 +267,7 @@ def main():
             assertions += part_assertions
             stopped += part_stopped
         passed, lines = evaluate(windows, model_soft, args.full)
-        if args.figure in WINDOW_TABLES:
+        if args.figure in SCREENS:
             table = build_root / name / "windows.txt"
             table.parent.mkdir(parents=True, exist_ok=True)
             table.write_text("\n".join(figures.window_table(windows)) + "\n")

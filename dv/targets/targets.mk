@@ -4,6 +4,9 @@ TARGETS_SCREENS := capture-beyond capture-limit
 TARGETS_PROCESSES ?= 3
 TARGETS_DUT ?=
 TARGETS_VERILATOR_FLAGS ?=
+SCREEN_PREAMBLE ?= 64
+SCREEN_LEVEL ?= 3
+SCREEN_SIZE ?=
 TARGETS_RUN = $(PYTHON) $(TARGETS_DIR)/run_targets.py $(if $(TB_JOBS),--jobs $(TB_JOBS)) \
 	$(if $(TARGETS_VERILATOR_FLAGS),--verilator-flags='$(TARGETS_VERILATOR_FLAGS)')
 
@@ -18,10 +21,12 @@ $(addprefix targets-,$(TARGETS_FIGURES)): targets-%:
 		--error-pattern '$(SIM_ERROR_PATTERN)' --full $*
 
 # long screens of the capture check in the simulator, outside CI and make targets, in parts that run
-# TARGETS_PROCESSES at a time, on the RTL of this tree or of the rtl/ folder in TARGETS_DUT
+# TARGETS_PROCESSES at a time, on the RTL of this tree or of the rtl/ folder in TARGETS_DUT. SCREEN_PREAMBLE
+# is a length or mixed, SCREEN_LEVEL the Es/N0 (3 or 10 dB) and SCREEN_SIZE the bursts per sign
 $(addprefix targets-,$(TARGETS_SCREENS)): targets-%:
 	$(TARGETS_RUN) --build $(BUILD)/tb-sim --tool sim --sim-cmd '$(SIM_TOP_CMD)' \
 		--error-pattern '$(SIM_ERROR_PATTERN)' --full --processes $(TARGETS_PROCESSES) \
+		--preamble $(SCREEN_PREAMBLE) --level $(SCREEN_LEVEL) $(if $(SCREEN_SIZE),--size $(SCREEN_SIZE)) \
 		$(if $(TARGETS_DUT),--dut $(TARGETS_DUT)) $*
 
 # reduced counts in Verilator, in the test list
