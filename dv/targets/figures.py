@@ -417,7 +417,11 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
                          f"{len(found) / len(part):6.4f} ({low:6.4f} to {high:6.4f})  "
                          f"{frequency / len(part):6.4f}        "
                          f"{complete:5d}     {ser} ({limit:.2e})   {frequency_rms:>9s}  {model}")
+            # beyond the capture range no burst may be found at any length
             if preamble != 64:
+                if abs(freq) == CAPTURE_MISSED:
+                    checks.append((not found, f"capture L = {preamble} {esn0:.1f} dB {100 * freq:+.2f} % "
+                                   "none found", f"{len(found)} of {len(part)} found, target none"))
                 continue
             label = f"capture {esn0:.1f} dB {100 * freq:+.2f} %"
             if abs(freq) == CAPTURE_FOUND:
@@ -432,7 +436,7 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
                                f"target none found and {share:.0%} missed"))
     lines.append(f"capture at L = 64: at least {share:.0%} found at 2.0 % with the SER within "
                  f"{margin_db} dB of theory, at least {share:.0%} missed (frequency) and none found "
-                 "at 2.5 %")
+                 "at 2.5 %. At L = 32 none found at 2.5 %")
     return all(ok for ok, _, _ in checks), lines + check_lines(checks)
 
 
