@@ -170,23 +170,27 @@ training                  equalizer error below TRAIN_THR       TRAINING (3)
                           within TRAIN_TIMEOUT symbols
 tracking                  at the end of the preamble: carrier   CARRIER (4), FREQUENCY (5),
                           lock, coarse plus fine frequency      AMBIGUITY (6)
-                          within CAPTURE - G_L, ambiguity
+                          within CAPTURE - G, ambiguity
                           resolved
 payload                   after the last data symbol            none
 ========================= ===================================== ================================
 
 The frequency test passes when the magnitude of the descriptor's frequency (coarse plus fine) is at most
-CAPTURE - G_L. The guard G_L narrows the limit for the short preambles, whose estimate spreads more. With
-CAPTURE at its reset value, a burst at 2.5 % of the symbol rate then lies as many standard deviations of its
-estimate outside the limit at every preamble length as at L = 64. G_L is given in the descriptor's frequency
-units:
+CAPTURE - G. The guard G narrows the limit where the estimate spreads most, at short preambles and low Es/N0.
+It is taken from the preamble length L and the Es/N0 class q (0 to 12) that the carrier unit forms from the
+preamble (doc/units.rst, Fine frequency), in the descriptor's frequency units:
 
-===================== ==== ==== ==== ==== ========
-Preamble length L     32   40   48   56   64 on
-G_L                   153  86   46   19   0
-===================== ==== ==== ==== ==== ========
+======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+L       q 0-3 4     5     6     7     8     9     10    11    12
+======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+32      153   128   105   84    66    50    35    23    11    1
+40      86    68    51    37    24    12    2     0     0     0
+48      46    32    19    8     0     0     0     0     0     0
+56      19    8     0     0     0     0     0     0     0     0
+64 on   0     0     0     0     0     0     0     0     0     0
+======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
 
-A CAPTURE below G_L passes no burst. When the carrier lock first asserted in the second half of the preamble
+A CAPTURE below G passes no burst. When the carrier lock first asserted in the second half of the preamble
 (fewer than L / 2 preamble symbols from that symbol to the last, both counted), the coarse frequency from
 acquisition must also lie within CAPTURE, without the guard.
 

@@ -54,7 +54,7 @@ Address             Name                 Access Reset        Fields
                                                              history shift
 0x0024              MIN_LEAD             RW     16           [15:0] minimum command lead in frames
 0x0028              CAPTURE              RW     737          [15:0] capture limit, cycles per sample x 2^16
-                                                             (less the guard G_L of doc/interface.rst)
+                                                             (less the guard G of doc/interface.rst)
 0x0030              TM_KP_ACQ            RW     1311         [15:0] proportional gain per interpolant x 2^16
 0x0034              TM_KI_ACQ            RW     1594         [15:0] integral gain per interpolant x 2^24
 0x0038              TM_KP_TRK            RW     328          as TM_KP_ACQ, after timing lock

@@ -286,6 +286,16 @@ Preamble  Located  Bound    RMS, 8       Max, 8       RMS, 16       Max, 16
 
 Segments of 16 symbols gain nothing at L = 128 and lose at 32 and 64, so the segments hold 8 symbols.
 
+The same samples give the Es/N0 class of the capture guard. With the rails of x_k and of S_j taken to their top
+bits by an arithmetic right shift of 6 (x'_k and S'_j), the unit sums over the preamble::
+
+   E = sum over k of |x'_k|^2,   C = sum over j of |S'_j|^2,   s = C - E,   n = 8 E - C
+
+s and n estimate 56 J times the signal and the noise power of a symbol, so s / n estimates Es/N0. The class q
+is the number of i = 3 .. 14 for which 64 s >= T_i n, with T_i = round(64 x 10^(i / 10)) = 128, 161, 202, 255,
+321, 404, 508, 640, 806, 1014, 1277 and 1608, so a class q of 1 or more holds estimates of q + 2 dB and up.
+Like the fine word, E, C and q are formed at every segment close as though that segment were the last.
+
 End-of-preamble checks
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -294,7 +304,7 @@ At the last preamble symbol the burst needs, in order:
 * the tracking state, reached at that symbol at the latest,
 * carrier lock, which holds when the lock metric fell below CR_LOCK at any preamble symbol (the gear switch
   latches it),
-* abs(coarse + fine) <= CAPTURE - G_L, and abs(coarse) <= CAPTURE as well when fewer than L / 2 preamble
+* abs(coarse + fine) <= CAPTURE - G, and abs(coarse) <= CAPTURE as well when fewer than L / 2 preamble
   symbols lie from the first lock to the last preamble symbol, both counted (the lock came in the second half),
 * the phase of sum z a, summed from the symbol at which the lock first asserts to the last preamble symbol,
   rounded to a multiple of 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK), equal to zero.
@@ -303,16 +313,21 @@ The first failure gives the reason CARRIER, FREQUENCY or AMBIGUITY. The carrier 
 the lock as it stands at the burst's last symbol, and it is taken before a launch on the same record clears the
 context.
 
-The guard G_L of doc/interface.rst is tabulated for J = 4 to 32 by ``rtl/gen_carrier_tables.py`` as::
+The guard G of doc/interface.rst is tabulated for J = 4 to 32 and q = 0 to 12 by ``rtl/gen_carrier_tables.py``
+as::
 
-   G_L = max(0, ceil(4.5 (s_L - s_64))),   s_L = 1.05 sqrt(6 / ((2 pi)^2 snr L (L^2 - 1))) x 32768
+   G = max(0, ceil(4.5 (s_L(e_q) - s_64(3 dB)))),   e_q = max(3, q) dB
+   s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) x 32768
 
-where s_L is the Cramer-Rao bound of a frequency estimate over L known symbols at Es/N0 3 dB (snr = 10^0.3)
-in cycles per symbol, widened by the spread of the fixed-point estimate over the bound (1.05, from the table
-above) and scaled to the descriptor's units. At the reset CAPTURE, a burst at 2.5 % of the symbol rate then
-lies at least as many standard deviations of its estimate outside the limit at every preamble length as at
-L = 64 (about 4.4). The unit registers CAPTURE - G_L ahead of the compare, and the subtraction's borrow, set
-when CAPTURE is below G_L, blocks the pass.
+s_L(e) is the Cramer-Rao bound of a frequency estimate over L known symbols at Es/N0 e in cycles per symbol,
+widened by the spread of the fixed-point estimate over the bound (1.05, from the table above) and scaled to the
+descriptor's units. At the reset CAPTURE and 3 dB, a burst at 2.5 % of the symbol rate then lies at least as
+many standard deviations of its estimate outside the limit at every preamble length as at L = 64 (about 4.4).
+The guard of class q assumes an Es/N0 2 dB below the class's lowest estimate, because the class estimate itself
+spreads (about 1.1 dB RMS at L = 32), and never less than 3 dB, the lowest Es/N0 at which the requirements
+set a target. From L = 64 on, and at high Es/N0 at every length, the guard is zero.
+The unit registers CAPTURE - G ahead of the compare, and the subtraction's borrow, set when CAPTURE is below G,
+blocks the pass.
 
 The same rule holds at every preamble length from 32 to MAX_PREAMBLE. It was chosen from the trade below
 between misses and wrong sectors. ``make model-handoff`` runs each rule over the same 1,000 QPSK bursts per
@@ -368,7 +383,7 @@ specification asks for an explicit lock criterion at every handoff, so the latch
 
 The coarse test after a late lock was measured with ``capture.py --cases 64:3 32:3 128:3 --spread --bursts
 4000``, once with ``--rule coarse`` (the rule in force) and once with ``--rule plain`` (no coarse test), with
-no guard (G_L = 0 at every length), on the same QPSK bursts at Es/N0 3 dB with 256 data symbols, +-100 ppm and
+no guard (G = 0 at every length), on the same QPSK bursts at Es/N0 3 dB with 256 data symbols, +-100 ppm and
 the preambles of all 32 carriers. The frequency error is that of the descriptor over the located bursts.
 
 ===== ====== ====================== ====================== ================ ================
