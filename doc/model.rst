@@ -250,19 +250,29 @@ At the end of the preamble:
 
 1. the state must be tracking (else missed, timing or training reason);
 2. the lock must have latched at some preamble symbol (else missed, carrier);
-3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT less the guard G_L of the
-   preamble length (else missed, frequency). When the lock latched in the second
-   half of the preamble, that is when 2 (L - lock symbol) < L, ``|coarse|`` must
-   not exceed CAPTURE_LIMIT either, without the guard (``Settings.late_lock_coarse``);
+3. ``|coarse + fine|`` must not exceed CAPTURE_LIMIT less the guard G of the
+   preamble length and the preamble's Es/N0 class (else missed, frequency). When
+   the lock latched in the second half of the preamble, that is when
+   2 (L - lock symbol) < L, ``|coarse|`` must not exceed CAPTURE_LIMIT either,
+   without the guard (``Settings.late_lock_coarse``);
 4. the phase of sum z a over the preamble symbols from the lock symbol on,
    rounded to a multiple of 2 pi / M, must be 0 (else missed, ambiguity).
 
-CAPTURE_LIMIT is the reset CAPTURE, 2 x 737 / 2^16 of the symbol rate. The table
-CAPTURE_GUARD in ``params.py`` holds the guard G_L of doc/interface.rst by preamble
-length in the descriptor's units, and the test takes 2 G_L / 2^16 off the limit, so
-a limit below the guard passes no burst. In fixed point coarse and fine frequency
-lie on the descriptor's grid and the test is exact, a frequency word equal to
-CAPTURE - G_L included. ``Settings.capture_guard`` set to false tests every length
+CAPTURE_LIMIT is the reset CAPTURE, 2 x 737 / 2^16 of the symbol rate. The
+class q is formed in both modes from the centre sample words that the
+fixed-point fine estimate takes (UNIT = 4096, saturated to 16 bits), with
+every rail of x_k and of the segment sums S_j (the products with the known
+signs) shifted right by 6 bits, rounding down. E is the sum of |x'_k|^2 over
+the preamble, C the sum of |S'_j|^2, s = C - E and n = 8 E - C, and q counts
+the thresholds T_i of doc/units.rst (``CLASS_THRESHOLDS``) for which
+64 s >= T_i n. All of it is integer arithmetic, so the class equals the RTL's
+wherever the centre words are equal. The table ``CAPTURE_GUARD`` in
+``params.py`` holds G of doc/interface.rst by preamble length and class in the
+descriptor's units, none from L = 64 on, and the test takes 2 G / 2^16 off the
+limit, so a limit below the guard passes no burst. In fixed point coarse and
+fine frequency lie on the descriptor's grid and the test is exact, a frequency
+word equal to CAPTURE - G included. The result holds s, n and q
+(``Result.esn0``). ``Settings.capture_guard`` set to false tests every length
 against CAPTURE_LIMIT alone, for comparison.
 
 At the end of each pilot block the phase of the block's sum z p is rounded to

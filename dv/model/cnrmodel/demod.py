@@ -50,7 +50,7 @@ class Settings:
     fine_segment: int = params.FINE_SEGMENT   # symbols per segment of the fine estimate, 8 in the RTL
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
-    capture_guard: bool = True            # the frequency test takes G_L off the limit, False for one limit
+    capture_guard: bool = True            # the frequency test takes G off the limit, False for one limit
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
     pin_centre: bool = True
     load_fine: bool = True
@@ -89,6 +89,8 @@ class Result:
     # burst symbol of the timing lock, of the end of training and of the carrier lock (-1 for
     # none), and the seed's 1/8-cycle sector
     states: dict = field(default_factory=dict)
+    # the preamble's Es/N0 terms s and n and its class q
+    esn0: tuple = None
 
 
 REASON_TIMING = 2
@@ -324,24 +326,45 @@ def fine_estimate(centre, known, fixed_point, segment=params.FINE_SEGMENT):
     return fine_word(fine_sum(centre, known, segment), segments) * params.SPS / 65536.0
 
 
+def preamble_rails(centre, known, segment=params.FINE_SEGMENT):
+    """Integer rails of the centre sample words (saturated, UNIT per unit radius) and of their
+    segment sums with the sign of the real known symbol, over the J whole segments."""
+    batch, length = centre.shape
+    segments = length // segment
+    word = saturate_word(centre[:, :segments * segment]) * params.UNIT
+    real = np.rint(word.real).astype(np.int64)
+    imag = np.rint(word.imag).astype(np.int64)
+    sign = np.where(np.real(known[:, :segments * segment]) < 0, -1, 1)
+    sums_re = (real * sign).reshape(batch, segments, segment).sum(axis=-1)
+    sums_im = (imag * sign).reshape(batch, segments, segment).sum(axis=-1)
+    return real, imag, sums_re, sums_im
+
+
 def fine_sum(centre, known, segment=params.FINE_SEGMENT):
     """Fixed-point weighted sum of the J segments' phase increments, sum j (J - j) d_j, in cycles *
     2^FINE_ANGLE_W, from the same inputs as fine_estimate."""
-    batch, length = centre.shape
-    segments = length // segment
+    segments = centre.shape[1] // segment
     order = np.arange(1, segments)
     weights = order * (segments - order)
-    # sample words times the sign of the real known symbol
-    word = saturate_word(centre[:, :segments * segment]) * params.UNIT
-    sign = np.where(np.real(known[:, :segments * segment]) < 0, -1, 1)
-    real = np.rint(word.real).astype(np.int64) * sign
-    imag = np.rint(word.imag).astype(np.int64) * sign
-    sums_re = real.reshape(batch, segments, segment).sum(axis=-1)
-    sums_im = imag.reshape(batch, segments, segment).sum(axis=-1)
+    _, _, sums_re, sums_im = preamble_rails(centre, known, segment)
     angles = vector_angle(sums_re, sums_im)
     half = 1 << (params.FINE_ANGLE_W - 1)
     steps = ((angles[:, 1:] - angles[:, :-1] + half) & ((1 << params.FINE_ANGLE_W) - 1)) - half
     return np.sum(weights * steps, axis=-1)
+
+
+def esn0_class(centre, known, segment=params.FINE_SEGMENT):
+    """Signal and noise terms s = C - E and n = 8 E - C of the preamble and its Es/N0 class q, the
+    count of thresholds T with 64 s >= T n, from the same words as fine_sum."""
+    real, imag, sums_re, sums_im = preamble_rails(centre, known, segment)
+    shift = params.CLASS_SHIFT
+    energy = np.sum((real >> shift) ** 2 + (imag >> shift) ** 2, axis=-1)
+    coherent = np.sum((sums_re >> shift) ** 2 + (sums_im >> shift) ** 2, axis=-1)
+    signal = coherent - energy
+    noise = segment * energy - coherent
+    classes = sum((64 * signal >= threshold * noise).astype(np.int64)
+                  for threshold in params.CLASS_THRESHOLDS)
+    return signal, noise, classes
 
 
 def fine_word(total, segments):
@@ -505,6 +528,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     pilot_count = 0
     ambiguity_sum = np.zeros(batch, dtype=complex)
     fine = np.zeros(batch)
+    esn0 = (np.zeros(batch, dtype=np.int64),) * 3
     data_count = int(np.sum(kinds == KIND_DATA))
     soft = np.zeros((batch, data_count), dtype=complex)
     decisions = np.zeros((batch, data_count), dtype=np.int64)
@@ -646,6 +670,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         if k == preamble - 1:
             fine = fine_estimate(centre_history, known[:, :preamble], settings.fixed_point,
                                  settings.fine_segment)
+            esn0 = esn0_class(centre_history, known[:, :preamble], settings.fine_segment)
             if settings.load_fine:
                 freq = 2 * np.pi * fine
             if "freq" in ideal:
@@ -663,10 +688,10 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             lock_fail = ok & ~lock_now
             reason = np.where(lock_fail & (reason == 0), REASON_CARRIER, reason)
             ok &= ~lock_fail
-            # the limit is negative when G_L exceeds it, and then no burst passes
+            # the limit is negative when G exceeds it, and then no burst passes
             limit = settings.capture_limit
             if settings.capture_guard:
-                limit = limit - params.capture_guard(preamble)
+                limit = limit - params.capture_guard(preamble, esn0[2])
             freq_fail = ok & (np.abs(coarse + fine) > limit)
             # a lock in the second half of the preamble follows a long pull-in, so the coarse
             # estimate must then lie within the limit as well
@@ -692,6 +717,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     carrier_lock = locked & (lock_metric < settings.carrier_lock_thresh)
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
                     lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
+    result.esn0 = esn0
     result.states = {"timing_lock": np.where(lock_at < preamble, lock_at, -1),
                      "training_end": training_end,
                      "carrier_lock": np.where(lock_symbol < preamble, lock_symbol, -1),

@@ -1,5 +1,7 @@
 import math
 
+import numpy as np
+
 # build
 NUM_CARRIERS = 32
 MAX_PREAMBLE = 128
@@ -82,16 +84,28 @@ FINE_CORDIC_STEPS = 12           # arctangent iterations
 FINE_POST_SHIFT = 22             # final shift of the scaled slope
 CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
-# guard G_L taken off the capture limit of the short preambles, cycles per sample * 2^16,
-# by preamble length, and none from L = 64 on
-CAPTURE_GUARD = {32: 153, 40: 86, 48: 46, 56: 19}
+# guard G taken off the capture limit, cycles per sample * 2^16, by preamble length and Es/N0
+# class q = 0 .. 12 (classes 0 to 3 share one value), and none from L = 64 on
+CAPTURE_GUARD = {
+    32: (153, 153, 153, 153, 128, 105, 84, 66, 50, 35, 23, 11, 1),
+    40: (86, 86, 86, 86, 68, 51, 37, 24, 12, 2, 0, 0, 0),
+    48: (46, 46, 46, 46, 32, 19, 8, 0, 0, 0, 0, 0, 0),
+    56: (19, 19, 19, 19, 8, 0, 0, 0, 0, 0, 0, 0, 0),
+}
+
+# Es/N0 class: rails taken to their top bits by this shift, and the thresholds on 64 s / n,
+# round(64 x 10^(i / 10)) for i = 3 .. 14
+CLASS_SHIFT = 6
+CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
 
 
 def eta_code(eta):
     return min((1 << ETA_W) - 1, int(math.ceil(eta * (1 << ETA_W))))
 
 
-def capture_guard(preamble):
-    """G_L as a fraction of the symbol rate, on the scale of CAPTURE_LIMIT."""
-    guard = CAPTURE_GUARD[preamble] if preamble < 64 else 0
-    return SPS * guard / 2 ** PHASE_W
+def capture_guard(preamble, esn0_class):
+    """G as a fraction of the symbol rate, on the scale of CAPTURE_LIMIT, for each class."""
+    esn0_class = np.asarray(esn0_class)
+    if preamble not in CAPTURE_GUARD:
+        return np.zeros(esn0_class.shape)
+    return SPS * np.asarray(CAPTURE_GUARD[preamble])[esn0_class] / 2 ** PHASE_W
