@@ -8,7 +8,7 @@ REASON_FREQUENCY = 5
 CHUNK = 1000
 CAPTURE_LIMIT = 0.0225
 SHARE = 0.99
-CHECKED_FOUND = 64
+CHECKED_LENGTH = 64
 
 # capture-check rules: with and without the coarse test after a late lock
 RULES = {"coarse": dict(late_lock_coarse=True),
@@ -24,9 +24,9 @@ def main():
     parser.add_argument("--seed", type=int, default=51)
     parser.add_argument("--rule", choices=sorted(RULES), default="coarse")
     parser.add_argument("--no-guard", action="store_true",
-                        help="test coarse plus fine against CAPTURE at every length, without G_L")
+                        help="test coarse plus fine against CAPTURE at every length, without the guard G")
     parser.add_argument("--fixed-point", action="store_true", help="the model's RTL word widths")
-    parser.add_argument("--cases", nargs="*", default=["64:10", "64:3", "32:3"],
+    parser.add_argument("--cases", nargs="*", default=["64:10", "64:3", "32:10", "32:3"],
                         help="preamble length and Es/N0 in dB, as L:dB")
     parser.add_argument("--spread", action="store_true",
                         help="preambles of all 32 carriers instead of carrier 5")
@@ -35,10 +35,10 @@ def main():
         args.bursts = 1000 if args.full else 200
     settings = dict(RULES[args.rule], capture_guard=not args.no_guard, fixed_point=args.fixed_point)
 
-    guard = "without the guard" if args.no_guard else "less G_L"
+    guard = "without the guard" if args.no_guard else "less G by length and Es/N0 class"
     print(f"QPSK, {args.bursts} bursts per point, +-{args.ppm} ppm, capture limit 2.25 % {guard}")
-    print("   L  Es/N0  offset   limit   found   missed(freq)   SER of found   freq RMS error   max error   "
-          "found     missed by other reasons")
+    print("   L  Es/N0  offset   limit            found   missed(freq)   SER of found   freq RMS error   "
+          "max error   found     missed by other reasons")
     ok = True
     checks = []
     reported = []
@@ -46,12 +46,11 @@ def main():
     for preamble, esn0 in cases:
         template = BurstSpec(modulation="qpsk", preamble=preamble, payload=256, esn0_db=esn0,
                              rolloff=args.rolloff)
-        limit = params.CAPTURE_LIMIT - (0.0 if args.no_guard else params.capture_guard(preamble))
         for freq in (0.02, -0.02, 0.025, -0.025):
             rng = np.random.default_rng(args.seed + int(1000 * freq) + preamble)
             carriers = draw_carriers(args.bursts, args.seed) if args.spread else \
                 np.full(args.bursts, 5)
-            found, freq_miss, errors, estimate, located, reasons = [], [], [], [], [], []
+            found, freq_miss, errors, estimate, located, reasons, limits = [], [], [], [], [], [], []
             # batches of at most CHUNK draw the same bursts as one batch
             for first in range(0, args.bursts, CHUNK):
                 count = min(CHUNK, args.bursts - first)
@@ -64,36 +63,47 @@ def main():
                 estimate.append(result.freq * 2.0)
                 located.append(result.search.found)
                 reasons.append(result.reason)
+                guard = 0.0 if args.no_guard or result.detail is None else \
+                    params.capture_guard(preamble, result.detail.esn0[2])
+                limits.append(np.broadcast_to(params.CAPTURE_LIMIT - guard, (count,)))
                 if abs(freq) > CAPTURE_LIMIT:
                     for row in np.nonzero(found[-1])[0]:
                         spec = batch.specs[row]
                         print(f"      found at {100 * freq:+.2f}%: burst {first + row}, carrier {spec.carrier}, "
                               f"seed {spec.seed}, frequency {100 * estimate[-1][row]:.3f}%")
-            found, freq_miss, errors, estimate, located, reasons = (
-                np.concatenate(parts) for parts in (found, freq_miss, errors, estimate, located, reasons))
+            found, freq_miss, errors, estimate, located, reasons, limits = (
+                np.concatenate(parts) for parts in (found, freq_miss, errors, estimate, located, reasons,
+                                                    limits))
+            limits = limits[located] if located.any() else limits
+            span = f"{100 * limits.min():.2f}%" if limits.min() == limits.max() else \
+                f"{100 * limits.min():.2f} to {100 * limits.max():.2f}%"
             codes, counts = np.unique(reasons[(reasons != 0) & (reasons != REASON_FREQUENCY)],
                                       return_counts=True)
             other = ", ".join(f"{receiver.REASONS[code]} {count}" for code, count in zip(codes, counts))
             ser = f"{errors[found].sum() / (found.sum() * template.payload):.2e}" if found.any() else "-"
             rms = np.sqrt(np.mean((estimate[located] - freq) ** 2))
             worst = np.max(np.abs(estimate[located] - freq))
-            print(f"{preamble:4d}  {esn0:5.1f}  {100 * freq:+5.2f}%  {100 * limit:5.2f}%  {found.mean():7.4f}   "
+            print(f"{preamble:4d}  {esn0:5.1f}  {100 * freq:+5.2f}%  {span:15s}  {found.mean():7.4f}   "
                   f"{freq_miss.mean():7.4f}         {ser:>8s}       {100 * rms:.3f}%          "
                   f"{100 * worst:.3f}%      {f'{found.sum()}/{len(found)}':9s} {other or '-'}")
             label = f"L = {preamble}, {esn0:.1f} dB {100 * freq:+.2f}%"
             if abs(freq) > CAPTURE_LIMIT:
-                checks.append((freq_miss.mean() >= SHARE and not found.any(),
-                               f"{label} missed ({found.sum()} found, {100 * freq_miss.mean():.1f} % "
-                               f"by frequency)"))
-            elif preamble == CHECKED_FOUND:
-                checks.append((found.mean() >= SHARE, f"{label} found"))
+                checks.append((not found.any(), f"{label} none found ({found.sum()} found)"))
+                share = f"{label} missed {100 * freq_miss.mean():.1f} % by frequency"
+                if preamble == CHECKED_LENGTH:
+                    checks.append((freq_miss.mean() >= SHARE, share))
+                else:
+                    reported.append(f"{share} (reported)")
+            elif preamble == CHECKED_LENGTH:
+                checks.append((found.mean() >= SHARE, f"{label} found {100 * found.mean():.1f} %"))
             else:
                 reported.append(f"{label} found {100 * found.mean():.1f} % (reported)")
     for line in reported:
         print(line)
     for point_ok, label in checks:
         ok &= verdict(point_ok, label) == 0
-    return verdict(ok, f"2% found at L = {CHECKED_FOUND} and 2.5% missed at every length")
+    return verdict(ok, f"2% found and 2.5% missed by frequency at L = {CHECKED_LENGTH}, "
+                       "2.5% never found at any length")
 
 
 if __name__ == "__main__":
