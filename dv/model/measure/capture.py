@@ -28,6 +28,8 @@ def main():
     parser.add_argument("--fixed-point", action="store_true", help="the model's RTL word widths")
     parser.add_argument("--cases", nargs="*", default=["64:10", "64:3", "32:10", "32:3"],
                         help="preamble length and Es/N0 in dB, as L:dB")
+    parser.add_argument("--offsets", type=float, nargs="*", default=[2.0, -2.0, 2.5, -2.5],
+                        help="frequency offsets in %% of the symbol rate")
     parser.add_argument("--spread", action="store_true",
                         help="preambles of all 32 carriers instead of carrier 5")
     args = parser.parse_args()
@@ -46,7 +48,7 @@ def main():
     for preamble, esn0 in cases:
         template = BurstSpec(modulation="qpsk", preamble=preamble, payload=256, esn0_db=esn0,
                              rolloff=args.rolloff)
-        for freq in (0.02, -0.02, 0.025, -0.025):
+        for freq in (offset / 100 for offset in args.offsets):
             rng = np.random.default_rng(args.seed + int(1000 * freq) + preamble)
             carriers = draw_carriers(args.bursts, args.seed) if args.spread else \
                 np.full(args.bursts, 5)
