@@ -324,8 +324,8 @@ widened by the spread of the fixed-point estimate over the bound (1.05, from the
 descriptor's units. At the reset CAPTURE and 3 dB, a burst at 2.5 % of the symbol rate then lies at least as
 many standard deviations of its estimate outside the limit at every preamble length as at L = 64 (about 4.4).
 The guard of class q assumes an Es/N0 2 dB below the class's lowest estimate, because the class estimate itself
-spreads (1.2 dB RMS at L = 32 and 3 dB, ``make model-fine-freq``), and never less than 3 dB, the lowest Es/N0 at which the requirements
-set a target. From L = 64 on, and at high Es/N0 at every length, the guard is zero.
+spreads (1.2 dB RMS at L = 32 and 3 dB, ``make model-fine-freq``), and never less than 3 dB, the lowest Es/N0
+at which the requirements set a target. From L = 64 on, and at high Es/N0 at every length, the guard is zero.
 The unit registers CAPTURE - G ahead of the compare, and the subtraction's borrow, set when CAPTURE is below G,
 blocks the pass.
 
