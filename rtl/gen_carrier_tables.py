@@ -15,12 +15,13 @@ which is the slope in cycles per sample * 2^16 when sum is the increment sum
 weighted by j (J - j) in cycles * 2^18. s is the position of the leading one
 of W(J). Entries below J = 4 are zero.
 
-cnr_carrier_guard_table.vh: the guard G_L that the frequency test takes off
-CAPTURE, indexed by j = J - 1 for L = 8 J, in cycles per sample * 2^16:
-  G_L = max(0, ceil(4.5 (s_L - s_64))),
-  s_L = 1.05 sqrt(6 / ((2 pi)^2 snr L (L^2 - 1))) * 32768,  snr = 10^0.3,
-where s_L is the Cramer-Rao bound of a frequency estimate over L known symbols
-at Es/N0 3 dB in cycles per symbol, widened by the fixed-point estimate's
+cnr_carrier_guard_table.vh: the guard G that the frequency test takes off
+CAPTURE, indexed by {j, q} with j = J - 1 for L = 8 J and q the Es/N0 class,
+in cycles per sample * 2^16:
+  G = max(0, ceil(4.5 (s_L(e_q) - s_64(3 dB)))),  e_q = max(3, q) dB,
+  s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) * 32768,
+where s_L(e) is the Cramer-Rao bound of a frequency estimate over L known
+symbols at Es/N0 e in cycles per symbol, widened by the fixed-point estimate's
 measured spread of 1.05 and taken to cycles per sample * 2^16.
 """
 
@@ -39,6 +40,8 @@ GUARD_SPREAD = 1.05
 GUARD_SIGMAS = 4.5
 GUARD_REFERENCE = 64
 GUARD_W = 8
+CLASS_W = 4
+CLASSES = 12
 
 
 def sincos_lines():
@@ -78,24 +81,37 @@ def fine_lines():
     return lines
 
 
-def spread(length):
-    snr = 10.0 ** (GUARD_ESN0_DB / 10)
+def spread(length, esn0_db):
+    snr = 10.0 ** (esn0_db / 10)
     bound = math.sqrt(6.0 / ((2 * math.pi) ** 2 * snr * length * (length * length - 1)))
     return GUARD_SPREAD * bound * 32768
 
 
-def guard_entry(segments):
-    return max(0, math.ceil(GUARD_SIGMAS * (spread(8 * segments) - spread(GUARD_REFERENCE))))
+def guard_entry(segments, esn0_class):
+    esn0_db = max(GUARD_ESN0_DB, esn0_class)
+    excess = spread(8 * segments, esn0_db) - spread(GUARD_REFERENCE, GUARD_ESN0_DB)
+    return max(0, math.ceil(GUARD_SIGMAS * excess))
+
+
+# the table of doc/interface.rst, by preamble length and class 0 to 12
+GUARD_ROWS = {
+    32: [153, 153, 153, 153, 128, 105, 84, 66, 50, 35, 23, 11, 1],
+    40: [86, 86, 86, 86, 68, 51, 37, 24, 12, 2, 0, 0, 0],
+    48: [46, 46, 46, 46, 32, 19, 8, 0, 0, 0, 0, 0, 0],
+    56: [19, 19, 19, 19, 8, 0, 0, 0, 0, 0, 0, 0, 0],
+}
 
 
 def guard_lines():
-    # the table of doc/interface.rst
-    assert [guard_entry(segments) for segments in range(4, 9)] == [153, 86, 46, 19, 0]
+    for length in range(32, 8 * SEGMENTS_MAX + 1, 8):
+        row = [guard_entry(length // 8, esn0_class) for esn0_class in range(CLASSES + 1)]
+        assert row == GUARD_ROWS.get(length, [0] * (CLASSES + 1)), length
     lines = []
     for segments in range(SEGMENTS_MIN, SEGMENTS_MAX + 1):
-        value = guard_entry(segments)
-        assert value < 1 << GUARD_W
-        lines.append(f"  6'd{segments - 1}: guard = {GUARD_W}'d{value};")
+        for esn0_class in range(CLASSES + 1):
+            value = guard_entry(segments, esn0_class)
+            assert value < 1 << GUARD_W
+            lines.append(f"  {{6'd{segments - 1}, {CLASS_W}'d{esn0_class}}}: guard = {GUARD_W}'d{value};")
     return lines
 
 
