@@ -50,16 +50,61 @@ module cnr_carrier_fine #(
   localparam integer LIMIT_W = `CNR_PHASE_W + 1;
   localparam integer WIDE = 40;
 
+  // es/n0 class: rails to their top bits, energies at MAX_PREAMBLE 256 with saturated samples
+  localparam integer SEGMENT_LOG = 3;
+  localparam integer SEGMENTS_MAX = 32;
+  localparam integer CLASS_SHIFT = 6;
+  localparam integer CENTRE_W = SW - CLASS_SHIFT;
+  localparam integer CENTRE_SQ_W = 2 * CENTRE_W - 1;
+  localparam integer ENERGY_TERM_W = CENTRE_SQ_W + 1;
+  localparam integer ENERGY_W = ENERGY_TERM_W + SEGMENT_LOG + $clog2(SEGMENTS_MAX);
+  localparam integer PEAK_W = SUM_W - CLASS_SHIFT;
+  localparam integer PEAK_SQ_W = 2 * (SW - 1 + SEGMENT_LOG - CLASS_SHIFT) + 1;
+  localparam integer COHERENT_TERM_W = PEAK_SQ_W + 1;
+  localparam integer COHERENT_W = COHERENT_TERM_W + $clog2(SEGMENTS_MAX);
+  localparam integer RATIO_W = ((COHERENT_W > ENERGY_W + 3) ? COHERENT_W : ENERGY_W + 3) + 1;
+  localparam integer CLASSES = 12;
+  localparam integer THRESHOLD_W = 11;
+  localparam integer RATIO_SHIFT = 6;
+  localparam integer CHUNK_W = 11;
+  localparam integer TOP_W = RATIO_W - 2 * CHUNK_W;
+  localparam integer PART_W = CHUNK_W + THRESHOLD_W + 1;
+  localparam integer CARRY_W = PART_W - CHUNK_W;
+  localparam integer TOP_SUM_W = TOP_W + THRESHOLD_W + 1;
+  localparam integer CLASS_W = 4;
+
+  // round(64 x 10^(i / 10)) for i = 3 to 14, lowest first
+  localparam [CLASSES*THRESHOLD_W-1:0] THRESHOLDS = {
+    11'd1608,
+    11'd1277,
+    11'd1014,
+    11'd806,
+    11'd640,
+    11'd508,
+    11'd404,
+    11'd321,
+    11'd255,
+    11'd202,
+    11'd161,
+    11'd128
+  };
+
   // pipeline stages, cycles after the timing record
   localparam integer SEGMENT_READ_STAGE = 1;
   localparam integer SEGMENT_WRITE_STAGE = 3;
   localparam integer ANGLE_STAGE = SEGMENT_WRITE_STAGE + STEPS + 1;
   localparam integer SLOPE_READ_STAGE = ANGLE_STAGE - 1;
   localparam integer SLOPE_WRITE_STAGE = ANGLE_STAGE + 3;
+  localparam integer CLASS_READ_STAGE = 4;
+  localparam integer CLASS_WRITE_STAGE = CLASS_READ_STAGE + 2;
+  localparam integer TOP_STAGE = CLASS_WRITE_STAGE + 3;
+  localparam integer CLASS_STAGE = TOP_STAGE + 2;
 
   generate
     if (SEGMENT_WRITE_STAGE - SEGMENT_READ_STAGE > `CNR_LOOP_SPAN ||
         SLOPE_WRITE_STAGE - SLOPE_READ_STAGE > `CNR_LOOP_SPAN ||
+        CLASS_WRITE_STAGE - CLASS_READ_STAGE > `CNR_LOOP_SPAN ||
+        CLASS_STAGE > SLOPE_WRITE_STAGE ||
         OUT_STAGE != SLOPE_WRITE_STAGE + 3) begin : g_bad_loop
       cnr_elab_error_carrier_fine_span u_error ();
     end
@@ -77,6 +122,11 @@ module cnr_carrier_fine #(
   localparam integer P_LINE = P_ANGLE + ANGLE_W;
   localparam integer P_SLOPE = P_LINE + LINE_W;
   localparam integer P_W = P_SLOPE + SLOPE_W;
+
+  // class context: preamble energy E and segment energy C
+  localparam integer Q_ENERGY = 0;
+  localparam integer Q_COHERENT = Q_ENERGY + ENERGY_W;
+  localparam integer Q_W = Q_COHERENT + COHERENT_W;
 
   integer k;
 
@@ -183,6 +233,201 @@ module cnr_carrier_fine #(
     end
     for (k = 4; k <= SLOPE_WRITE_STAGE; k = k + 1) begin
       segment_pipe[k] <= segment_pipe[k-1];
+    end
+  end
+
+  // stage 2: centre sample of a preamble symbol, each rail taken to its top bits
+  reg signed [CENTRE_W-1:0] centre_re_reg;
+  reg signed [CENTRE_W-1:0] centre_im_reg;
+  reg preamble_pipe[3:CLASS_WRITE_STAGE-1];
+
+  always @(posedge clk) begin
+    centre_re_reg <= preamble ? x_i[SW-1:CLASS_SHIFT] : {CENTRE_W{1'b0}};
+    centre_im_reg <= preamble ? x_q[SW-1:CLASS_SHIFT] : {CENTRE_W{1'b0}};
+    preamble_pipe[3] <= preamble;
+    for (k = 4; k < CLASS_WRITE_STAGE; k = k + 1) begin
+      preamble_pipe[k] <= preamble_pipe[k-1];
+    end
+  end
+
+  // stage 3: squares of the centre sample and of the segment sum as closed. They are at most
+  // 2^(CENTRE_SQ_W - 1) and 2^(PEAK_SQ_W - 1), so the bits above are dropped
+  wire signed [PEAK_W-1:0] peak_re = sum_re_reg[SUM_W-1:CLASS_SHIFT];
+  wire signed [PEAK_W-1:0] peak_im = sum_im_reg[SUM_W-1:CLASS_SHIFT];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*CENTRE_W-1:0] centre_re_square = centre_re_reg * centre_re_reg;
+  wire signed [2*CENTRE_W-1:0] centre_im_square = centre_im_reg * centre_im_reg;
+  wire signed [2*PEAK_W-1:0] peak_re_square = peak_re * peak_re;
+  wire signed [2*PEAK_W-1:0] peak_im_square = peak_im * peak_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CENTRE_SQ_W-1:0] centre_re_square_reg;
+  reg [CENTRE_SQ_W-1:0] centre_im_square_reg;
+  reg [PEAK_SQ_W-1:0] peak_re_square_reg;
+  reg [PEAK_SQ_W-1:0] peak_im_square_reg;
+
+  always @(posedge clk) begin
+    centre_re_square_reg <= centre_re_square[CENTRE_SQ_W-1:0];
+    centre_im_square_reg <= centre_im_square[CENTRE_SQ_W-1:0];
+    peak_re_square_reg   <= peak_re_square[PEAK_SQ_W-1:0];
+    peak_im_square_reg   <= peak_im_square[PEAK_SQ_W-1:0];
+  end
+
+  // stage 4: the record's terms of E and C
+  reg [  ENERGY_TERM_W-1:0] energy_term_reg;
+  reg [COHERENT_TERM_W-1:0] coherent_term_reg;
+
+  always @(posedge clk) begin
+    energy_term_reg <= {1'b0, centre_re_square_reg} + {1'b0, centre_im_square_reg};
+    if (close_pipe[CLASS_READ_STAGE]) begin
+      coherent_term_reg <= {1'b0, peak_re_square_reg} + {1'b0, peak_im_square_reg};
+    end else begin
+      coherent_term_reg <= {COHERENT_TERM_W{1'b0}};
+    end
+  end
+
+  // stage 5: E and C with this record's terms, as though its segment were the last. A launch clears the
+  // context for the next burst at the write, after the ending burst's sums have been taken
+  wire [Q_W-1:0] class_rd;
+  wire [ENERGY_W-1:0] energy_sum = class_rd[Q_ENERGY+:ENERGY_W] +
+      {{(ENERGY_W - ENERGY_TERM_W) {1'b0}}, energy_term_reg};
+  wire [COHERENT_W-1:0] coherent_sum = class_rd[Q_COHERENT+:COHERENT_W] +
+      {{(COHERENT_W - COHERENT_TERM_W) {1'b0}}, coherent_term_reg};
+
+  reg class_wr_en_reg;
+  reg class_clear_reg;
+  reg [CTX_AW-1:0] class_wr_ctx_reg;
+  reg [ENERGY_W-1:0] energy_reg;
+  reg [COHERENT_W-1:0] coherent_reg;
+  wire [Q_W-1:0] class_wr = class_clear_reg ? {Q_W{1'b0}} : {coherent_reg, energy_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_wr_en_reg <= 1'b0;
+    end else begin
+      class_wr_en_reg <= valid_pipe[CLASS_WRITE_STAGE-1] &&
+          (preamble_pipe[CLASS_WRITE_STAGE-1] || launch_pipe[CLASS_WRITE_STAGE-1]);
+    end
+  end
+
+  always @(posedge clk) begin
+    class_clear_reg  <= launch_pipe[CLASS_WRITE_STAGE-1];
+    class_wr_ctx_reg <= ctx_pipe[CLASS_WRITE_STAGE-1];
+    energy_reg       <= energy_sum;
+    coherent_reg     <= coherent_sum;
+  end
+
+  cnr_context_ram #(
+      .WIDTH       (Q_W),
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .CAR_W       (CTX_AW)
+  ) u_class_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (valid_pipe[CLASS_READ_STAGE]),
+      .rd_carrier(ctx_pipe[CLASS_READ_STAGE]),
+      .rd_data   (class_rd),
+      .wr_en     (class_wr_en_reg),
+      .wr_carrier(class_wr_ctx_reg),
+      .wr_data   (class_wr)
+  );
+
+  // stage 6: s = C - E and n = 8 E - C
+  wire signed [RATIO_W-1:0] coherent_wide = {{(RATIO_W - COHERENT_W) {1'b0}}, coherent_reg};
+  wire signed [RATIO_W-1:0] energy_wide = {{(RATIO_W - ENERGY_W) {1'b0}}, energy_reg};
+  wire signed [RATIO_W-1:0] energy_eight = {{(RATIO_W - ENERGY_W - 3) {1'b0}}, energy_reg, 3'b000};
+  reg signed  [RATIO_W-1:0] signal_reg;
+  reg signed  [RATIO_W-1:0] noise_reg;
+
+  always @(posedge clk) begin
+    signal_reg <= coherent_wide - energy_wide;
+    noise_reg  <= energy_eight - coherent_wide;
+  end
+
+  // stages 7 to 9: 64 s >= T n for each threshold, with s and n cut into chunks of CHUNK_W bits, lowest
+  // first. Each chunk passes floor(partial sum / 2^CHUNK_W) to the next, and the sign of the top chunk's
+  // sum is the sign of 64 s - T n, because the remainders below it are never negative
+  wire signed [PART_W-1:0] signal_low = {
+    {(PART_W - CHUNK_W - RATIO_SHIFT) {1'b0}}, signal_reg[CHUNK_W-1:0], {RATIO_SHIFT{1'b0}}
+  };
+  wire signed [CHUNK_W:0] noise_low = {1'b0, noise_reg[CHUNK_W-1:0]};
+  reg [CHUNK_W-1:0] signal_mid_reg;
+  reg [CHUNK_W-1:0] noise_mid_reg;
+  wire signed [PART_W-1:0] signal_mid = {
+    {(PART_W - CHUNK_W - RATIO_SHIFT) {1'b0}}, signal_mid_reg, {RATIO_SHIFT{1'b0}}
+  };
+  wire signed [CHUNK_W:0] noise_mid = {1'b0, noise_mid_reg};
+  reg signed [TOP_W-1:0] signal_top_pipe[TOP_STAGE-1:TOP_STAGE];
+  reg signed [TOP_W-1:0] noise_top_pipe[TOP_STAGE-1:TOP_STAGE];
+  wire signed [TOP_SUM_W-1:0] signal_top = {
+    {(TOP_SUM_W - TOP_W - RATIO_SHIFT) {signal_top_pipe[TOP_STAGE][TOP_W-1]}},
+    signal_top_pipe[TOP_STAGE],
+    {RATIO_SHIFT{1'b0}}
+  };
+  wire [CLASSES-1:0] above;
+  reg [CLASSES-1:0] above_reg;
+
+  always @(posedge clk) begin
+    signal_mid_reg               <= signal_reg[2*CHUNK_W-1:CHUNK_W];
+    noise_mid_reg                <= noise_reg[2*CHUNK_W-1:CHUNK_W];
+    signal_top_pipe[TOP_STAGE-1] <= signal_reg[RATIO_W-1:2*CHUNK_W];
+    noise_top_pipe[TOP_STAGE-1]  <= noise_reg[RATIO_W-1:2*CHUNK_W];
+    signal_top_pipe[TOP_STAGE]   <= signal_top_pipe[TOP_STAGE-1];
+    noise_top_pipe[TOP_STAGE]    <= noise_top_pipe[TOP_STAGE-1];
+    above_reg                    <= above;
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < CLASSES; t = t + 1) begin : g_threshold
+      localparam signed [THRESHOLD_W:0] THRESHOLD = {1'b0, THRESHOLDS[t*THRESHOLD_W+:THRESHOLD_W]};
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [ PART_W-1:0] low = signal_low - THRESHOLD * noise_low;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg signed  [CARRY_W-1:0] carry_low_reg;
+
+      always @(posedge clk) begin
+        carry_low_reg <= low[PART_W-1:CHUNK_W];
+      end
+
+      wire signed [PART_W-1:0] carry_low = {
+        {(PART_W - CARRY_W) {carry_low_reg[CARRY_W-1]}}, carry_low_reg
+      };
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [PART_W-1:0] mid = signal_mid - THRESHOLD * noise_mid + carry_low;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg signed [CARRY_W-1:0] carry_mid_reg;
+
+      always @(posedge clk) begin
+        carry_mid_reg <= mid[PART_W-1:CHUNK_W];
+      end
+
+      wire signed [TOP_SUM_W-1:0] carry_mid = {
+        {(TOP_SUM_W - CARRY_W) {carry_mid_reg[CARRY_W-1]}}, carry_mid_reg
+      };
+      wire signed [TOP_SUM_W-1:0] top = signal_top - THRESHOLD * noise_top_pipe[TOP_STAGE] + carry_mid;
+
+      assign above[t] = !top[TOP_SUM_W-1];
+    end
+  endgenerate
+
+  // stage 10: the class q, the number of thresholds reached
+  reg [CLASS_W-1:0] class_count;
+  reg [CLASS_W-1:0] class_pipe[CLASS_STAGE:SLOPE_WRITE_STAGE];
+
+  integer c;
+
+  always @(*) begin
+    class_count = {CLASS_W{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      class_count = class_count + {{(CLASS_W - 1) {1'b0}}, above_reg[c]};
+    end
+  end
+
+  always @(posedge clk) begin
+    class_pipe[CLASS_STAGE] <= class_count;
+    for (k = CLASS_STAGE + 1; k <= SLOPE_WRITE_STAGE; k = k + 1) begin
+      class_pipe[k] <= class_pipe[k-1];
     end
   end
 
@@ -310,13 +555,16 @@ module cnr_carrier_fine #(
     product_reg  <= scaled_reg * $signed({1'b0, mantissa_reg}) + (1 <<< (POST_SHIFT - 1));
   end
 
-  // stages 19 and 20: capture limit less the guard of J = j + 1 segments. A CAPTURE below the guard
-  // passes no burst. Its borrow is kept as a flag beside the limit, so that the compare's operands stay
-  // as wide as before and its depth does not grow
+  // stages 19 and 20: capture limit less the guard of J = j + 1 segments and class q. A CAPTURE below
+  // the guard passes no burst. Its borrow is kept as a flag beside the limit, so that the compare's
+  // operands stay as wide as before and its depth does not grow
+  wire [SEG_W+CLASS_W-1:0] guard_index = {
+    segment_pipe[SLOPE_WRITE_STAGE], class_pipe[SLOPE_WRITE_STAGE]
+  };
   reg [GUARD_W-1:0] guard;
 
   always @(*) begin
-    case (segment_pipe[SLOPE_WRITE_STAGE])
+    case (guard_index)
       `include "cnr_carrier_guard_table.vh"
       default: guard = {GUARD_W{1'b0}};
     endcase
