@@ -4,9 +4,10 @@
 Every case is a burst after coarse derotation: the record carries the coarse
 frequency, the samples carry a residual frequency and phase that the carrier
 loop must find. Expected outcomes follow from the capture limit less the
-guard of the preamble length, the known residual and the slip rule, never from
-the design. The fine frequency must also equal the reference model's
-fixed-point estimate from the same samples.
+guard of the preamble length and the preamble's Es/N0 class, the known residual
+and the slip rule, never from the design. The class is formed here from the
+stimulus' own centre samples. The fine frequency must also equal the reference
+model's fixed-point estimate from the same samples.
 """
 
 import os
@@ -21,17 +22,49 @@ import gen_eq_vectors as eqv  # noqa: E402
 from cnrmodel import demod  # noqa: E402
 
 CAPTURE_LIMIT = 737
-# G_L of doc/interface.rst by preamble length, zero from 64 on
-CAPTURE_GUARD = {32: 153, 40: 86, 48: 46, 56: 19}
+# G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 64 on
+CAPTURE_GUARD = {
+    32: (153, 153, 153, 153, 128, 105, 84, 66, 50, 35, 23, 11, 1),
+    40: (86, 86, 86, 86, 68, 51, 37, 24, 12, 2, 0, 0, 0),
+    48: (46, 46, 46, 46, 32, 19, 8, 0, 0, 0, 0, 0, 0),
+    56: (19, 19, 19, 19, 8, 0, 0, 0, 0, 0, 0, 0, 0),
+}
+# class thresholds round(64 x 10^(i / 10)), i = 3 to 14, on rails shifted right by CLASS_SHIFT
+CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
+CLASS_SHIFT = 6
+SEGMENT = 8
 TIMING_SYMBOLS = 8
-GUARD_MARGIN = 10
 GUARD_RESIDUAL = 13
+# the bench's tolerance on the fine word against the residual
+FINE_TOLERANCE = 16
+# guard cases: preamble length, sign and seed at a low class, and the same with the frequency at class 12
+LOW_ESN0_DB = 6.0
+LOW_CLASS_CASES = ((32, 1, 72), (40, -1, 47), (48, 1, 46), (56, -1, 46))
+HIGH_CLASS_CASES = ((32, 1, 40, 623), (40, -1, 41, 688), (48, 1, 42, 714), (56, -1, 43, 727), (64, 1, 44, 727))
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
 
 
-def capture_limit(preamble, capture=CAPTURE_LIMIT):
-    return capture - CAPTURE_GUARD.get(preamble, 0)
+def capture_limit(preamble, esn0_class, capture=CAPTURE_LIMIT):
+    return capture - CAPTURE_GUARD.get(preamble, (0,) * (len(CLASS_THRESHOLDS) + 1))[esn0_class]
+
+
+def esn0_class(burst, preamble):
+    """The Es/N0 class q of the burst's preamble, in integers from the centre samples that the equalizer
+    passes on: E from the samples, C from the segment sums of x a, both on rails shifted right by 6."""
+    centre = burst.stream[eqv.LEAD:eqv.LEAD + 2 * preamble:2]
+    rails = [(int(x.real), int(x.imag)) for x in centre]
+    signs = [-1 if bit else 1 for bit in burst.known[:preamble]]
+    energy = sum((re >> CLASS_SHIFT) ** 2 + (im >> CLASS_SHIFT) ** 2 for re, im in rails)
+    coherent = 0
+    for first in range(0, preamble, SEGMENT):
+        span = range(first, first + SEGMENT)
+        sum_re = sum(signs[k] * rails[k][0] for k in span)
+        sum_im = sum(signs[k] * rails[k][1] for k in span)
+        coherent += (sum_re >> CLASS_SHIFT) ** 2 + (sum_im >> CLASS_SHIFT) ** 2
+    signal = coherent - energy
+    noise = 8 * energy - coherent
+    return sum(1 for threshold in CLASS_THRESHOLDS if 64 * signal >= threshold * noise)
 
 
 def layout(rng, preamble, payload, mod, pilot_len, spacing):
@@ -102,7 +135,7 @@ def model_fine(burst, preamble):
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
               spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3, phase0=1.0, ambiguous=False,
-              open_loop=False, timing_symbols=TIMING_SYMBOLS, capture=CAPTURE_LIMIT):
+              open_loop=False, timing_symbols=TIMING_SYMBOLS, capture=CAPTURE_LIMIT, decisions=True):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -129,11 +162,12 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
 
     # expected outcome
     fine = residual / 2 * 65536
-    found = abs(coarse + fine) <= capture_limit(preamble, capture) and not ambiguous
+    limit = capture_limit(preamble, esn0_class(burst, preamble), capture)
+    found = abs(coarse + fine) <= limit and not ambiguous
     classes = [IGNORE if kind == eqv.KIND_PREAMBLE else CARE for kind in kinds]
     if pilot_turn is not None:
         classes = [IGNORE if kind != eqv.KIND_DATA else CARE for kind in kinds]
-    if open_loop:
+    if open_loop or not decisions:
         classes = [IGNORE] * len(kinds)
 
     # a step is a slip when it rounds to a non-zero multiple of 2 pi / M
@@ -165,6 +199,23 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
     return burst
+
+
+def guard_case(out_dir, name, preamble, target, seed, esn0_db):
+    """A burst whose coarse plus residual frequency is target, and whose model estimate must fall on the same
+    side of the limit as the truth. Decisions are checked at 20 dB and up."""
+    sign = 1 if target >= 0 else -1
+    coarse = target - sign * GUARD_RESIDUAL
+    burst = make_case(out_dir, name, eqv.MOD_QPSK, coarse, sign * GUARD_RESIDUAL / 32768, esn0_db=esn0_db,
+                      preamble=preamble, payload=64, seed=seed, decisions=esn0_db >= 20)
+    limit = capture_limit(preamble, esn0_class(burst, preamble))
+    fine = model_fine(burst, preamble)
+    estimate = coarse + fine
+    assert abs(fine - sign * GUARD_RESIDUAL) <= FINE_TOLERANCE, f"{name}: fine word {fine}"
+    if (abs(estimate) <= limit) != (abs(target) <= limit):
+        raise SystemExit(f"{name}: the estimate {estimate} lies on the other side of {limit} from {target}")
+    assert abs(target) <= CAPTURE_LIMIT and abs(estimate) <= CAPTURE_LIMIT
+    return burst, estimate
 
 
 def main():
@@ -210,27 +261,35 @@ def main():
         if demod.fine_word(total + direction * 4, 4) == demod.fine_word(total, 4):
             raise SystemExit(f"{name}: slope sum {total} is not next to a step of the fine word")
 
-    # coarse plus residual just inside and just outside the guarded limit at each guarded length, the outer
-    # case still within CAPTURE, and one inside the unguarded limit at 64. At 30 dB the estimate's error is
-    # a few units, well below the margin, and the model's estimate must fall on the same side as the truth
-    for preamble, sign, seed in ((32, 1, 40), (40, -1, 41), (48, 1, 42), (56, -1, 43), (64, 1, 44)):
-        limit = capture_limit(preamble)
-        sides = (("in", -GUARD_MARGIN), ("out", GUARD_MARGIN)) if preamble < 64 else (("in", -GUARD_MARGIN),)
-        for side, offset in sides:
-            name = f"guard{preamble}{side}"
-            target = sign * (limit + offset)
-            residual = sign * GUARD_RESIDUAL / 32768
-            coarse = target - sign * GUARD_RESIDUAL
-            burst = make_case(out_dir, name, eqv.MOD_QPSK, coarse, residual, esn0_db=30.0, preamble=preamble,
-                              payload=64, seed=seed)
-            estimate = coarse + model_fine(burst, preamble)
-            if (abs(estimate) <= limit) != (side == "in"):
-                raise SystemExit(f"{name}: the estimate {estimate} lies on the other side of {limit}")
-            assert abs(target) <= CAPTURE_LIMIT
+    # a low class at 6 dB: coarse plus residual inside and outside the limit of the preamble's own class by
+    # half its guard, so that the outer case lies within CAPTURE. The class depends on the samples alone,
+    # which the coarse frequency does not change, so a first pass finds it. The estimate spreads by 16 to
+    # 37 units RMS here, more than some of these margins, so the seeds are ones whose estimate falls on the
+    # truth's side, and within the bench's 16 units of it
+    for preamble, sign, seed in LOW_CLASS_CASES:
+        burst = make_case(out_dir, f"guard{preamble}in", eqv.MOD_QPSK, 0, sign * GUARD_RESIDUAL / 32768,
+                          esn0_db=LOW_ESN0_DB, preamble=preamble, payload=64, seed=seed, decisions=False)
+        esn0 = esn0_class(burst, preamble)
+        limit = capture_limit(preamble, esn0)
+        margin = (CAPTURE_LIMIT - limit) // 2
+        assert margin > 0, f"guard{preamble}: class {esn0} has no guard"
+        for side, offset in (("in", -margin), ("out", margin)):
+            guard_case(out_dir, f"guard{preamble}{side}", preamble, sign * (limit + offset), seed, LOW_ESN0_DB)
 
-    # CAPTURE 100 (set by the bench) lies below the guard of 32, so a burst at the nominal frequency is missed
+    # 30 dB, class 12: beyond the limit of class 0, which is that of 3 dB, and within the limit of the
+    # preamble's class, and one inside the unguarded limit at 64. The estimate's error is a few units here
+    for preamble, sign, seed, target in HIGH_CLASS_CASES:
+        name = f"guard{preamble}high" if preamble < 64 else f"guard{preamble}in"
+        burst, estimate = guard_case(out_dir, name, preamble, sign * target, seed, 30.0)
+        esn0 = esn0_class(burst, preamble)
+        if preamble < 64 and abs(estimate) <= capture_limit(preamble, 0):
+            raise SystemExit(f"{name}: the estimate {estimate} lies within the limit of class 0")
+        assert esn0 == len(CLASS_THRESHOLDS)
+
+    # CAPTURE 0 (set by the bench) lies below the guard of 32 at every class, so a burst at the nominal
+    # frequency is missed
     make_case(out_dir, "guardlow", eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=30.0, preamble=32, payload=64,
-              seed=40, capture=100)
+              seed=40, capture=0)
 
 
 if __name__ == "__main__":

@@ -603,8 +603,23 @@ module tb_carrier;
       cfg_freeze_hi = 16'd19661;
       cfg_freeze_lo = 16'd16384;
     end
-    // a CAPTURE below the guard of a 32-symbol preamble
-    if (test == "guardlow") cfg_capture_limit = 16'd100;
+    // a CAPTURE below the guard of a 32-symbol preamble at every class
+    if (test == "guardlow") cfg_capture_limit = 16'd0;
+    // the guard cases at 6 dB run the equalizer and carrier registers at their reset values
+    if (test == "guard32in" || test == "guard32out" || test == "guard40in" || test == "guard40out" ||
+        test == "guard48in" || test == "guard48out" || test == "guard56in" || test == "guard56out") begin
+      cfg_lms_mu_train  = 4'd7;
+      cfg_lms_mu_dd     = 4'd9;
+      cfg_train_thr     = 16'd16384;
+      cfg_freeze_hi     = 16'd19661;
+      cfg_freeze_lo     = 16'd16384;
+      cfg_train_timeout = 12'd128;
+      cr_kp_acq         = 16'd417;
+      cr_ki_acq         = 16'd1335;
+      cr_kp_trk         = 16'd313;
+      cr_ki_trk         = 16'd801;
+      cr_lock_thr       = 16'd26214;
+    end
     if (test == "openq" || test == "open8") begin
       open_loop = 1'b1;
       cfg_lms_mu_train = 4'd15;
