@@ -435,11 +435,30 @@ Stage     Fine frequency and end of the preamble (segment context read at 1 and 
 16        increment d_j from the last segment's angle
 17        j d_j
 18        line and slope sums
-19        slope context write, pre-shift by s, guard G_L
-20        product with m, rounding constant, limit CAPTURE - G_L
+19        slope context write, pre-shift by s, guard G from j and the class q
+20        product with m, rounding constant, limit CAPTURE - G
 21        fine word, capture compare
 22        end-of-preamble decision, fine frequency to the loaded frequency
 23        status and loaded frequency written, symbol record to the output unit
+========= ============================================================================================
+
+The Es/N0 class runs beside the arctangent. E and C are kept per carrier in a class context of 28 and 31
+bits, which holds the largest sums of a 256-symbol preamble of full-scale samples. A launch clears the
+segment, slope and class contexts at their writes, and the symbol of its own record is still counted for
+the ending burst.
+
+========= ============================================================================================
+Stage     Es/N0 class (class context read at 4 and written at 6)
+========= ============================================================================================
+2         x'_k, zero on a record without a preamble symbol
+3         squares of the rails of x'_k and of S'_j of the closed segment
+4         terms abs(x'_k)^2 and abs(S'_j)^2, the second zero unless a segment closes
+5         E and C with this record's terms
+6         class context write, s = C - E and n = 8 E - C
+7 to 9    64 s - T_i n for the 12 thresholds, over chunks of 11 bits of s and n from the lowest, each
+          passing its sum divided by 2^11 and rounded down to the next
+10        class q, the count of thresholds whose top chunk sum is not negative
+11 to 19  q carried to the guard table
 ========= ============================================================================================
 
 ========= ============================================================================================
