@@ -238,11 +238,12 @@ Failing tests
    * - ``test-top-training_end_top``
      - The 13 bursts of the full detection run (QPSK, L = 32, 3 dB) that the model trains on their last
        preamble symbol, written by ``dv/targets/extract_case.py`` with every earlier burst of their carriers
-       (443 bursts on 11 carriers). The RTL gives each of the 13 the model's outcome. The test fails on 21
+       (443 bursts on 11 carriers). The RTL gives each of the 13, and every other burst, the model's outcome.
+       11 of the bursts end missed with the frequency reason. The test fails on 19
        arrivals that lie 17 to 33/256 symbol from the truth against the bench's tolerance of 16, where the
        model's lie as far from the truth and the RTL's within 4/256 of the model's, and on one burst (command
        49, carrier 16) that the RTL seeds in another carrier sector than the model, which gives 15 soft values
-       outside the bound. The scoreboard counts 36 failures.
+       outside the bound. The scoreboard counts 34 failures.
    * - ``test-targets-capture``
      - In the reduced run (4 bursts per point) at L = 64 and 3 dB every burst at +-2 % is found and every
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.354 at +2 % and
