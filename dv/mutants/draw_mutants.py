@@ -57,10 +57,13 @@ def unit_of(path):
     return None
 
 
-def logic_line(text):
+def logic_line(text, nets=False):
     stripped = text.strip()
     if not stripped or stripped.startswith("//"):
         return False
+    # a net declared with its value is an assignment
+    if nets and re.match(r"wire\b[^=;]*[^=!<>]=[^=]", stripped):
+        return True
     if re.match(r"(input|output|wire|reg|localparam|parameter|`|module|endmodule|integer|genvar)\b", stripped):
         return False
     return True
@@ -111,7 +114,7 @@ def parse_lines(specs, rtl):
     return selection
 
 
-def candidates(rtl, kind, units, selection=None):
+def candidates(rtl, kind, units, selection=None, nets=False):
     # only lines whose text is unique in the RTL, so that a row can follow its line if it moves
     seen = {}
     for path in rtl.glob("cnr_*.v"):
@@ -129,7 +132,7 @@ def candidates(rtl, kind, units, selection=None):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if allowed is not None and number not in allowed:
                 continue
-            if logic_line(text) and seen[text.strip()] == 1 and mutate(text)[0]:
+            if logic_line(text, nets) and seen[text.strip()] == 1 and mutate(text)[0]:
                 rows.append("%s:%d" % (path.name, number))
     return rows
 
@@ -153,6 +156,8 @@ def main():
     parser.add_argument("--lines", nargs="+", metavar="FILE[@COMMIT]",
                         help="draw only from these files, and where a commit is given only from the lines that "
                              "git blame gives to it (a file may be named with several commits)")
+    parser.add_argument("--nets", action="store_true",
+                        help="also offer net declarations that assign a value (wire x = ...)")
     args = parser.parse_args()
 
     rtl = pathlib.Path(args.rtl)
@@ -167,7 +172,8 @@ def main():
 
     rows = []
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        pool = [c for c in candidates(rtl, kind, args.units, selection) if tuple(c.split(":")) not in taken]
+        offered = candidates(rtl, kind, args.units, selection, args.nets)
+        pool = [c for c in offered if tuple(c.split(":")) not in taken]
         for pick in shuf(pool, count, args.seed):
             name, number = pick.split(":")
             path = rtl / name
