@@ -41,6 +41,13 @@ FINE_TOLERANCE = 16
 LOW_ESN0_DB = 6.0
 LOW_CLASS_CASES = ((32, 1, 72), (40, -1, 47), (48, 1, 46), (56, -1, 46))
 HIGH_CLASS_CASES = ((32, 1, 40, 623), (40, -1, 41, 688), (48, 1, 42, 714), (56, -1, 43, 727), (64, 1, 44, 727))
+# class boundary and level cases
+EDGE_INDEX = 7
+EDGE_ESN0_DB = 10.0
+EDGE_SEED = 50
+LOUD_LEVEL = 2.75
+LOUD_TARGET = 727
+LOUD_SEED = 46
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
 
@@ -49,9 +56,9 @@ def capture_limit(preamble, esn0_class, capture=CAPTURE_LIMIT):
     return capture - CAPTURE_GUARD.get(preamble, (0,) * (len(CLASS_THRESHOLDS) + 1))[esn0_class]
 
 
-def esn0_class(burst, preamble):
-    """The Es/N0 class q of the burst's preamble, in integers from the centre samples that the equalizer
-    passes on: E from the samples, C from the segment sums of x a, both on rails shifted right by 6."""
+def class_sums(burst, preamble):
+    """E from the centre samples that the equalizer passes on and C from the segment sums of x a, both in
+    integers on rails shifted right by 6."""
     centre = burst.stream[eqv.LEAD:eqv.LEAD + 2 * preamble:2]
     rails = [(int(x.real), int(x.imag)) for x in centre]
     signs = [-1 if bit else 1 for bit in burst.known[:preamble]]
@@ -62,9 +69,77 @@ def esn0_class(burst, preamble):
         sum_re = sum(signs[k] * rails[k][0] for k in span)
         sum_im = sum(signs[k] * rails[k][1] for k in span)
         coherent += (sum_re >> CLASS_SHIFT) ** 2 + (sum_im >> CLASS_SHIFT) ** 2
+    return energy, coherent
+
+
+def esn0_class(burst, preamble):
+    """The Es/N0 class q of the burst's preamble."""
+    energy, coherent = class_sums(burst, preamble)
     signal = coherent - energy
     noise = 8 * energy - coherent
     return sum(1 for threshold in CLASS_THRESHOLDS if 64 * signal >= threshold * noise)
+
+
+def scale(level):
+    """Shaping of a burst's samples: the whole stream at level times the unit radius."""
+    def shape(burst, preamble):
+        burst.stream = eqv.quantize(burst.stream / eqv.UNIT * level)
+    return shape
+
+
+def place_class(index, above):
+    """Shaping of a burst's samples that puts its class statistic next to threshold T = T_index: 64 s - T n
+    in [0, 64 + T) when above, else in [-(64 + T), 0). Each centre sample of the preamble moves within its
+    step of 2^6, so E stays, and the segment sums take values within their reach whose C gives that
+    statistic."""
+    threshold = CLASS_THRESHOLDS[index]
+    step = 1 << CLASS_SHIFT
+
+    def shape(burst, preamble):
+        energy, coherent = class_sums(burst, preamble)
+
+        # (64 + T) C - (64 + 8 T) E, smallest C at or above zero
+        target = -(-(64 + 8 * threshold) * energy // (64 + threshold))
+        target -= 0 if above else 1
+
+        # reach of each rail of each segment sum with its samples kept in their steps
+        signs = [-1 if bit else 1 for bit in burst.known[:preamble]]
+        places = [eqv.LEAD + 2 * k for k in range(preamble)]
+        rails = []
+        for first in range(0, preamble, SEGMENT):
+            span = range(first, first + SEGMENT)
+            for part in (np.real, np.imag):
+                bottoms = [int(part(burst.stream[places[k]])) // step * step for k in span]
+                ends = [(signs[k] * b, signs[k] * (b + step - 1)) for k, b in zip(span, bottoms)]
+                low = sum(min(end) for end in ends) >> CLASS_SHIFT
+                high = sum(max(end) for end in ends) >> CLASS_SHIFT
+                now = sum(signs[k] * int(part(burst.stream[places[k]])) for k in span) >> CLASS_SHIFT
+                rails.append((span, part, sorted(range(low, high + 1), key=lambda v: abs(v - now))))
+
+        # reachable C
+        reach = {0: ()}
+        for _, _, options in rails:
+            following = {}
+            for total, picks in reach.items():
+                for value in options:
+                    following.setdefault(total + value * value, picks + (value,))
+            reach = following
+        if target not in reach:
+            raise SystemExit(f"no segment sums give C = {target} next to threshold {threshold}")
+
+        # move the samples of each sum towards the middle of its new step
+        stream = burst.stream.copy()
+        for (span, part, _), value in zip(rails, reach[target]):
+            need = step * value + step // 2 - sum(signs[k] * int(part(stream[places[k]])) for k in span)
+            for k in span:
+                old = int(part(stream[places[k]]))
+                bottom = old // step * step
+                new = min(max(old + signs[k] * need, bottom), bottom + step - 1)
+                need -= signs[k] * (new - old)
+                stream[places[k]] += (new - old) if part is np.real else 1j * (new - old)
+        burst.stream = stream
+        assert class_sums(burst, preamble) == (energy, target)
+    return shape
 
 
 def layout(rng, preamble, payload, mod, pilot_len, spacing):
@@ -135,7 +210,7 @@ def model_fine(burst, preamble):
 
 def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, payload=256, pilot_len=0,
               spacing=32, step_at=None, step=np.pi / 4, pilot_turn=None, seed=3, phase0=1.0, ambiguous=False,
-              open_loop=False, timing_symbols=TIMING_SYMBOLS, capture=CAPTURE_LIMIT, decisions=True):
+              open_loop=False, timing_symbols=TIMING_SYMBOLS, capture=CAPTURE_LIMIT, decisions=True, shape=None):
     rng = np.random.default_rng(seed)
     kinds, known, truth = layout(rng, preamble, payload, mod, pilot_len, spacing)
     if step_at is not None:
@@ -157,6 +232,8 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
 
     burst = make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx=3,
                        timing_symbols=timing_symbols)
+    if shape is not None:
+        shape(burst, preamble)
     rows = eqv.visits(burst, pre_end=preamble - 1)
     eqv.write_rows(os.path.join(out_dir, f"{name}_stim.txt"), rows)
 
@@ -201,13 +278,13 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     return burst
 
 
-def guard_case(out_dir, name, preamble, target, seed, esn0_db):
+def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None):
     """A burst whose coarse plus residual frequency is target, and whose model estimate must fall on the same
     side of the limit as the truth. Decisions are checked at 20 dB and up."""
     sign = 1 if target >= 0 else -1
     coarse = target - sign * GUARD_RESIDUAL
     burst = make_case(out_dir, name, eqv.MOD_QPSK, coarse, sign * GUARD_RESIDUAL / 32768, esn0_db=esn0_db,
-                      preamble=preamble, payload=64, seed=seed, decisions=esn0_db >= 20)
+                      preamble=preamble, payload=64, seed=seed, decisions=esn0_db >= 20, shape=shape)
     limit = capture_limit(preamble, esn0_class(burst, preamble))
     fine = model_fine(burst, preamble)
     estimate = coarse + fine
@@ -285,6 +362,23 @@ def main():
         if preamble < 64 and abs(estimate) <= capture_limit(preamble, 0):
             raise SystemExit(f"{name}: the estimate {estimate} lies within the limit of class 0")
         assert esn0 == len(CLASS_THRESHOLDS)
+
+    # 10 dB at L = 32: the class statistic just below T_7 (class 7) and at or just above it (class 8), with the
+    # estimate on the limit of class 8. The first is missed and the second found
+    for name, above in (("guardedgeout", False), ("guardedgein", True)):
+        shape = place_class(EDGE_INDEX, above)
+        burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=EDGE_ESN0_DB, preamble=32,
+                          payload=64, seed=EDGE_SEED, decisions=False, shape=shape)
+        assert esn0_class(burst, 32) == EDGE_INDEX + int(above)
+        estimate = capture_limit(32, EDGE_INDEX + 1)
+        target = estimate - model_fine(burst, 32) + GUARD_RESIDUAL
+        guard_case(out_dir, name, 32, target, EDGE_SEED, EDGE_ESN0_DB, shape=shape)
+
+    # 3 dB at L = 48 with the samples at 2.75 times the unit radius, which takes n past 2^22 and into the top
+    # chunk of the class compare, and a frequency beyond the limit of the preamble's class
+    burst, _ = guard_case(out_dir, "guardloud", 48, LOUD_TARGET, LOUD_SEED, 3.0, shape=scale(LOUD_LEVEL))
+    energy, coherent = class_sums(burst, 48)
+    assert 8 * energy - coherent >= 1 << 22 and capture_limit(48, esn0_class(burst, 48)) < LOUD_TARGET
 
     # CAPTURE 0 (set by the bench) lies below the guard of 32 at every class, so a burst at the nominal
     # frequency is missed

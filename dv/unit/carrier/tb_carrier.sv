@@ -605,9 +605,10 @@ module tb_carrier;
     end
     // a CAPTURE below the guard of a 32-symbol preamble at every class
     if (test == "guardlow") cfg_capture_limit = 16'd0;
-    // the guard cases at 6 dB run the equalizer and carrier registers at their reset values
+    // the guard cases at 6 dB and the class cases run the equalizer and carrier registers at their reset values
     if (test == "guard32in" || test == "guard32out" || test == "guard40in" || test == "guard40out" ||
-        test == "guard48in" || test == "guard48out" || test == "guard56in" || test == "guard56out") begin
+        test == "guard48in" || test == "guard48out" || test == "guard56in" || test == "guard56out" ||
+        test == "guardedgeout" || test == "guardedgein" || test == "guardloud") begin
       cfg_lms_mu_train  = 4'd7;
       cfg_lms_mu_dd     = 4'd9;
       cfg_train_thr     = 16'd16384;
@@ -620,6 +621,8 @@ module tb_carrier;
       cr_ki_trk         = 16'd801;
       cr_lock_thr       = 16'd26214;
     end
+    // error power at the high level stays above the reset TRAIN_THR over the preamble
+    if (test == "guardloud") cfg_train_thr = 16'hffff;
     if (test == "openq" || test == "open8") begin
       open_loop = 1'b1;
       cfg_lms_mu_train = 4'd15;
