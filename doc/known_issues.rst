@@ -259,15 +259,18 @@ Failing tests
        or sector decisions behind this were not traced.
 
    * - ``mutants``
-     - Row M84 of the mutant table, the segment context's write enable of the fine-frequency estimator taken
-       as an OR (``valid || (preamble || launch)``), survives every test. On a valid record that is neither a
-       preamble symbol nor a launch it writes back the word read two cycles earlier, which changes nothing
-       while one carrier's records are at least 3 cycles apart, as the slot order makes them. It is believed
-       equivalent but not proved. eqy at the unit's ports cannot assume the slot order (its partition for
-       ``segment_wr_en_reg`` ended unknown). A SymbiYosys miter of the original and the mutated unit at 4
-       carriers, with the slot order assumed, passed k-induction only with one multiplier's equality assumed,
-       and that equality and the miter without it stayed undecided. The other rows that ``make mutants`` runs
-       are killed (48) or proved equivalent (2). The runner prints ``FAIL mutants: M84 survived``.
+     - Rows M84, M100 and M101 of the mutant table survive every test. M84 and M101 take the write enables of
+       the fine-frequency estimator's segment and class contexts as an OR (``valid || (preamble || launch)``).
+       On a valid record that is neither a preamble symbol nor a launch they write back the word read two
+       cycles earlier, which changes nothing while one carrier's records are at least 3 cycles apart, as the
+       slot order makes them. M100 resets the class context's write enable to 1, so one word is written in
+       the first cycle after reset, and the launch that starts every burst clears it before a preamble symbol
+       reads it. All three are believed equivalent but not proved. eqy at the unit's ports cannot assume the
+       slot order or a launch ahead of the preamble (its partitions for the write enables ended unknown). A
+       SymbiYosys miter of the original and M84 at 4 carriers, with the slot order assumed, passed k-induction
+       only with one multiplier's equality assumed, and that equality and the miter without it stayed
+       undecided. The other rows that ``make mutants`` runs are killed (56) or proved equivalent (2). The
+       runner prints ``FAIL mutants: M84 survived`` and the same line for M100 and M101.
 
 Missing features and weaknesses
 -------------------------------
