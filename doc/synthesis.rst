@@ -195,7 +195,7 @@ path to an output is +60.6 ps (``u_burst_ctrl/u_queue.report_ptr_reg[7][1]`` thr
 ``s_axis_cmd_tready``), then +142.5 ps from ``output_rst_n_reg`` to ``m_axis_desc_tvalid``, and no path from
 a reset register is among the latest paths between registers.
 
-Three runs followed on the RTL after release 1.1 (``make synth SYNTH_THREADS=3``):
+Four runs followed on the RTL after release 1.1 (``make synth SYNTH_THREADS=3``):
 
 ======= ======= ========= ========== ======== ================================================================
 RTL     cells   registers area um2   slack    worst path
@@ -209,14 +209,26 @@ ffaff5f 539,617 122,299   166,609.4  -3.3 ps  ``u_acq/u_corr.mask_tag_reg[15]`` 
                                               ``node_reg[60]`` (the root add of the frequency sum)
 8d1c0bf 552,374 126,671   168,358.5  +8.6 ps  ``u_timing/u_loop.s12_ki_term_reg[8]`` to
                                               ``u_timing/u_loop.s13_step_sum_reg[31]``
+3e55c9c 563,478 129,323   169,969.8  +0.4 ps  ``u_eq/u_lms.eb_re_reg[1]`` to ``u_eq/u_lms.gf_rr_reg[2][29]``
+                                              (the LMS error times a sample)
 ======= ======= ========= ========== ======== ================================================================
 
 The first run has the fraction differences split over two stages, the second the fine-frequency estimator
 and the flags of the symbol records cleared in reset as well. The third adds the slope and line sums of the
 fine-frequency estimator a stage ahead of the increment and forms the upper half of every add of the
-acquisition sum trees for both carries (Failing paths), and meets the clock. ``make sim-gate`` and ``make
-sim-gate-reset-x`` pass on its netlist. The acquisition path that missed on release 1.1 (``diff1_reg``) is
-not among the worst paths of any of the three.
+acquisition sum trees for both carries (Failing paths), and meets the clock. The acquisition path that
+missed on release 1.1 (``diff1_reg``) is not among the worst paths of any of the three.
+
+The fourth run is on the RTL of commit 3e55c9c, which differs from the third only in the carrier unit: the
+Es/N0 class of the preamble with its context of 32 x 59 bits (in flops) and the capture guard by preamble
+length and class. It meets the clock with +0.4 ps on a 16x16 multiply of the equalizer's LMS update (35
+cells with the launching register), arriving at 1,635.1 ps against 1,635.5 ps. The next paths are +7.5 ps from
+``u_timing/u_farrow.s3_t2_reg[3][1]`` to ``s4_a_reg[3][30]`` and +12.0 and +12.8 ps into
+``u_eq/u_lms.gf_rr_reg[5]``, and no path of the carrier unit is among the four latest paths between registers
+that the estimate lists. The latest path to an output has +77.1 ps
+(``u_burst_ctrl/u_queue.report_ptr_reg[21][0]`` through the top's gate to ``s_axis_cmd_tready``), and the
+next +113.7 ps (``regs_rst_n_reg`` to ``s_axil_arready``). ``make sim-gate`` and ``make
+sim-gate-reset-x`` pass on this netlist (Netlist simulation), as they did on that of the third run.
 
 The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
 The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
@@ -236,10 +248,14 @@ end one of the 200 worst endpoints. The block sum is divided at stage 9 from its
 select behind the stage-8 sum the same run missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to
 ``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops. The burst control
 and output rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds
-the marker bits, the closed bit of every queue entry and the tag table. The equalizer and carrier rows come
-from the unit runs of ``make pnr-unit-cnr_eq`` and ``make pnr-unit-cnr_carrier`` on the RTL of commit d19bf91,
-whose carrier unit estimates the fine frequency from the equalizer's centre samples (doc/units.rst). On the
-RTL before it (commit 5556028) ``make synth-unit-cnr_eq`` and ``make synth-unit-cnr_carrier`` with
+the marker bits, the closed bit of every queue entry and the tag table. The equalizer row comes from the unit
+run of ``make pnr-unit-cnr_eq`` on the RTL of commit d19bf91, whose carrier unit estimates the fine frequency
+from the equalizer's centre samples (doc/units.rst). The carrier row comes from the unit run of ``make
+pnr-unit-cnr_carrier`` on the RTL of commit 3e55c9c, which adds the Es/N0 class of the preamble and the
+capture guard. Its worst path is the class's signal term, the 32-bit difference of the segment and sample
+energies, and the unit run on d19bf91 gave 40,427 cells, 12,087 registers and +50 ps, from
+``u_fine.u_segment_ctx.bypass_reg`` to ``u_fine.segment_wr_reg`` (the segment sum). On the
+RTL before d19bf91 (commit 5556028) ``make synth-unit-cnr_eq`` and ``make synth-unit-cnr_carrier`` with
 ``SYNTH_THREADS=3`` gave 83,112 cells, 15,396 registers and +19 ps (equalizer) and 26,470 cells, 7,522
 registers and +6 ps (carrier). The equalizer lost the multipliers of its rotated centre sample. The carrier
 gained the arctangent pipeline and two contexts of 32 x 49 and 32 x 76 bits, which stay in flops, and its loop
@@ -276,8 +292,8 @@ burst_ctrl       68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` r
 replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
 timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
 eq               80,771   15,172     +14       +496     ``u_lms.eb_im_reg`` to ``gf_ir_reg``
-carrier          40,427   12,087     +50       +586     ``u_fine.u_segment_ctx.bypass_reg`` to
-                                                        ``u_fine.segment_wr_reg`` (segment sum)
+carrier          50,759   14,770     +39       +615     ``u_fine.coherent_reg[1]`` to ``u_fine.signal_reg[30]``
+                                                        (Es/N0 class, segment less sample energy)
 output           26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
                                                         (round-robin pick to the next upper mask)
 ================ ======== ========== ========= ======== ==========================================================
@@ -286,9 +302,8 @@ Synthesis trades spare time for area. Once a path meets the clock, its cells are
 adders and selects are rebuilt as slower, smaller chains until little slack is left. The slack of a unit
 alone therefore shows how far that trade went, not how deep the logic is, and a change that shortens the
 logic can leave the printed slack where it was (the output unit below). The worst path of every unit above
-holds one 16x16 multiply, one add of up to 32 bits or one select, with two exceptions: the 48-bit frame
-count of the ingest unit (an increment) and the segment sum of the carrier unit, a 20-bit add behind the
-select of its context's bypass. The speed column changes with the depth of the logic.
+holds one 16x16 multiply, one add of up to 32 bits or one select, with one exception, the 48-bit frame
+count of the ingest unit (an increment). The speed column changes with the depth of the logic.
 
 Acquisition history width
 -------------------------
@@ -497,14 +512,16 @@ arrival, or an equivalence that was not proved. ``make pnr`` checks every unit o
 Layout results
 --------------
 
-The acq, eq and carrier units were laid out on the RTL of commit 8d1c0bf (in the tree of commit 45d6b18) with
-``make pnr-unit-<module> pnr-eq-<module> PNR_CORES=3``, acq beside carrier and then eq, and
-``pnr/check_layout.py`` passed all three. The other seven have the RTL of release 1.1 (commit 98a93d7), on
-which every unit was laid out with the same targets, two units at a time, and ``make pnr-check`` passed all
-ten. Cells count every placed instance but fill and tap cells, macros included, and the area is
-theirs. Slacks are the worst after routing, with extracted parasitics, in ps. The reference columns give the
-clock arrival at the unit's reference pin and, in parentheses, the clock latency of the tree at the registers
-and macros, at each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine
+The carrier unit was laid out on the RTL of commit 3e55c9c with ``make pnr-unit-cnr_carrier
+pnr-eq-cnr_carrier PNR_CORES=3``, alone, and ``pnr/check_layout.py`` passed it. No other unit's RTL or
+constraints changed since commit 8d1c0bf. The acq and eq units were laid out on that RTL (in the tree of
+commit 45d6b18) with the same targets, acq beside an earlier carrier layout and then eq, and
+``pnr/check_layout.py`` passed both. The other seven have the RTL of release 1.1 (commit 98a93d7), on which
+every unit was laid out with the same targets, two units at a time, and ``make pnr-check`` passed all ten.
+Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
+are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival
+at the unit's reference pin and, in parentheses, the clock latency of the tree at the registers and macros,
+at each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine
 shared with other runs.
 
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
@@ -519,7 +536,7 @@ burst_ctrl 85,403  25,101 +132.4 +47.9 +664.9 +20.3 0   0        equivalent  166
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  72+13   485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     110,566 18,574 +97.8  +39.1 +847.9 +16.8 0   0        equivalent  563+102 239.3 (205.7-246.1) 149.0 (122.2-158.4) PASS
 eq         87,382  14,261 +77.5  +43.4 +723.1 +20.2 0   0        equivalent  111+76  351.3 (136.3-361.5) 193.6 (83.2-202.5)  PASS
-carrier    43,673  6,926  +69.0  +42.5 +724.0 +17.9 0   0        equivalent  76+38   184.3 (161.3-189.6) 111.7 (96.0-119.2)  PASS
+carrier    54,075  8,636  +45.7  +44.7 +711.3 +17.5 0   0        equivalent  96+74   189.5 (165.2-197.0) 115.4 (98.0-121.6)  PASS
 output     30,888  7,301  +256.8 +39.9 +737.6 +16.5 0   0        equivalent  95+7    222.5 (55.0-233.3)  131.5 (42.0-140.5)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
@@ -527,6 +544,11 @@ Each unit's ``rst_n`` port meets setup and hold at both corners, the least being
 timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
 ``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst hold path to an
 output port has +27.6 ps (mf) or more.
+
+The carrier unit's worst setup path at WC starts at the input ``cfg_cr_kp_trk[1]`` and ends at
+``u_loop.kp_err_reg[32]``, the tracking gain selected by the gear and multiplied by the phase error. It
+arrives at 1,791.0 ps against 1,837.0 ps, counted from the port's 333.3 ps after the clock at the reference
+pin. The Es/N0 class and the capture guard are not on that path.
 
 ``make pnr BUILD=build/full PNR_CORES=8`` on the RTL of commit bf74dbc laid out and proved all ten units one
 after another in 33.5 minutes.
@@ -550,25 +572,26 @@ control outputs in the last reset cycle and the 64 cycles after it: ``s_axis_cmd
 ``arready`` and ``rvalid``. Any unknown value fails the test, and so does a control output that is high in the
 last reset cycle or in the first cycle after ``rst_n`` rises (doc/interface.rst, Reset).
 
-============================= ========================= ==================================================
-run                           start                     result
-============================= ========================= ==================================================
-``make sim-gate``             unknown values, four      PASS: 1 descriptor and 256 soft beats against the
-(``one_qpsk_burst``)          states                    model, worst soft error 1 LSB, 0 failures
-                                                        (2.6 minutes on the shared machine)
-``make sim-gate-reset-x``     unknown values, four      PASS: every control output known from the last
-                              states                    reset cycle to 64 cycles after, and low in the last
-                                                        reset cycle and the first after it
-``cnr_reset_x_tb`` on the RTL unknown values, four      PASS
-                              states
-============================= ========================= ==================================================
+============================= ======= ========================= ==================================================
+run                           RTL     start                     result
+============================= ======= ========================= ==================================================
+``make sim-gate``             3e55c9c unknown values, four      PASS: 1 descriptor and 256 soft beats against the
+(``one_qpsk_burst``)                  states                    model, worst soft error 1 LSB, 0 failures
+                                                                (2.8 minutes on the shared machine)
+``make sim-gate-reset-x``     3e55c9c unknown values, four      PASS: every control output known from the last
+                                      states                    reset cycle to 64 cycles after, and low in the last
+                                                                reset cycle and the first after it
+``cnr_reset_x_tb`` on the RTL 9f5c8ca unknown values, four      PASS
+                                      states
+============================= ======= ========================= ==================================================
 
 With ``rst_n`` left unknown, the same bench reported 195 unknown control samples on the netlist of commit
 eddac5e, so the check
 can fail.
 
-The netlist of these runs came from ``make synth`` on the RTL of release 1.1 (commit 98a93d7, see Results),
-with the reset registers of the top. Earlier netlists (commits eddac5e, bf74dbc and b9b4439) passed both runs
-as well, without the check of the quiet cycles. The RTL run was made on commit 9f5c8ca, where the bench passes,
-and on the RTL before it (504b069), where it fails because ``s_axis_cmd_tready`` is high in the first cycle
+The netlist of the two netlist runs came from ``make synth SYNTH_THREADS=3`` on the RTL of commit 3e55c9c (see
+Results), with the reset registers of the top. The netlists of release 1.1 (commit 98a93d7) and of commit
+8d1c0bf passed both runs as well, and earlier netlists (commits eddac5e, bf74dbc and b9b4439) passed both
+without the check of the quiet cycles. The RTL run was made on commit 9f5c8ca, where the bench passes, and
+on the RTL before it (504b069), where it fails because ``s_axis_cmd_tready`` is high in the first cycle
 after ``rst_n`` rises.
