@@ -15,11 +15,15 @@ Missed targets
 
    * - Target
      - Status
-   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit 45d6b18)
-     - The RTL finds 91.6 % of 1,000 bursts (89.72 to 93.16 %), as the model does on the same bursts, with 52
-       misses at the detector, 13 in training, 17 in the carrier lock, 1 at the capture check and 1 at the
-       ambiguity check in both, and 100 % and 99.6 % at L = 64 and 128. The RTL and the model differ in the
-       outcome of two bursts (stimulus commands 915 and 1983), one found by each. On the RTL of release 1.1
+   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit 3e55c9c)
+     - The RTL finds 83.5 % of 1,000 bursts (81.07 to 85.67 %), with 52 misses at the detector, 13 in
+       training, 17 in the carrier lock and 83 at the capture check, and the model 83.3 % of the same bursts
+       (one more at the capture check and one at the ambiguity check). 64- and 128-symbol preambles reach
+       100 % and 99.6 %. The capture check's guard (doc/interface.rst, Burst processing) narrows the limit at
+       L = 32 and 3 dB to 1.78 % of the symbol rate, so that no burst at 2.5 % is found, and turns away most
+       bursts near the edge of the +-2 % over which this run draws its offsets (see Capture at +-2.0 % with
+       short preambles, below). Without the guard, on the RTL of commit 8d1c0bf (run on commit 45d6b18), the
+       RTL found 91.6 % (89.72 to 93.16 %) with 1 miss at the capture check. On the RTL of release 1.1
        (commit 8625b9f) the RTL found 90.9 %, with 8 misses at the capture check. The figures that follow are from commit b9b4439. The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
        end-of-preamble rule of doc/units.rst. The reference model finds 92.3 % of the same bursts, 93.3 % of
        300 of its own (``make test-model-detect-32``) and 91.8 % of 2,000 of its own (``make model-full``).
@@ -43,10 +47,35 @@ Missed targets
        the true frequency plus an error at the 64-symbol bound (0.054 % RMS) 0.214 to 0.223. No setting of the
        tracking gains reached the rule (best 0.219). The decoding rule is therefore out of reach of the
        decision-directed loop fed by a 64-symbol preamble. doc/model.rst (decoding at 3 dB) gives the table
-       and the script. At 10 dB every figure is met. With 32-symbol preambles, reported only, the model finds
-       77.8 and 78.1 % at +-2.0 % and 3.9 and 4.3 % at +-2.5 % at 3 dB (0.160 to 0.164 % RMS against a bound
-       of 0.153 %), and at 10 dB 99.95 and 100 % at 2.0 % and 0 and 2 of 4,000 bursts at +2.5 and -2.5 %
-       (``capture.py --cases 64:3 32:3 128:3 --spread --bursts 4000`` on the model of commit b32b3c8).
+       and the script. At 10 dB every figure is met. The run's 32-symbol points are those of the next entry.
+   * - Capture at +-2.0 % with short preambles (``make targets-capture-limit`` with ``SCREEN_PREAMBLE`` 32 to
+       56 and ``SCREEN_LEVEL`` 3 and 10, commit 3e55c9c)
+     - The requirements ask for bursts at the +-2 % capture limit to be found and at 2.5 % to be missed, and
+       name no preamble length. With a 32-symbol preamble at 3 dB the two cannot both hold: the frequency
+       estimate spreads by 0.16 % of the symbol rate (the Cramer-Rao bound is 0.153 %), so 2.0 and 2.5 % lie
+       3.1 standard deviations apart. The capture guard keeps 2.5 % missed at every length (none found of
+       1,536, 6,144 and 2,304 bursts in the screens at L = 32, 3 and 10 dB, and with L drawn from 32 to 128,
+       ``make targets-capture-beyond``), and the found share at 2.0 % falls where the guard is not zero.
+       RTL, 512 bursts at each sign:
+
+       ====== ================== =================== ===================
+       L      3 dB, +2 / -2 %    SER of found, 3 dB  10 dB, +2 / -2 %
+       ====== ================== =================== ===================
+       32     8.2 / 10.6 %       0.740 / 0.764       76.8 / 79.3 %
+       40     45.9 / 44.9 %      0.299 / 0.319       100 / 99.8 %
+       48     87.9 / 88.7 %      0.232 / 0.233       100 / 100 %
+       56     99.4 / 99.4 %      0.225 / 0.228       100 / 100 %
+       ====== ================== =================== ===================
+
+       On the RTL of commit 8d1c0bf, without the guard, the same screens found 76.2 / 79.9 % at L = 32 and
+       3 dB (SER 0.348 / 0.353), 92.6 / 94.7 % at L = 40 and 98.2 / 99.0 % at L = 48, and every burst at
+       10 dB at L = 32 and 40. At L = 32 and 3 dB, 92 of the 96 bursts still found at 2.0 % decode as noise (SER 0.5 or more),
+       because only bursts whose estimate errs towards zero by 0.18 to 0.58 % pass the guard there, and the
+       tracking loop does not hold such an error. All 96 were found before the guard as well, with 92 of them
+       noise then too. At 10 dB and L = 32 the loss comes from the guard's allowance for the spread of the
+       Es/N0 class estimate (1.2 dB RMS at L = 32): the class assumes an Es/N0 2 dB below its lowest estimate.
+       The model gives the same picture (doc/model.rst, Capture limit). At L = 64 and longer the guard is zero
+       and the README's figures hold unchanged.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit 45d6b18)
      - On the RTL of commit 45d6b18 the RTL reaches SER 9.889e-3 (9.776e-3 to 1.000e-2, 2,949,120 symbols),
        still undecided and the best figure after two attempts, and 9.648e-3 with 1-symbol pilots. On the RTL
@@ -232,7 +261,7 @@ Failing tests
    * - Test
      - Reason
    * - ``test-targets-detect``
-     - The reduced detection run (32 bursts per length) finds 90.6 % of 32-symbol preambles at 3 dB, as the
+     - The reduced detection run (32 bursts per length) finds 84.4 % of 32-symbol preambles at 3 dB, as the
        model does on the same bursts, which fails the L = 32 check, and every 64- and 128-symbol one. The full
        run's figures are above.
    * - ``test-top-training_end_top``
@@ -250,7 +279,7 @@ Failing tests
        0.309 at -2 % against 0.174 (the model 0.331 and 0.317 on the same bursts), which fails the two SER
        checks at 3 dB. Decoding at the capture limit, above, gives the cause.
    * - ``test-model-detect-32``
-     - The model finds 92.7 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
+     - The model finds 80.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
    * - ``test-model-bound``
      - One 8PSK burst at 14 dB with the echo differs by up to 2.33 soft LSB between the float and the rounded
@@ -372,8 +401,10 @@ Missing features and weaknesses
        commit bdf21bc. ``make signoff`` used 81 minutes of processor time in the eight-core run of commit
        de07f86, so on two cores it needs at least 40.5 minutes, and the whole run about 80 minutes or more,
        at or over the 80 minutes allowed on two cores. That signoff was not run to its end on two cores. The
-       largest shares are the mutant table (31 minutes of processor time), the window proof of burst
-       control with the output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes).
+       largest shares are the mutant table (31 minutes of processor time then, 43.6 minutes on commit 4bf6544
+       with ten more rows, on a machine shared with other runs), the window proof of burst control with the
+       output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes). The test list has
+       since gained three top-level capture tests (about 40 s) and eleven carrier bench cases.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.

@@ -262,8 +262,8 @@ CAPTURE_LIMIT is the reset CAPTURE, 2 x 737 / 2^16 of the symbol rate. The
 class q is formed in both modes from the centre sample words that the
 fixed-point fine estimate takes (UNIT = 4096, saturated to 16 bits), with
 every rail of x_k and of the segment sums S_j (the products with the known
-signs) shifted right by 6 bits, rounding down. E is the sum of |x'_k|^2 over
-the preamble, C the sum of |S'_j|^2, s = C - E and n = 8 E - C, and q counts
+signs) shifted right by 6 bits, rounding down. E is the sum of ``|x'_k|^2`` over
+the preamble, C the sum of ``|S'_j|^2``, s = C - E and n = 8 E - C, and q counts
 the thresholds T_i of doc/units.rst (``CLASS_THRESHOLDS``) for which
 64 s >= T_i n. All of it is integer arithmetic, so the class equals the RTL's
 wherever the centre words are equal. The table ``CAPTURE_GUARD`` in
