@@ -401,10 +401,17 @@ Missing features and weaknesses
        commit bdf21bc. ``make signoff`` used 81 minutes of processor time in the eight-core run of commit
        de07f86, so on two cores it needs at least 40.5 minutes, and the whole run about 80 minutes or more,
        at or over the 80 minutes allowed on two cores. That signoff was not run to its end on two cores. The
-       largest shares are the mutant table (31 minutes of processor time then, 43.6 minutes on commit 4bf6544
-       with ten more rows, on a machine shared with other runs), the window proof of burst control with the
-       output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes). The test list has
-       since gained three top-level capture tests (about 40 s) and eleven carrier bench cases.
+       largest shares are the mutant table (31 minutes of processor time), the window proof of burst
+       control with the output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes).
+       On commit 898e9f5, with ten more mutant rows, three more top-level tests and eleven more carrier
+       bench cases, ``.ci/run`` took 36.1 minutes on eight cores, with 78.0 minutes of processor time in
+       ``make test`` and 66.5 in ``make signoff`` (the mutant table 27.9), so two cores need at least 72
+       minutes for those two steps alone. It was not run on two cores.
+   * - Coverage of the capture guard table
+     - ``make coverage`` on commit 898e9f5 reaches 247 of the 377 entries of the generated guard table
+       (``rtl/cnr_carrier_guard_table.vh``), which lowers line coverage from 99.4 to 96.7 %. The entries not
+       reached are pairs of preamble length and Es/N0 class that no test sends: 107 of the 130 at lengths
+       past 128 symbols, where every entry is zero, and 23 at lengths of 128 symbols or less.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
