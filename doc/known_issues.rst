@@ -404,7 +404,7 @@ Missing features and weaknesses
        at or over the 80 minutes allowed on two cores. That signoff was not run to its end on two cores. The
        largest shares are the mutant table (31 minutes of processor time), the window proof of burst
        control with the output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes).
-       On commit 898e9f5, with ten more mutant rows, three more top-level tests and eleven more carrier
+       On commit 898e9f5, with ten more mutant rows, three more top-level tests and 17 more carrier
        bench cases, ``.ci/run`` took 36.1 minutes on eight cores, with 78.0 minutes of processor time in
        ``make test`` and 66.5 in ``make signoff`` (the mutant table 27.9), so two cores need at least 72
        minutes for those two steps alone. It was not run on two cores.
