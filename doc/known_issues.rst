@@ -292,7 +292,7 @@ Failing tests
      - Rows M84, M100 and M101 of the mutant table survive every test. M84 and M101 take the write enables of
        the fine-frequency estimator's segment and class contexts as an OR (``valid || (preamble || launch)``).
        On a valid record that is neither a preamble symbol nor a launch they write back the word read two
-       cycles earlier, which changes nothing while one carrier's records are at least 3 cycles apart, as the
+       cycles earlier, which changes nothing while one carrier's records are at least 2 cycles apart, as the
        slot order makes them. M100 resets the class context's write enable to 1, so one word is written in
        the first cycle after reset, and the launch that starts every burst clears it before a preamble symbol
        reads it. All three are believed equivalent but not proved. eqy at the unit's ports cannot assume the
