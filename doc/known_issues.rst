@@ -23,19 +23,16 @@ Missed targets
        L = 32 and 3 dB to 1.78 % of the symbol rate, so that no burst at 2.5 % is found, and turns away most
        bursts near the edge of the +-2 % over which this run draws its offsets (see Capture at +-2.0 % with
        short preambles, below). Without the guard, on the RTL of commit 8d1c0bf (run on commit 45d6b18), the
-       RTL found 91.6 % (89.72 to 93.16 %) with 1 miss at the capture check. On the RTL of release 1.1
-       (commit 8625b9f) the RTL found 90.9 %, with 8 misses at the capture check. The figures that follow are from commit b9b4439. The RTL finds 92.4 % of 1,000 bursts (Wilson interval 90.6 to 93.9 %) against 99 %, with the
-       end-of-preamble rule of doc/units.rst. The reference model finds 92.3 % of the same bursts, 93.3 % of
-       300 of its own (``make test-model-detect-32``) and 91.8 % of 2,000 of its own (``make model-full``).
-       64- and 128-symbol preambles reach 99.8 % and 99.7 % in the RTL. On commit eddac5e the RTL found 91.2 %
-       (89.3 to 92.8 %), and before the end-of-preamble rule 72.2 % and 70.5 % in two runs. The misses are
-       broken down below. The detector alone loses 4.7 % of the bursts. The bound below shows that the
-       specified statistic with the reset eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated
+       RTL found 91.6 % (89.72 to 93.16 %) with 1 miss at the capture check. The reference model finds
+       80.3 % of 300 of its own bursts (``make test-model-detect-32``). The detector alone loses 5.2 % of the
+       bursts (52 of 1,000). The bound below, from the model of commit b9b4439, shows that the specified
+       statistic with the reset eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated
        conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak, which
        leaves nothing for the checks after the detector. This target therefore stays missed with the
-       false-alarm point unchanged.
-   * - Decoding at the capture limit, 3 dB (``make targets-capture`` on commit 45d6b18)
-     - The capture check's rule that every burst at +-2.5 % is missed holds. On the RTL of commit 45d6b18 the
+       false-alarm point unchanged. The breakdown of misses below is that of commit b9b4439, whose RTL had
+       no capture guard.
+   * - Decoding at the capture limit, 3 dB (``make targets-capture`` on commit 3e55c9c)
+     - The capture check's rule that every burst at +-2.5 % is missed holds. On the RTL of commit 3e55c9c the
        screen at the requirements' corner (QPSK, L = 64, N = 128, 3 dB, all 32 carriers, +-100 ppm) finds none
        of 15,360 bursts at each sign of 2.5 % and misses 15,317 and 15,315 with the frequency reason, the rest
        in timing, training or the detector (``make targets-capture-beyond``), and finds 99.48 and 99.58 % of
@@ -354,14 +351,12 @@ Missing features and weaknesses
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
    * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz with +8.6 ps by the layout estimate of synthesis on the RTL of commit
-       8d1c0bf, which times every path, the reset included, with the worst path an add of the timing loop
-       (``u_timing/u_loop.s12_ki_term_reg[8]`` to ``s13_step_sum_reg[31]``). The margin is thin, and it moves
-       with changes anywhere in the block, because synthesis gives up slack for area on every path that meets
-       the clock: the RTL of release 1.1 missed by 42.6 ps in acquisition, and runs on the RTL after it missed
-       by 3.3 ps and 35.8 ps on other adds before those were restructured (doc/synthesis.rst). The wires of a
-       unit layout can take such paths past the clock, but every unit layout meets setup at WC, by +69.0 ps
-       at least (carrier).
+     - The whole block meets 600 MHz with +0.4 ps by the layout estimate of synthesis on the RTL of commit
+       3e55c9c, which times every path, the reset included, with the worst path in the equalizer's LMS. The
+       margin is thin, and it moves with changes anywhere in the block, because synthesis gives up slack for
+       area on every path that meets the clock (doc/synthesis.rst). The wires of a unit layout can take such
+       paths past the clock, but every unit layout meets setup at WC, by +44.7 ps at least (carrier, commit
+       3e55c9c).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -388,8 +383,9 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - The acq, eq and carrier units pass every check of ``pnr/check_layout.py`` on the RTL of commit 8d1c0bf,
-       and the other seven on the RTL of release 1.1 (commit 98a93d7), which they still have. The ten were not
+     - The carrier unit passes every check of ``pnr/check_layout.py`` on the RTL of commit 3e55c9c, the acq
+       and eq units on that of commit 8d1c0bf, and the other seven on the RTL of release 1.1 (commit
+       98a93d7), each of them the RTL that the unit still has. The ten were not
        laid out again together on one commit, so ``make pnr-check`` was last run over all ten on release 1.1
        (doc/synthesis.rst).
    * - Port budgets at a register of the unit
