@@ -69,11 +69,12 @@ Missed targets
        10 dB at L = 32 and 40. At L = 32 and 3 dB, 92 of the 96 bursts still found at 2.0 % decode as noise
        (SER 0.5 or more) with both locks set, which is data corruption at the ports, because only bursts whose
        estimate errs towards zero by 0.18 to 0.58 % pass the guard there, and the tracking loop does not hold
-       such an error. All 96 were found before the guard as well, with 92 of them noise then too. At 10 dB
-       and L = 32 the loss comes from the guard's allowance for the spread of the Es/N0 class estimate (1.2 dB
-       RMS at L = 32): the class assumes an Es/N0 2 dB below its lowest estimate. The model gives the same
-       picture (doc/model.rst, Capture limit). At L = 64 and longer the guard is zero and the README's figures
-       hold unchanged.
+       such an error. All 96 were found before the guard as well, with 92 of them noise then too. At L = 40
+       the found bursts decode at SER 0.299 and 0.319 against 0.232 at L = 48, so a share of them decodes as
+       noise too, which was not counted. At 10 dB and L = 32 the loss comes from the guard's allowance for
+       the spread of the Es/N0 class estimate (1.2 dB RMS at L = 32): the class assumes an Es/N0 2 dB below
+       its lowest estimate. The model gives the same picture (doc/model.rst, Capture limit). At L = 64 and
+       longer the guard is zero and the README's figures hold unchanged.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit 45d6b18)
      - On the RTL of commit 45d6b18 the RTL reaches SER 9.889e-3 (9.776e-3 to 1.000e-2, 2,949,120 symbols),
        still undecided and the best figure after two attempts, and 9.648e-3 with 1-symbol pilots. On the RTL
