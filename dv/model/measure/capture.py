@@ -15,6 +15,36 @@ RULES = {"coarse": dict(late_lock_coarse=True),
          "plain": dict(late_lock_coarse=False)}
 
 
+def applied_checks(preamble, freq):
+    """Checks that a point applies: none found beyond the limit at any length, and at
+    CHECKED_LENGTH the found share inside it or the share missed by frequency beyond it."""
+    if abs(freq) > CAPTURE_LIMIT:
+        return ("none", "missed") if preamble == CHECKED_LENGTH else ("none",)
+    return ("found",) if preamble == CHECKED_LENGTH else ()
+
+
+def offset_list(values):
+    return ", ".join(f"{100 * value:g}" for value in sorted(values)) + "%"
+
+
+def length_list(values):
+    return ", ".join(str(value) for value in sorted(values))
+
+
+def summary(applied):
+    """Verdict label naming only the checks that were applied."""
+    parts = []
+    at_length = [f"{offset_list(applied[name])} {text}" for name, text in
+                 (("found", "found"), ("missed", "missed by frequency")) if applied[name]]
+    if at_length:
+        parts.append(" and ".join(at_length) + f" at L = {CHECKED_LENGTH}")
+    if applied["none"]:
+        offsets = {freq for freq, _ in applied["none"]}
+        lengths = {preamble for _, preamble in applied["none"]}
+        parts.append(f"{offset_list(offsets)} never found at L = {length_list(lengths)}")
+    return ", ".join(parts)
+
+
 def main():
     parser = argparse.ArgumentParser(description="frequency capture limit: found at 2%, missed at 2.5%")
     parser.add_argument("--full", action="store_true", help="1,000 bursts per point")
@@ -45,6 +75,14 @@ def main():
     checks = []
     reported = []
     cases = [(int(case.split(":")[0]), float(case.split(":")[1])) for case in args.cases]
+    applied = {"found": set(), "missed": set(), "none": set()}
+    for preamble, _ in cases:
+        for freq in (offset / 100 for offset in args.offsets):
+            for name in applied_checks(preamble, freq):
+                applied[name].add(abs(freq) if name != "none" else (abs(freq), preamble))
+    if not any(applied.values()):
+        return verdict(False, f"no check applies to these cases, which need an offset beyond "
+                              f"{100 * CAPTURE_LIMIT:g}% or L = {CHECKED_LENGTH}")
     for preamble, esn0 in cases:
         template = BurstSpec(modulation="qpsk", preamble=preamble, payload=256, esn0_db=esn0,
                              rolloff=args.rolloff)
@@ -61,7 +99,9 @@ def main():
                 result = receiver.run_batch(batch, demod.Settings(alpha=args.rolloff, **settings))
                 found.append(result.outcome == 0)
                 freq_miss.append(result.reason == REASON_FREQUENCY)
-                errors.append(receiver.symbol_errors(batch, result))
+                # a chunk in which no burst has a peak is never demodulated and has no detail
+                errors.append(np.zeros(count, dtype=int) if result.detail is None else
+                              receiver.symbol_errors(batch, result))
                 estimate.append(result.freq * 2.0)
                 located.append(result.search.found)
                 reasons.append(result.reason)
@@ -83,12 +123,18 @@ def main():
                                       return_counts=True)
             other = ", ".join(f"{receiver.REASONS[code]} {count}" for code, count in zip(codes, counts))
             ser = f"{errors[found].sum() / (found.sum() * template.payload):.2e}" if found.any() else "-"
-            rms = np.sqrt(np.mean((estimate[located] - freq) ** 2))
-            worst = np.max(np.abs(estimate[located] - freq))
+            if located.any():
+                rms = f"{100 * np.sqrt(np.mean((estimate[located] - freq) ** 2)):.3f}%"
+                worst = f"{100 * np.max(np.abs(estimate[located] - freq)):.3f}%"
+            else:
+                rms = worst = "-"
             print(f"{preamble:4d}  {esn0:5.1f}  {100 * freq:+5.2f}%  {span:15s}  {found.mean():7.4f}   "
-                  f"{freq_miss.mean():7.4f}         {ser:>8s}       {100 * rms:.3f}%          "
-                  f"{100 * worst:.3f}%      {f'{found.sum()}/{len(found)}':9s} {other or '-'}")
+                  f"{freq_miss.mean():7.4f}         {ser:>8s}       {rms:6s}          "
+                  f"{worst:6s}      {f'{found.sum()}/{len(found)}':9s} {other or '-'}")
             label = f"L = {preamble}, {esn0:.1f} dB {100 * freq:+.2f}%"
+            if not located.any():
+                checks.append((False, f"{label} no burst located of {len(located)}, "
+                                      "so the frequency error is undefined"))
             if abs(freq) > CAPTURE_LIMIT:
                 checks.append((not found.any(), f"{label} none found ({found.sum()} found)"))
                 share = f"{label} missed {100 * freq_miss.mean():.1f} % by frequency"
@@ -104,8 +150,7 @@ def main():
         print(line)
     for point_ok, label in checks:
         ok &= verdict(point_ok, label) == 0
-    return verdict(ok, f"2% found and 2.5% missed by frequency at L = {CHECKED_LENGTH}, "
-                       "2.5% never found at any length")
+    return verdict(ok, summary(applied))
 
 
 if __name__ == "__main__":
