@@ -72,6 +72,7 @@ def class_table(args, fine_terms):
     print(f"Es/N0 class estimate 10 log10(s / n) less the true Es/N0, dB, over located bursts, "
           f"{args.bursts} bursts per point")
     print("   L  Es/N0  located    mean     RMS   99.9 %  largest over   s <= 0   n <= 0   class")
+    unusable = []
     for preamble in PREAMBLES:
         for esn0 in args.class_esn0:
             if esn0 == args.esn0:
@@ -82,11 +83,18 @@ def class_table(args, fine_terms):
             signal, noise, classes = (np.concatenate(part) for part in zip(*parts))
             # an estimate with s or n at or below zero has no finite value and is counted apart
             finite = (signal > 0) & (noise > 0)
+            if not finite.any():
+                span = f"{classes.min()} to {classes.max()}" if len(classes) else "-"
+                print(f"{preamble:4d}  {esn0:5.1f}  {len(signal):7d}  {'-':>6s}  {'-':>6s}  {'-':>7s}  "
+                      f"{'-':>12s}   {np.sum(signal <= 0):6d}   {np.sum(noise <= 0):6d}   {span}")
+                unusable.append(f"L = {preamble} at {esn0:.1f} dB")
+                continue
             error = 10 * np.log10(signal[finite] / noise[finite]) - esn0
             print(f"{preamble:4d}  {esn0:5.1f}  {len(signal):7d}  {np.mean(error):+6.2f}  "
                   f"{np.sqrt(np.mean(error ** 2)):6.2f}  {np.quantile(error, 0.999):+7.2f}  "
                   f"{np.max(error):+12.2f}   {np.sum(signal <= 0):6d}   {np.sum(noise <= 0):6d}   "
                   f"{classes.min()} to {classes.max()}")
+    return unusable
 
 
 def main():
@@ -102,8 +110,13 @@ def main():
     args = parser.parse_args()
 
     ok, terms = fine_table(args)
-    class_table(args, terms)
-    return verdict(ok, "the fixed-point estimate lies within one descriptor unit of the float one on every burst")
+    unusable = class_table(args, terms)
+    status = verdict(ok, "the fixed-point estimate lies within one descriptor unit of the float one on every "
+                         "burst")
+    if unusable:
+        status = verdict(False, "no located burst has s > 0 and n > 0, so no class estimate was usable, at "
+                                + ", ".join(unusable))
+    return status
 
 
 if __name__ == "__main__":
