@@ -582,12 +582,15 @@ Capture limit
 The capture check was run at every preamble length from 32 to 64 and at 128,
 with the registers at their reset values, QPSK bursts of 256 data symbols, the
 frequency at exactly +-2.0 and +-2.5 % of the symbol rate, +-100 ppm of clock
-offset, roll-off 0.25 and the preambles of all 32 carriers. The model of commit
-7d23b8e ran ``python3 measure/capture.py --cases L:dB --spread --bursts N`` with
-4,000 bursts a point at L = 32 and 40 at 3 dB and 2,000 elsewhere. Each pair
-gives the positive and the negative offset. CAPTURE - G is the range of the
-limit over the located bursts of the four offsets, and the frequency error the
-RMS of coarse plus fine against the truth over the same bursts.
+offset, roll-off 0.25 and the preambles of all 32 carriers. ``make
+model-capture-limit`` (outside CI) runs ``capture.py --cases L:dB --spread
+--bursts N`` for each row, with 4,000 bursts a point at L = 32 and 40 at 3 dB
+and 2,000 elsewhere, and then the four runs of the further bursts below. The
+figures were measured by those same commands on the model of commit 7d23b8e,
+before the target existed. Each pair gives the positive and the negative
+offset. CAPTURE - G is the range of the limit over the located bursts of the
+four offsets, and the frequency error the RMS of coarse plus fine against the
+truth over the same bursts.
 
 === ===== ============== =============== ================= ======== =============== ================
 L   Es/N0 CAPTURE - G    Found at        SER of found      Found at Missed by       Frequency error

@@ -2,8 +2,8 @@ MODEL_MEASURE := dv/model/measure
 
 .PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
-  test-model-slips test-model-bias test-model-bound test-model-strong model-full model-fine-freq model-handoff \
-  model-loss-budget model-detect-bound model-handoff-split
+  test-model-slips test-model-bias test-model-bound test-model-strong model-full model-fine-freq \
+  model-capture-limit model-handoff model-loss-budget model-detect-bound model-handoff-split
 
 test-model-arrival:
 	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
@@ -35,6 +35,25 @@ model-full:
 	$(PYTHON) $(MODEL_MEASURE)/run_all.py --full
 model-fine-freq:
 	$(PYTHON) $(MODEL_MEASURE)/fine_freq.py
+model-capture-limit:
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --spread --bursts 4000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 40:3 --spread --bursts 4000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 48:3 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 56:3 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 64:3 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 128:3 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 40:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 48:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 56:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 64:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 128:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:20 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 40:20 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1001
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1002
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1003
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1004
 model-handoff:
 	$(PYTHON) $(MODEL_MEASURE)/handoff.py
 model-loss-budget:
