@@ -99,27 +99,25 @@ of the output ring) and is not used here. Hold is not timed before layout.
 Results
 -------
 
-The whole block, ``make synth`` (units kept in place), 32 carriers. The first run was made on the RTL before
-the burst control and arrival changes below, the second on the RTL of commit 71e20bf:
+The current result is that of ``make synth SYNTH_THREADS=3`` on the RTL of commit 3e55c9c, the last row of
+the fourth table below. The other tables of whole-block runs (``make synth``, units kept in place, 32
+carriers) give earlier runs, each on the RTL that it names.
 
-==================== =========================================== ============================================
-item                 first run                                   RTL of 71e20bf
-==================== =========================================== ============================================
-cells                438,649                                     453,905
-registers            104,994                                     109,257
-area                 149,939 um2 (macros included)               152,757 um2 (macros included)
-worst slack          +2 ps (met)                                 +23 ps (met)
-worst path           ``u_timing/u_arrival.div_rem_reg[4]`` to    ``u_eq/state_pipe[2][153]`` to
-                     ``div_rem_reg[5]``                          ``u_eq/u_ffsum.ff_rr_reg[3][30]`` (a tap
-                                                                 product and its sum)
-==================== =========================================== ============================================
+==================== ============================================
+item                 RTL of 71e20bf
+==================== ============================================
+cells                453,905
+registers            109,257
+area                 152,757 um2 (macros included)
+worst slack          +23 ps (met)
+worst path           ``u_eq/state_pipe[2][153]`` to
+                     ``u_eq/u_ffsum.ff_rr_reg[3][30]`` (a tap
+                     product and its sum)
+==================== ============================================
 
-The worst path of the second run starts at a register of the equalizer's state pipeline, selects a tap
-operand (``AO222``), and runs through the carry-save tree and final add of a feed-forward product, 36 cells
-in all, arriving at 1,617 ps against 1,640 ps. The RTL before the launch state, realignment and counter load
-changes gave 446,738 cells and +26 ps, on the Farrow product mu^3/6 (``u_timing/u_farrow.s1_sixth_reg`` to
-``s2_cube_reg``). The RTL before the arrival base and output arbiter changes below gave 445,295 cells and
-+18 ps, from ``u_eq/u_lms.eb_re_reg`` to ``gf_rr_reg``.
+That worst path starts at a register of the equalizer's state pipeline, selects a tap operand (``AO222``),
+and runs through the carry-save tree and final add of a feed-forward product, 36 cells in all, arriving at
+1,617 ps against 1,640 ps.
 
 Six later runs were made with the false path from ``rst_n`` that the whole-block run took before the reset
 was registered at the top (``make synth SYNTH_THREADS=2``):
@@ -141,8 +139,8 @@ b9b4439 457,350 109,352   149,202.1  +23 ps  ``u_timing/u_estimator.ev_bit_pipe[
                                              ``u_timing/u_estimator.s13_d_q_reg[25]``
 ======= ======= ========= ========== ======= ===================================================================
 
-The RTL changes between the first three runs lie outside the equalizer (the output unit's end list, then the
-timing unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area
+The RTL changes between the first three of these runs lie outside the equalizer (the output unit's end list,
+then the timing unit's lock test), so the spread of the equalizer's slack comes from the trade of slack for area
 described below. The later runs were made on branches of the work before they were merged: efe8073 with the
 timing unit's NCO and arrival, 1911ecf with the command tags and no-data markers, and b9b4439 with the new
 equalizer steps and the training check in the carrier unit. None was made on the merged RTL.
@@ -181,19 +179,20 @@ output unit's release ready into ``u_burst_ctrl/u_queue.flush_count_reg[8][3]``)
 +64.3 ps (``regs_rst_n_reg`` to ``s_axil_arready``), and the worst path of that build was the divisor's at
 -113 ps.
 
-The RTL of release 1.1 (commit 98a93d7) gave 535,804 cells, 122,271 registers
-and 166,292.9 um2 in ``make synth SYNTH_THREADS=6``, and the same netlist with ``SYNTH_THREADS=3``. It misses
-the clock by 42.6 ps on ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, and by 41.2 ps on
-``diff1_reg[28]``. That stage subtracts the neighbour before the peak from the neighbour after it at the full
-width of the sums (30 bits), and synthesis built it as a chain of 23 full adders. Every other path meets the
-clock, the next being ``diff1_reg[27]`` with +2.1 ps and ``rise1_reg[29]`` with +6.2 ps. The acquisition unit
-alone meets the clock on the same RTL (+22 ps, ``make synth-unit-cnr_acq`` on commit 715a0d7), and its layout
-meets it with +107.4 ps at WC after routing (Layout results). The acquisition RTL is the same as that of the
-run on 715a0d7 that met the clock with +29 ps, so the change comes from the trade of slack for area across the
-whole block, described below. doc/known_issues.rst lists the miss. The reset paths of this run: the latest
-path to an output is +60.6 ps (``u_burst_ctrl/u_queue.report_ptr_reg[7][1]`` through the top's gate to
-``s_axis_cmd_tready``), then +142.5 ps from ``output_rst_n_reg`` to ``m_axis_desc_tvalid``, and no path from
-a reset register is among the latest paths between registers.
+The RTL of release 1.1 (commit 98a93d7) gave 535,804 cells, 122,271 registers and 166,292.9 um2 in ``make synth
+SYNTH_THREADS=6``, and the same netlist with ``SYNTH_THREADS=3``. It misses the clock by 42.6 ps on
+``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, and by 41.2 ps on ``diff1_reg[28]``. That stage
+subtracts the neighbour before the peak from the neighbour after it at the full width of the sums (30 bits), and
+synthesis built it as a chain of 23 full adders. Every other path meets the clock, the next being
+``diff1_reg[27]`` with +2.1 ps and ``rise1_reg[29]`` with +6.2 ps. The acquisition unit alone met the clock on
+the same acquisition RTL (+22 ps, ``make synth-unit-cnr_acq`` on commit 715a0d7), and its layout on the RTL of
+commit 98a93d7 (``make pnr-unit-cnr_acq pnr-eq-cnr_acq``) met it with +107.4 ps at WC after routing. The
+acquisition RTL is the same as that of the run on 715a0d7 that met the clock with +29 ps, so the change comes
+from the trade of slack for area across the whole block, described below. doc/known_issues.rst lists the miss.
+The reset paths of this run: the latest path to an output is +60.6 ps
+(``u_burst_ctrl/u_queue.report_ptr_reg[7][1]`` through the top's gate to ``s_axis_cmd_tready``), then +142.5 ps
+from ``output_rst_n_reg`` to ``m_axis_desc_tvalid``, and no path from a reset register is among the latest paths
+between registers.
 
 Four runs followed on the RTL after release 1.1 (``make synth SYNTH_THREADS=3``):
 
@@ -217,7 +216,7 @@ The first run has the fraction differences split over two stages, the second the
 and the flags of the symbol records cleared in reset as well. The third adds the slope and line sums of the
 fine-frequency estimator a stage ahead of the increment and forms the upper half of every add of the
 acquisition sum trees for both carries (Failing paths), and meets the clock. The acquisition path that
-missed on release 1.1 (``diff1_reg``) is not among the worst paths of any of the three.
+missed on release 1.1 (``diff1_reg``) is not among the worst paths of any of these four runs.
 
 The fourth run is on the RTL of commit 3e55c9c, which differs from the third only in the carrier unit: the
 Es/N0 class of the preamble with its context of 32 x 59 bits (in flops) and the capture guard by preamble
@@ -230,30 +229,24 @@ that the estimate lists. The latest path to an output has +77.1 ps
 next +113.7 ps (``regs_rst_n_reg`` to ``s_axil_arready``). ``make sim-gate`` and ``make
 sim-gate-reset-x`` pass on this netlist (Netlist simulation), as they did on that of the third run.
 
-The first run at high effort kept the same netlist, because its own high-effort build rated 1.4% worse.
-The block synthesized flat (``make synth SYNTH_UNIT_MODULES=``) on the first RTL gave 437,186 cells,
-104,246 registers and a worst slack of -77 ps, from ``u_ingest.r4_offset_reg`` to
-``u_burst_ctrl.u_intake.i2_lead_low_reg``. Each row of the unit table below is the last run of that unit. The
-acquisition and timing rows predate the registers at the acquisition unit's inputs and the full-range
-timing lock test. On the current RTL those two unit runs met the clock with +4 ps (acquisition, from
-``u_est.u_freq.y_reg[296]`` to ``y_reg[323]``) and +18 ps (timing, in ``u_estimator``). The timing row is
-now from the RTL of commit ad429e2 (``make synth-unit-cnr_timing``), whose NCO keeps a pending phase and whose
-arrival has no clock-offset term (doc/units.rst). The NCO's stage 1, two adds of the step to the context phase
-followed by a select on the pending flag, is not among the worst paths of that run. With the Gardner error shift
-(doc/units.rst) the same unit run gives 103,759 cells, 30,050 registers and +29 ps, from
-``u_loop.s9_sq_i_reg`` to ``u_loop.u_lock.s1_eb_reg`` (the lock test's energy sum, which the shift does not
-change), against 101,416 cells, 29,572 registers and +9 ps on the RTL just before it. Of the shift's own
+The timing row of the unit table below comes from ``make synth-unit-cnr_timing`` on the RTL of commit
+ad429e2, whose NCO keeps a pending phase and whose arrival has no clock-offset term (doc/units.rst). The NCO's
+stage 1, two adds of the step to the context phase followed by a select on the pending flag, is not among the
+worst paths of that run. With the Gardner error shift (doc/units.rst), on the RTL of commit 5730c23, the same
+unit run gave 103,759 cells, 30,050 registers and +29 ps, from ``u_loop.s9_sq_i_reg`` to
+``u_loop.u_lock.s1_eb_reg`` (the lock test's energy sum, which the shift does not change). Of the shift's own
 stages only the squares of the block sum at stage 10, a 16x16 multiply like the Gardner products beside it,
 end one of the 200 worst endpoints. The block sum is divided at stage 9 from its register, because with the
 select behind the stage-8 sum the same run missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to
-``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops. The burst control
-and output rows come from the unit runs of ``make pnr-unit-<module>`` on the RTL of commit 1911ecf, which adds
-the marker bits, the closed bit of every queue entry and the tag table. The equalizer row comes from the unit
-run of ``make pnr-unit-cnr_eq`` on the RTL of commit d19bf91, whose carrier unit estimates the fine frequency
-from the equalizer's centre samples (doc/units.rst). The carrier row comes from the unit run of ``make
-pnr-unit-cnr_carrier`` on the RTL of commit 3e55c9c, which adds the Es/N0 class of the preamble and the
-capture guard. Its worst path is the class's signal term, the 32-bit difference of the segment and sample
-energies, and the unit run on d19bf91 gave 40,427 cells, 12,087 registers and +50 ps, from
+``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops.
+
+The burst control and output rows come from the synthesis step of ``make pnr-unit-<module>`` on the RTL of
+commit 1911ecf, which adds the marker bits, the closed bit of every queue entry and the tag table. The
+equalizer row comes from that of ``make pnr-unit-cnr_eq`` on the RTL of commit d19bf91, whose carrier unit
+estimates the fine frequency from the equalizer's centre samples (doc/units.rst). The carrier row comes from
+that of ``make pnr-unit-cnr_carrier`` on the RTL of commit 3e55c9c, which adds the Es/N0 class of the preamble
+and the capture guard. Its worst path is the class's signal term, the 32-bit difference of the segment and
+sample energies, and the unit run on d19bf91 gave 40,427 cells, 12,087 registers and +50 ps, from
 ``u_fine.u_segment_ctx.bypass_reg`` to ``u_fine.segment_wr_reg`` (the segment sum). On the
 RTL before d19bf91 (commit 5556028) ``make synth-unit-cnr_eq`` and ``make synth-unit-cnr_carrier`` with
 ``SYNTH_THREADS=3`` gave 83,112 cells, 15,396 registers and +19 ps (equalizer) and 26,470 cells, 7,522
@@ -275,35 +268,28 @@ fakeregfile_32x46    133     matched-filter delay lines (12), acquisition histor
 fakeregfile_64x64    5       acquisition correlation context (64 x 288)
 ==================== ======= ========================================================================
 
-Each unit alone, ``make synth-units``. The speed column is the slack that synthesis predicts for a build
-aimed at speed, from cell delays without wire loads:
+Units synthesized alone, at the parameters that the 32-carrier top gives them. The RTL column names the
+commit of each run, and the text above gives its make target. The speed column is the slack that synthesis
+predicts for a build aimed at speed, from cell delays without wire loads:
 
-================ ======== ========== ========= ======== ==========================================================
-unit             cells    registers  slack     speed    worst path
-================ ======== ========== ========= ======== ==========================================================
-regs             20,484   5,493      +21       +874     ``stat_reg[2][0]`` to ``stat_reg[2][10]`` (a statistics
-                                                        counter)
-ingest           11,111   3,313      +25       +697     ``beat_valid_reg`` to ``r1_count_reg[47]``
-mf               12,000   3,052      +17       +732     ``s3_coef_reg`` to ``s4_prod_i_reg`` (tap product)
-acq              96,098   24,469     +0        +550     ``u_est.scale_pipe_reg[8]`` to ``u_est.scaled10_reg`` (gain
-                                                        scale product)
-burst_ctrl       68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` row select to
-                                                        ``u_search.p2_launch_diff_reg``
-replay           15,422   3,525      +26       +631     ``u_derotator.y_i_reg`` to ``e8_iq_reg``
-timing           101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
-eq               80,771   15,172     +14       +496     ``u_lms.eb_im_reg`` to ``gf_ir_reg``
-carrier          50,759   14,770     +39       +615     ``u_fine.coherent_reg[1]`` to ``u_fine.signal_reg[30]``
-                                                        (Es/N0 class, segment less sample energy)
-output           26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
-                                                        (round-robin pick to the next upper mask)
-================ ======== ========== ========= ======== ==========================================================
+================ ======= ======== ========== ========= ======== ==========================================================
+unit             RTL     cells    registers  slack     speed    worst path
+================ ======= ======== ========== ========= ======== ==========================================================
+burst_ctrl       1911ecf 68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` row select to
+                                                                ``u_search.p2_launch_diff_reg``
+timing           ad429e2 101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
+eq               d19bf91 80,771   15,172     +14       +496     ``u_lms.eb_im_reg`` to ``gf_ir_reg``
+carrier          3e55c9c 50,759   14,770     +39       +615     ``u_fine.coherent_reg[1]`` to ``u_fine.signal_reg[30]``
+                                                                (Es/N0 class, segment less sample energy)
+output           1911ecf 26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
+                                                                (round-robin pick to the next upper mask)
+================ ======= ======== ========== ========= ======== ==========================================================
 
 Synthesis trades spare time for area. Once a path meets the clock, its cells are made smaller and its
 adders and selects are rebuilt as slower, smaller chains until little slack is left. The slack of a unit
 alone therefore shows how far that trade went, not how deep the logic is, and a change that shortens the
-logic can leave the printed slack where it was (the output unit below). The worst path of every unit above
-holds one 16x16 multiply, one add of up to 32 bits or one select, with one exception, the 48-bit frame
-count of the ingest unit (an increment). The speed column changes with the depth of the logic.
+logic can leave the printed slack where it was. The worst path of every unit above holds one 16x16
+multiply, one add of up to 32 bits or one select. The speed column changes with the depth of the logic.
 
 Acquisition history width
 -------------------------
@@ -331,102 +317,84 @@ rails cells   registers area um2   history bits   fakeregfile_32x46 slack    wor
 The 10-bit rails cost 62,103 cells, 65,280 history bits, 48 more macros of the 32x46 shape and 2 of the 64x64
 shape, and the unit's area grows by 59 %. The worst path of the 10-bit run lies in the frequency estimator's sum tree
 (``u_est.u_freq.u_sum_im``), and the correlator's worst path, a segment-power sum of the previous sample
-behind its length mask, meets the clock with +20 ps. The unit table above and the macro list of the whole
-block predate the change.
+behind its length mask, meets the clock with +20 ps. The macro list of the whole block above predates the
+change.
 
 Failing paths
 -------------
 
-The paths below missed the clock, or came within a few picoseconds of it, in at least one run. None lies on
-a per-carrier read-modify-write loop.
+The paths below missed the clock, or came within a few picoseconds of it, in at least one run, and the RTL
+has since been changed on each. None lies on a per-carrier read-modify-write loop, and none is among the four
+latest paths between registers of the current ``make synth`` run on commit 3e55c9c (see Results).
 
 Differentiator product in timing
-  From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg``, -19 ps in a whole-block run of the RTL before
-  the change below. This is the stage of the arrival estimator's 8-tap differentiator that multiplies a
-  sample by its weight. Each weight is now split into a signed high byte and an unsigned low byte, and the
-  two partial products are formed in one stage and added in the next. The differentiator therefore delivers
-  at stage 12 instead of 11, where the derivative sums are now taken, and the loop still writes its context
-  at stage 13. The whole-block run of the current RTL met the clock with +26 ps by the layout estimate, and
-  the differentiator (now ``u_timing/u_estimator.u_diff``) is not among its worst paths.
-
-Arrival base product in timing
-  From the read bypass of the sequencer context (``u_seq.u_seq_ctx.bypass_reg``) to
-  ``u_estimator.s2_length_offset_reg``, +4 ps in the unit run. The arrival estimator multiplied the preamble
-  length by the clock offset at stage 1, straight from two context reads that each pass a bypass select.
-  Both factors were then registered at stage 2 and the product formed at stage 3, and the unit run met the
-  clock with +42 ps. The product has since gone with the clock-offset term of the arrival (doc/units.rst).
+  From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg`` (now ``u_timing/u_estimator.u_diff``). This is the
+  stage of the arrival estimator's 8-tap differentiator that multiplies a sample by its weight. Each weight is
+  now split into a signed high byte and an unsigned low byte, and the two partial products are formed in one
+  stage and added in the next. The differentiator therefore delivers at stage 12 instead of 11, where the
+  derivative sums are now taken, and the loop still writes its context at stage 13.
 
 Grant in the output arbiter
-  From ``u_arb.beat_carrier_reg`` to the read address of the end-record macros, +1 ps in the unit run. The
-  grant compared every carrier with the registered carriers of the beat and report stages, encoded the
-  round-robin pick as a carrier number and then selected the read pointers by that number. The arbiter now
-  keeps one-hot masks of those two stages and of the carriers above the last grant, takes the lowest set
-  bit of the eligible mask, and selects the pointers with the one-hot grant. The write position of a soft
-  symbol is also selected at stage 1, with the update of a stage 2 record of the same carrier forwarded, and
-  the truncation flag compares the delivered count with the burst length instead of testing the padding
-  count. Grants, beats and reports are unchanged cycle for cycle. The speed figure of the unit rose from
-  +766 ps to +869 ps, but the printed slack is +0 ps, on the grant's read enable of the output ring macros,
-  which synthesis built as a chain of two-input gates.
-
-Frequency estimator in acquisition
-  From ``u_acq/u_est.u_freq.y_reg[269]`` to ``y_reg[296]``, -9 ps in a unit run of earlier RTL. The stage is
-  one 27-bit add or subtract of the vectoring CORDIC, selected by the sign of y. The unit run of the current
-  RTL meets the clock with +0 ps on the gain scale product (16x16), and the CORDIC stages have +10 ps. The
-  whole-block run meets the clock, and this path is not among its worst paths.
+  From ``u_arb.beat_carrier_reg`` to the read address of the end-record macros, in a run of the output unit
+  alone. The grant compared every carrier with the registered carriers of the beat and report stages, encoded
+  the round-robin pick as a carrier number and then selected the read pointers by that number. The arbiter now
+  keeps one-hot masks of those two stages and of the carriers above the last grant, takes the lowest set bit of
+  the eligible mask, and selects the pointers with the one-hot grant. The write position of a soft symbol is
+  also selected at stage 1, with the update of a stage 2 record of the same carrier forwarded, and the
+  truncation flag compares the delivered count with the burst length instead of testing the padding count.
+  Grants, beats and reports are unchanged cycle for cycle.
 
 Fraction denominator in acquisition
-  From ``u_track.end_before`` to ``u_est.twice1_reg``, -31 ps in the first unit run with 10-bit rails. The
-  stage formed 2 peak - before at the full width of the sums (31 bits), and synthesis built it as a ripple
-  chain. It was replaced by peak - before and peak - after, added in the next stage, and the second run met
-  the clock with +14 ps. Both differences have since been split as the next entry describes.
+  From ``u_track.end_before`` to ``u_est.twice1_reg``, in a unit run with 10-bit rails. The stage formed 2 peak
+  - before at the full width of the sums (31 bits), and synthesis built it as a ripple chain. It was replaced by
+  peak - before and peak - after, added in the next stage, and the unit run on commit 587863f (``make
+  synth-unit-cnr_acq SYNTH_THREADS=2``) met the clock with +14 ps. Both differences have since been split as the
+  next entry describes.
 
 Fraction difference in acquisition
-  From ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, -42.6 ps in the whole-block run on
-  the RTL of release 1.1 (see Results), with ``rise1_reg[29]`` at +6.2 ps. Stage 1 of the estimator took
-  after - before, peak - before and peak - after at the full width of the sums (30 bits), and synthesis built
-  the first as a chain of 23 full adders. Each difference now takes its low half and the borrow at stage 1
-  and its high half at stage 2. Stage 3, which held only the divider's operands and its saturation test,
-  now also sums the denominator and forms abs(after - before). The saturation test (a denominator that is not
+  From ``u_acq/u_track.end_after[0]`` to ``u_acq/u_est.diff1_reg[29]``, -42.6 ps in the whole-block run on the
+  RTL of release 1.1 (commit 98a93d7, see Results), with ``rise1_reg[29]`` at +6.2 ps. Stage 1 of the estimator
+  took after - before, peak - before and peak - after at the full width of the sums (30 bits), and synthesis
+  built the first as a chain of 23 full adders. Each difference now takes its low half and the borrow at stage 1
+  and its high half at stage 2. Stage 3, which held only the divider's operands and its saturation test, now
+  also sums the denominator and forms abs(after - before). The saturation test (a denominator that is not
   positive or not above abs(after - before)) is taken in the equal form of a neighbour at or above the peak,
-  which needs no add. The fraction keeps its latency of 20 cycles, so every result leaves in the same
-  cycle as before. A fourth stage would have raised it to 21, the estimator's latency in the
-  MAX_PREAMBLE = 64 build, which leaves no cycle for the fraction's alignment delay. The unit run on the RTL
-  of commit 790992a (``make synth-unit-cnr_acq SYNTH_THREADS=3``) met the clock with +9 ps, from
-  ``u_est.u_freq.u_sum_re.node_reg[279]`` to ``node_reg[152]`` (the frequency estimator's sum tree), and no
-  register of the first three fraction stages is among its 200 worst endpoints.
+  which needs no add. The fraction keeps its latency of 20 cycles, so every result leaves in the same cycle as
+  before. A fourth stage would have raised it to 21, the estimator's latency in the MAX_PREAMBLE = 64 build,
+  which leaves no cycle for the fraction's alignment delay. The unit run on the RTL of commit 790992a (``make
+  synth-unit-cnr_acq SYNTH_THREADS=3``) met the clock with +9 ps, from ``u_est.u_freq.u_sum_re.node_reg[279]``
+  to ``node_reg[152]`` (the frequency estimator's sum tree), and no register of the first three fraction stages
+  is among its 200 worst endpoints.
 
 Slope sum in the carrier unit's fine frequency
   From ``u_carrier/u_fine.slope_pipe[18][46]`` to ``slope_wr_reg[75]``, -35.8 ps in the whole-block run on the
   RTL of commit 060728b. Stage 18 added the slope sum, the line sum and the increment's term in one 31-bit
-  three-operand add. The slope and line sums are now added at stage 17, beside the term's product, so stage
-  18 holds two two-operand adds. The fine word is unchanged (``make test-carrier``, bit-exact against the
-  model), and the path is not among the worst of the run on commit 8d1c0bf.
+  three-operand add. The slope and line sums are now added at stage 17, beside the term's product, so stage 18
+  holds two two-operand adds. The fine word is unchanged (``make test-carrier``, bit-exact against the model),
+  and the path is not among the worst of the run on commit 8d1c0bf.
 
 Sum-tree adds in acquisition
   From ``u_acq/u_est.u_freq.u_sum_im.node_reg[94]`` to ``node_reg[60]``, -9.3 ps in the whole-block run on the
-  RTL of commit 060728b, and from ``u_acq/u_corr.mask_tag_reg[15]`` to ``u_power_tag.node_reg[459]``, -3.3 ps
-  in the run on commit ffaff5f. Synthesis built the full-width node adds of the acquisition's sum trees
-  (``cnr_acq_sum``) as ripple chains, which met the clock in the unit run (+9 ps on the first path) and
-  missed it in the whole block. Every node now adds its low half and forms its high half for both carries,
-  picked by the low half's carry, so no node carries a full-width chain. ``make test-acq`` gives the same
-  results, and neither path is among the worst of the run on commit 8d1c0bf.
+  RTL of commit 060728b, and from ``u_acq/u_corr.mask_tag_reg[15]`` to ``u_power_tag.node_reg[459]``, -3.3 ps in
+  the run on commit ffaff5f. Synthesis built the full-width node adds of the acquisition's sum trees
+  (``cnr_acq_sum``) as ripple chains, which met the clock in the unit run on commit 790992a (its worst path, +9
+  ps, lies in the same tree) and missed it in the whole block. Every node now adds its low half and forms its
+  high half for both carries, picked by the low half's carry, so no node carries a full-width chain. ``make
+  test-acq`` gives the same results, and neither path is among the worst of the run on commit 8d1c0bf.
 
 Command lead in burst control intake
-  From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, -77 ps
-  in the flat run. Stage 1 of ``cnr_bc_intake`` computes the low half of the lead as start minus offset
-  minus frame index, a three-operand 26-bit subtraction whose offset input comes from the ingest unit.
-  The lead check has since been spread over stages 1 to 4 of the intake, one two-operand add per stage,
-  with the verdict still at stage 4. A flat whole-block run of the changed burst control met the clock with
-  +28 ps by the layout estimate (``make synth SYNTH_UNIT_MODULES=``), and the intake path no longer appears
-  among the worst paths.
+  From ``u_ingest.r4_offset_reg`` (the counter offset) to ``u_burst_ctrl.u_intake.i2_lead_low_reg``, in a run of
+  the block synthesized flat (``make synth SYNTH_UNIT_MODULES=``). Stage 1 of ``cnr_bc_intake`` computes the low
+  half of the lead as start minus offset minus frame index, a three-operand 26-bit subtraction whose offset
+  input comes from the ingest unit. The lead check has since been spread over stages 1 to 4 of the intake, one
+  two-operand add per stage, with the verdict still at stage 4.
 
 Arrival divider in timing
-  From ``u_timing.u_arrival.div_rem_reg[g]`` to ``div_rem_reg[g+1]``, -91 ps in the unit run and +2 ps in
-  the whole-block run. Each step of the restoring divider in ``cnr_timing_arrival`` (generate block
-  ``g_div``) is a 33-bit trial subtraction whose sign then selects 32 remainder bits, a fan-out of over 50.
-  The divider has since been made non-restoring. Each step adds or subtracts the divisor by the sign of the
-  registered remainder, and the quotient is corrected once after the last step. No divider step is among
-  the worst paths that the layout estimate reports for the current RTL, alone or in the whole block.
+  From ``u_timing.u_arrival.div_rem_reg[g]`` to ``div_rem_reg[g+1]``. Each step of the restoring divider in
+  ``cnr_timing_arrival`` (generate block ``g_div``) is a 33-bit trial subtraction whose sign then selects 32
+  remainder bits, a fan-out of over 50. The divider has since been made non-restoring. Each step adds or
+  subtracts the divisor by the sign of the registered remainder, and the quotient is corrected once after the
+  last step.
 
 Fraction divider in acquisition
   From ``u_acq/u_est.divisor_reg[1]`` to ``u_acq/u_est.rem_reg[41]``, -80 ps in the whole-block run on the RTL
@@ -436,11 +404,11 @@ Fraction divider in acquisition
   the divisor by the sign of the registered remainder, and its quotient bit is the sign of the new remainder.
   That bit equals the restoring one wherever the denominator is positive and larger than the numerator, and
   elsewhere the estimator reports a fraction of zero or half a sample instead of the vertex, so no correction
-  step follows and the latency is unchanged. The unit run (``make synth-unit-cnr_acq SYNTH_THREADS=2``) gave
-  +14 ps on the RTL of commit def3d50, with eleven remainder registers among its 200 worst endpoints (the
-  worst at -65 ps before repair, by ideal clocks and fan-out wires), and +22 ps on the RTL of commit 715a0d7,
-  from ``u_track.end_peak[0]`` to ``u_est.fall1_reg[29]``, with none. The whole-block run on 715a0d7 (``make
-  synth SYNTH_THREADS=3``) met the clock with +29 ps, from ``u_eq/u_ffsum.ff_ir_reg[4][1]`` to
+  step follows and the latency is unchanged. The unit run (``make synth-unit-cnr_acq SYNTH_THREADS=2``) gave +14
+  ps on the RTL of commit def3d50, with eleven remainder registers among its 200 worst endpoints (the worst at
+  -65 ps before repair, by ideal clocks and fan-out wires), and +22 ps on the RTL of commit 715a0d7, from
+  ``u_track.end_peak[0]`` to ``u_est.fall1_reg[29]``, with none. The whole-block run on 715a0d7 (``make synth
+  SYNTH_THREADS=3``) met the clock with +29 ps, from ``u_eq/u_ffsum.ff_ir_reg[4][1]`` to
   ``u_eq/u_ffsum.tail_im_reg[34]``, and no remainder register is among its 200 worst endpoints.
 
 Layout
