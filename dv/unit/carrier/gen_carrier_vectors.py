@@ -88,8 +88,8 @@ def scale(level):
 
 
 def place_class(index, above):
-    """Shaping of a burst's samples that puts its class statistic next to threshold T = T_index: 64 s - T n
-    in [0, 64 + T) when above, else in [-(64 + T), 0). Each centre sample of the preamble moves within its
+    """Shaping of a burst's samples that puts its class statistic next to threshold T = T_i, i = index + 3:
+    64 s - T n in [0, 64 + T) when above, else in [-(64 + T), 0). Each centre sample of the preamble moves within its
     step of 2^6, so E stays, and the segment sums take values within their reach whose C gives that
     statistic."""
     threshold = CLASS_THRESHOLDS[index]
@@ -363,7 +363,7 @@ def main():
             raise SystemExit(f"{name}: the estimate {estimate} lies within the limit of class 0")
         assert esn0 == len(CLASS_THRESHOLDS)
 
-    # 10 dB at L = 32: the class statistic just below T_7 (class 7) and at or just above it (class 8), with the
+    # 10 dB at L = 32: the class statistic just below T_10 = 640 (class 7) and at or just above it (class 8), with the
     # estimate on the limit of class 8. The first is missed and the second found
     for name, above in (("guardedgeout", False), ("guardedgein", True)):
         shape = place_class(EDGE_INDEX, above)
