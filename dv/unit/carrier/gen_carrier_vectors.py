@@ -48,6 +48,13 @@ EDGE_SEED = 50
 LOUD_LEVEL = 2.75
 LOUD_TARGET = 727
 LOUD_SEED = 46
+LOUD_MIDDLE_ESN0_DB = 10.0
+LOUD_MIDDLE_SEED = 73
+# low class from L = 64 on: preamble length and seed
+NOISY_ESN0_DB = 3.0
+NOISY_TARGET = 727
+NOISY_CASES = ((64, 43), (128, 49))
+ZERO_SEED = 43
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
 
@@ -278,14 +285,15 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     return burst
 
 
-def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None):
+def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None, capture=CAPTURE_LIMIT):
     """A burst whose coarse plus residual frequency is target, and whose model estimate must fall on the same
     side of the limit as the truth. Decisions are checked at 20 dB and up."""
     sign = 1 if target >= 0 else -1
     coarse = target - sign * GUARD_RESIDUAL
     burst = make_case(out_dir, name, eqv.MOD_QPSK, coarse, sign * GUARD_RESIDUAL / 32768, esn0_db=esn0_db,
-                      preamble=preamble, payload=64, seed=seed, decisions=esn0_db >= 20, shape=shape)
-    limit = capture_limit(preamble, esn0_class(burst, preamble))
+                      preamble=preamble, payload=64, seed=seed, decisions=esn0_db >= 20, shape=shape,
+                      capture=capture)
+    limit = capture_limit(preamble, esn0_class(burst, preamble), capture)
     fine = model_fine(burst, preamble)
     estimate = coarse + fine
     assert abs(fine - sign * GUARD_RESIDUAL) <= FINE_TOLERANCE, f"{name}: fine word {fine}"
@@ -380,10 +388,43 @@ def main():
     energy, coherent = class_sums(burst, 48)
     assert 8 * energy - coherent >= 1 << 22 and capture_limit(48, esn0_class(burst, 48)) < LOUD_TARGET
 
+    # the same level at 10 dB and L = 32, a middle class, with the estimate midway between the limit of the
+    # preamble's class and that of the class below (found) or above (missed)
+    shape = scale(LOUD_LEVEL)
+    burst = make_case(out_dir, "guardloudin", eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768,
+                      esn0_db=LOUD_MIDDLE_ESN0_DB, preamble=32, payload=64, seed=LOUD_MIDDLE_SEED, decisions=False,
+                      shape=shape)
+    esn0 = esn0_class(burst, 32)
+    assert 4 <= esn0 < len(CLASS_THRESHOLDS)
+    fine = model_fine(burst, 32)
+    for name, lower in (("guardloudin", esn0 - 1), ("guardloudout", esn0)):
+        below, above = capture_limit(32, lower), capture_limit(32, lower + 1)
+        placed = (below + above + 1) // 2
+        assert below < placed <= above
+        _, estimate = guard_case(out_dir, name, 32, placed - fine + GUARD_RESIDUAL, LOUD_MIDDLE_SEED,
+                                 LOUD_MIDDLE_ESN0_DB, shape=shape)
+        assert estimate == placed
+
     # CAPTURE 0 (set by the bench) lies below the guard of 32 at every class, so a burst at the nominal
     # frequency is missed
     make_case(out_dir, "guardlow", eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=30.0, preamble=32, payload=64,
               seed=40, capture=0)
+
+    # no coarse frequency or residual and a fine word of 0 at class 12 of L = 32, with CAPTURE one below G
+    # (missed) and equal to it, a limit of 0 (found). The coarse word is kept at 0 so that the coarse test
+    # after a late lock passes at either CAPTURE
+    guard = CAPTURE_GUARD[32][-1]
+    for name, capture in (("guardbelow", guard - 1), ("guardequal", guard)):
+        burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, 0.0, esn0_db=30.0, preamble=32, payload=64,
+                          seed=ZERO_SEED, capture=capture)
+        assert model_fine(burst, 32) == 0 and esn0_class(burst, 32) == len(CLASS_THRESHOLDS)
+
+    # 3 dB from L = 64 on, a class of 3 or less, and the estimate inside CAPTURE but outside it less the
+    # guard of L = 56 at that class
+    for preamble, seed in NOISY_CASES:
+        burst, estimate = guard_case(out_dir, f"guard{preamble}noisy", preamble, NOISY_TARGET, seed, NOISY_ESN0_DB)
+        esn0 = esn0_class(burst, preamble)
+        assert esn0 <= 3 and capture_limit(56, esn0) < estimate <= CAPTURE_LIMIT
 
 
 if __name__ == "__main__":

@@ -605,10 +605,15 @@ module tb_carrier;
     end
     // a CAPTURE below the guard of a 32-symbol preamble at every class
     if (test == "guardlow") cfg_capture_limit = 16'd0;
-    // the guard cases at 6 dB and the class cases run the equalizer and carrier registers at their reset values
+    // one below and equal to the guard of a 32-symbol preamble at class 12
+    if (test == "guardbelow") cfg_capture_limit = 16'd0;
+    if (test == "guardequal") cfg_capture_limit = 16'd1;
+    // the guard cases at 3 and 6 dB and the class and level cases run the equalizer and carrier registers at
+    // their reset values
     if (test == "guard32in" || test == "guard32out" || test == "guard40in" || test == "guard40out" ||
         test == "guard48in" || test == "guard48out" || test == "guard56in" || test == "guard56out" ||
-        test == "guardedgeout" || test == "guardedgein" || test == "guardloud") begin
+        test == "guardedgeout" || test == "guardedgein" || test == "guardloud" || test == "guardloudin" ||
+        test == "guardloudout" || test == "guard64noisy" || test == "guard128noisy") begin
       cfg_lms_mu_train  = 4'd7;
       cfg_lms_mu_dd     = 4'd9;
       cfg_train_thr     = 16'd16384;
@@ -622,7 +627,7 @@ module tb_carrier;
       cr_lock_thr       = 16'd26214;
     end
     // error power at the high level stays above the reset TRAIN_THR over the preamble
-    if (test == "guardloud") cfg_train_thr = 16'hffff;
+    if (test == "guardloud" || test == "guardloudin" || test == "guardloudout") cfg_train_thr = 16'hffff;
     if (test == "openq" || test == "open8") begin
       open_loop = 1'b1;
       cfg_lms_mu_train = 4'd15;
