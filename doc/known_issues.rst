@@ -413,6 +413,10 @@ Missing features and weaknesses
        (``rtl/cnr_carrier_guard_table.vh``), which lowers line coverage from 99.4 to 96.7 %. The entries not
        reached are pairs of preamble length and Es/N0 class that no test sends: 107 of the 130 at lengths
        past 128 symbols, where every entry is zero, and 23 at lengths of 128 symbols or less.
+   * - Late-lock coarse test in the carrier bench
+     - The carrier bench's vector generator does not model the coarse test after a late carrier lock
+       (doc/units.rst, End-of-preamble checks). Every case keeps the magnitude of its coarse word within
+       CAPTURE, where that test cannot decide the outcome, so the test is exercised only at the top level.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
