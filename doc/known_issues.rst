@@ -416,7 +416,7 @@ Missing features and weaknesses
    * - Late-lock coarse test in the carrier bench
      - The carrier bench's vector generator does not model the coarse test after a late carrier lock
        (doc/units.rst, End-of-preamble checks). Every case keeps the magnitude of its coarse word within
-       CAPTURE, where that test cannot decide the outcome, so the test is exercised only at the top level.
+       CAPTURE, where that test cannot decide the outcome, so the bench does not exercise it.
    * - Simulator runs of the tests
      - The top-level tests run in Verilator in CI. ``make sim-top`` runs them in the simulator but is not part
        of CI.
