@@ -24,7 +24,7 @@ def main():
     args = parser.parse_args()
 
     _, full_size, reduced_size, _, seed = run_targets.FIGURES[args.figure]
-    plan_of, _ = run_targets.screen_options(parser, args)
+    plan_of, _, _ = run_targets.screen_options(parser, args)
     size = args.size or (full_size if args.full else reduced_size)
     layout = plan_of(size, seed if args.seed is None else args.seed).scenario()
 

@@ -464,18 +464,24 @@ def window_table(windows):
     return lines
 
 
-def evaluate_capture_screen(windows, model_soft, full, share=0.99):
+def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None):
     offset = abs(windows[0].info["freq"])
     esn0 = windows[0].info["esn0_db"]
     beyond = offset > CAPTURE_FOUND
     lines = ["   L  offset   bursts  found  near truth (Wilson interval)     missed by reason"
              "                               freq error RMS  bias       over"]
     checks, found_lines = [], []
-    for preamble in sorted({window.info["preamble"] for window in windows}):
+    judged = 0
+    lengths = sorted(set(lengths or ()) | {window.info["preamble"] for window in windows})
+    for preamble in lengths:
         for freq in (offset, -offset):
+            label = f"capture screen {esn0:.1f} dB L = {preamble} {100 * freq:+.2f} %"
             part = [window for window in windows
                     if window.info["preamble"] == preamble and window.info["freq"] == freq]
+            judged += len(part)
+            # every rule is taken per length and sign, so a group without bursts leaves one unapplied
             if not part:
+                checks.append((False, f"{label} bursts", "no burst in the run, target at least one"))
                 continue
             found = [window for window in part if window.found]
             located = sum(rtl_detected(window) for window in part)
@@ -488,15 +494,15 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99):
                     if window.desc.outcome == results.OUTCOME_ABORTED:
                         name = "aborted " + name
                     reasons[name] = reasons.get(name, 0) + 1
-            judged = [frequency_error(window) for window in part
+            tested = [frequency_error(window) for window in part
                       if window.found or window.desc.reason == REASON_FREQUENCY]
-            rms = 100 * np.sqrt(np.mean(np.square(judged))) if judged else float("nan")
-            bias = 100 * np.mean(judged) if judged else float("nan")
+            rms = 100 * np.sqrt(np.mean(np.square(tested))) if tested else float("nan")
+            bias = 100 * np.mean(tested) if tested else float("nan")
             missed = ", ".join(f"{name} {count}" for name, count in sorted(reasons.items())) or "none"
             low, high = results.wilson(located, len(part))
             lines.append(f"{preamble:4d}  {100 * freq:+5.2f}%  {len(part):6d}  {len(found):5d}  "
                          f"{located:5d} {located / len(part):6.4f} ({low:6.4f} to {high:6.4f})  "
-                         f"{missed:45s}  {rms:.4f} %      {bias:+.4f} %  {len(judged)}")
+                         f"{missed:45s}  {rms:.4f} %      {bias:+.4f} %  {len(tested)}")
             for window in found if beyond else []:
                 ser = symbol_error_rate(window)
                 found_lines.append(
@@ -506,8 +512,16 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99):
                     f"({100 * window.desc.frequency * params.SPS / 65536:+.3f} %), tlock "
                     f"{window.desc.tlock}, clock {window.desc.clock}, count {len(window.soft)}, "
                     f"SER {ser:.3f}")
-            label = f"capture screen {esn0:.1f} dB L = {preamble} {100 * freq:+.2f} %"
             frequency = reasons.get("frequency", 0)
+
+            # commands lead their windows by far more than a window, so an abort is an error
+            aborted = sum(window.desc.outcome == results.OUTCOME_ABORTED for window in part)
+            checks.append((aborted == 0, f"{label} aborted", f"{aborted} of {len(part)} aborted, target none"))
+
+            # a group that no burst brings to the frequency test judges nothing
+            checks.append((len(tested) > 0, f"{label} at the frequency test",
+                           f"{len(found)} found and {frequency} missed (frequency) of {len(part)}, "
+                           "target at least one"))
             # every length finds none beyond the range, and at L = 64 the frequency test itself must
             # reject them, while shorter preambles lose many to the detector before it
             if beyond and preamble == 64:
@@ -530,10 +544,19 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99):
                                f"{located} of {len(part)} found near the truth, target {share:.0%}"))
             checks.append((complete == len(found), f"{label} full count",
                            f"{complete} of {len(found)} found bursts whole without erasures"))
+    rule = (f"at L = {', '.join(str(preamble) for preamble in lengths)} and each sign: bursts in the run, none "
+            "aborted and at least one found or missed (frequency)")
     if beyond:
-        lines.append(f"beyond the capture range at Es/N0 {esn0:.0f} dB: none found at each length and "
-                     f"sign, and at least {share:.0%} missed (frequency) at L = 64")
+        rule += ", none found"
+        if 64 in lengths:
+            rule += f", and at L = 64 at least {share:.0%} missed (frequency)"
+        lines.append(f"beyond the capture range at Es/N0 {esn0:.0f} dB {rule}")
     else:
-        lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB: at least {share:.0%} found near the "
-                     "truth at each sign at L = 64, and the other lengths reported")
+        rule += ", every found burst whole"
+        if 64 in lengths:
+            rule += f", and at L = 64 at least {share:.0%} found near the truth"
+        lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB {rule}. The found share at other lengths "
+                     "is reported only")
+    checks.append((judged == len(windows), "capture screen windows judged",
+                   f"{judged} of {len(windows)} windows in a length and sign of the run"))
     return all(ok for ok, _, _ in checks), lines + found_lines + check_lines(checks)

@@ -94,10 +94,19 @@ def run(args, name, case, vectors, with_model, started):
     bench_args = argparse.Namespace(vectors=str(vectors.parent), plusargs="", tool=args.tool,
                                     verilator_flags=args.verilator_flags, dut=args.dut, jobs=args.jobs,
                                     sim_cmd=args.sim_cmd, error_pattern=args.error_pattern)
+    status = {}
     line = run_top.run_test(bench_test(name, clocks), bench_args, pathlib.Path(args.build).resolve(),
-                            {})
+                            {}, status)
     print(f"{name}: bench {time.time() - started:.0f} s, {clocks} clocks, against the model: {line}",
           flush=True)
+
+    # the model comparison is ignored, but only a bench that ended on its own result line and exit 0
+    # leaves logs that can be judged
+    if status["exit"] != 0 or not status["verdict"]:
+        reason = line.split(": ", 1)[1] if line.startswith(f"FAIL {name}: ") else line
+        if status["exit"] is not None and f"exit {status['exit']}" not in reason:
+            reason += f", exit {status['exit']}"
+        raise run_top.TestError(f"bench run failed: {reason}")
 
 
 def preamble_choice(text):
@@ -121,19 +130,21 @@ def add_screen_options(parser):
 
 
 def screen_options(parser, args):
-    """The plan of the figure with the screen options filled in, and the suffix of its run's name."""
+    """The plan of the figure with the screen options filled in, the suffix of its run's name and the
+    preamble lengths that the screen must hold."""
     plan_of = FIGURES[args.figure][0]
     if args.figure not in SCREENS:
         if args.preamble is not None or args.level is not None:
             parser.error("--preamble and --level are options of the capture screens")
-        return plan_of, ""
+        return plan_of, "", None
     preamble = args.preamble or SCREEN_DEFAULTS["preamble"]
     level = args.level or SCREEN_DEFAULTS["level"]
     plan_of = functools.partial(plan_of, preamble=None if preamble == "mixed" else int(preamble),
                                 level=level)
     suffix = "" if preamble == SCREEN_DEFAULTS["preamble"] else f"_L{preamble}"
     suffix += "" if level == SCREEN_DEFAULTS["level"] else f"_{level}db"
-    return plan_of, suffix
+    lengths = figures.SCREEN_LENGTHS if preamble == "mixed" else (int(preamble),)
+    return plan_of, suffix, lengths
 
 
 class Part:
@@ -152,6 +163,8 @@ class Part:
             info["run_seed"] = seed
 
     def run(self, args, with_model, started):
+        for log in ("desc.log", "soft.log", "run.log"):
+            (self.outdir / log).unlink(missing_ok=True)
         self.case.write_text(json.dumps(self.layout))
         run(args, self.name, self.case, self.vectors, with_model, started)
 
@@ -162,6 +175,9 @@ class Part:
                          for text in log.splitlines())
         stopped = [text for text in log.splitlines() if text.startswith(f"FAIL {self.name}: timeout")]
         windows = results.collect(self.outdir, self.vectors, self.plan.meta)
+        if len(windows) != len(self.plan.meta):
+            raise results.LogError(f"{self.name}: {len(windows)} windows in the logs, the plan has "
+                                   f"{len(self.plan.meta)}")
         model_soft = {(self.seed,) + key: soft for key, soft in
                       results.read_truth_symbols(self.vectors / "expected_soft.txt").items()}
         return windows, model_soft, assertions, stopped
@@ -223,25 +239,33 @@ def main():
         parser.error("a figure is needed")
 
     _, full_size, reduced_size, evaluate, seed = FIGURES[args.figure]
-    plan_of, suffix = screen_options(parser, args)
+    plan_of, suffix, lengths = screen_options(parser, args)
+    if lengths:
+        evaluate = functools.partial(evaluate, lengths=lengths)
     size = args.size or (full_size if args.full else reduced_size)
     seed = seed if args.seed is None else args.seed
     name = f"targets_{args.figure.replace('-', '_')}{'_full' if args.full else ''}{suffix}"
+    if args.size is not None:
+        name += f"_size{size}"
     if args.seed is not None:
         name += f"_seed{seed}"
     if args.tool == "sim":
         name += "_sim"
     count = args.parts or (max(1, size // PART_SIZE[args.figure])
                            if args.full and args.figure in PART_SIZE else 1)
-    if size % count:
-        parser.error(f"a size of {size} does not split into {count} parts (give --parts)")
 
     started = time.time()
-    if count == 1:
-        parts = [Part(args, plan_of, name, size, seed)]
-    else:
-        parts = [Part(args, plan_of, f"{name}_part{index}", size // count, 1000 * seed + index)
-                 for index in range(count)]
+    try:
+        if size % count:
+            raise ValueError("the parts would differ in size")
+        if count == 1:
+            parts = [Part(args, plan_of, name, size, seed)]
+        else:
+            parts = [Part(args, plan_of, f"{name}_part{index}", size // count, 1000 * seed + index)
+                     for index in range(count)]
+    except ValueError as error:
+        print(f"FAIL targets-{args.figure}: a size of {size} in {count} parts: {error}")
+        return 1
     windows_total = sum(len(part.plan.meta) for part in parts)
     frames = sum(part.layout["frames"] for part in parts)
     print(f"{args.figure}: {windows_total} windows on {figures.NUM_CARRIERS} carriers, {frames} frames, "
@@ -266,6 +290,9 @@ def main():
             model_soft.update(part_soft)
             assertions += part_assertions
             stopped += part_stopped
+        asked = 2 * size if args.figure in SCREENS else windows_total
+        if len(windows) != asked or windows_total != asked:
+            raise results.LogError(f"{len(windows)} windows judged, the plan asked for {asked}")
         passed, lines = evaluate(windows, model_soft, args.full)
         if args.figure in SCREENS:
             table = build_root / name / "windows.txt"

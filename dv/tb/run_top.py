@@ -241,7 +241,7 @@ def build_verilator(test, dut, build_root, built, extra_flags=(), jobs=None):
     return built[tag]
 
 
-def run_test(test, args, build_root, built):
+def run_test(test, args, build_root, built, status=None):
     outdir = build_root / test["name"]
     outdir.mkdir(parents=True, exist_ok=True)
     vectors = pathlib.Path(args.vectors).resolve() / test["name"] if args.vectors else export_vectors(test,
@@ -269,6 +269,8 @@ def run_test(test, args, build_root, built):
     text = log.read_text(errors="replace")
     verdict = [line for line in text.splitlines()
                if line.startswith(f"PASS {test['name']}") or line.startswith(f"FAIL {test['name']}")]
+    if status is not None:
+        status.update(exit=code, verdict=bool(verdict))
     if code is None:
         return f"FAIL {test['name']}: run exceeded {RUN_TIMEOUT_S} s"
     if not verdict:
