@@ -420,8 +420,12 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
             # beyond the capture range no burst may be found at any length
             if preamble != 64:
                 if abs(freq) == CAPTURE_MISSED:
-                    checks.append((not found, f"capture L = {preamble} {esn0:.1f} dB {100 * freq:+.2f} % "
-                                   "none found", f"{len(found)} of {len(part)} found, target none"))
+                    short = f"capture L = {preamble} {esn0:.1f} dB {100 * freq:+.2f} %"
+                    checks.append((not found, f"{short} none found", f"{len(found)} of {len(part)} found, "
+                                   "target none"))
+                    # none found means nothing unless some burst reached the frequency test
+                    checks.append((frequency > 0, f"{short} at the frequency test",
+                                   f"{frequency} of {len(part)} missed (frequency), target at least one"))
                 continue
             label = f"capture {esn0:.1f} dB {100 * freq:+.2f} %"
             if abs(freq) == CAPTURE_FOUND:
@@ -436,7 +440,7 @@ def evaluate_capture(windows, model_soft, full, share=0.99, margin_db=0.5):
                                f"target none found and {share:.0%} missed"))
     lines.append(f"capture at L = 64: at least {share:.0%} found at 2.0 % with the SER within "
                  f"{margin_db} dB of theory, at least {share:.0%} missed (frequency) and none found "
-                 "at 2.5 %. At L = 32 none found at 2.5 %")
+                 "at 2.5 %. At L = 32 none found at 2.5 % and at least one missed (frequency)")
     return all(ok for ok, _, _ in checks), lines + check_lines(checks)
 
 
