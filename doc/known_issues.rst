@@ -413,6 +413,11 @@ Missing features and weaknesses
        (``rtl/cnr_carrier_guard_table.vh``), which lowers line coverage from 99.4 to 96.7 %. The entries not
        reached are pairs of preamble length and Es/N0 class that no test sends: 107 of the 130 at lengths
        past 128 symbols, where every entry is zero, and 23 at lengths of 128 symbols or less.
+   * - Screens judged before their present rules
+     - The capture screens of the README (RTL of commit 3e55c9c) were judged before the rules on aborted
+       windows, empty length and sign groups, groups without a burst at the frequency test and the window
+       count were added to ``dv/targets``. Their logs were not kept and the screens were not run again, so
+       those rules have not been applied to them.
    * - Late-lock coarse test in the carrier bench
      - The carrier bench's vector generator does not model the coarse test after a late carrier lock
        (doc/units.rst, End-of-preamble checks). Every case keeps the magnitude of its coarse word within
