@@ -48,8 +48,10 @@ test:
 formal:
 	@$(PYTHON) dv/run_tests.py --list dv/formal.txt --known dv/known_failures.txt --logs $(BUILD)/logs
 
+# the window proof of burst control with the output unit runs past half an hour on a slow machine
 signoff:
-	@$(PYTHON) dv/run_tests.py --list dv/signoff.txt --known dv/known_failures.txt --logs $(BUILD)/logs
+	@$(PYTHON) dv/run_tests.py --list dv/signoff.txt --known dv/known_failures.txt --logs $(BUILD)/logs \
+	  --timeout 3600
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants

@@ -405,9 +405,10 @@ Missing features and weaknesses
        bench cases, ``.ci/run`` took 36.1 minutes on eight cores, with 78.0 minutes of processor time in
        ``make test`` and 66.5 in ``make signoff`` (the mutant table 27.9), so two cores need at least 72
        minutes for those two steps alone. It was not run on two cores. The window proof runs on one core
-       against the runner's limit of 1,800 s a target, 25 to 26 minutes on a quiet machine. In a run of
-       ``.ci/run`` on commit a871d31 that shared the machine with other benches, it reached step 53 of its
-       56 in 1,341 s of its engine's time and ended at the limit, which failed the run.
+       and took 26 minutes in the run of commit de07f86, and less than 30 in that of 898e9f5. In two later
+       runs of ``.ci/run`` on the same machine (commits a871d31 and e5134d9) it reached only step 53 of its
+       56 in the 1,800 s that the runner then allowed a target, so ``make signoff`` now allows 3,600 s a
+       target.
    * - Coverage of the capture guard table
      - ``make coverage`` on commit 898e9f5 reaches 247 of the 377 entries of the generated guard table
        (``rtl/cnr_carrier_guard_table.vh``), which lowers line coverage from 99.4 to 96.7 %. The entries not
