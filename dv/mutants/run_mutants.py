@@ -19,7 +19,7 @@ import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path[:0] = [str(HERE / "equiv"), str(HERE.parent)]
-from prove import apply_row  # noqa: E402
+from prove import apply_row, proof_script  # noqa: E402
 from timed_run import run_timed  # noqa: E402
 
 # a verdict of a test; a bench's report of a failed build is none, but a path under build/ in a verdict
@@ -42,6 +42,11 @@ SHARED_VECTORS = ("test-carrier", "test-eq", "test-regs", "test-timing")
 
 # every row of a bench compiles the same paths, so the compile cache hits on all unchanged C++
 REPOSITORY_ENTRIES = ("Makefile", "dv", "sw", "tools")
+
+
+def block_of(unit):
+    """The top whose table a unit's rows belong to."""
+    return "cnr_ldpc" if unit.startswith("ldpc_") else "cnr_rx"
 
 
 def parse_test(field):
@@ -80,6 +85,7 @@ def main():
     parser.add_argument("--joined", default="dv/mutants/joined_units.txt")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--rows", default="", help="only these rows, by id, separated by commas, joined or not")
     parser.add_argument("--timeout", type=int, default=900)
     # a row mostly keeps one core busy, so two run side by side even on two cores
     parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2))
@@ -97,7 +103,15 @@ def main():
         print("more than two waived mutants")
         return 1
 
-    selected = [r for r in rows if r[1] in joined]
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        unknown = wanted - {r[0] for r in rows}
+        if unknown:
+            print("no mutant rows " + " ".join(sorted(unknown)))
+            return 1
+        selected = [r for r in rows if r[0] in wanted]
+    else:
+        selected = [r for r in rows if r[1] in joined]
     if not selected:
         print("no mutant rows of joined units")
         return 1
@@ -157,32 +171,36 @@ def main():
             return row, "killed", "killed", wall, cpu
         if code != 0:
             return row, "broken", "no kill (failed without a test verdict, see log)", wall, cpu
-        proof = pathlib.Path(__file__).resolve().parent / "equiv" / (ident + ".eqy")
-        if proof.exists():
+        proof = proof_script(ident)
+        if proof is not None:
             # one process a proof, because the rows already run side by side on every core
             code, proof_wall, proof_cpu = run_timed([sys.executable, str(proof.parent / "prove.py"), ident, "--build",
                                                      str(build / "equiv"), "--jobs", "1"], work / "equiv.log", None)
             wall, cpu = wall + proof_wall, cpu + proof_cpu
             if code == 0:
-                return row, "proved", "survived, proved equivalent (equiv/%s.eqy)" % ident, wall, cpu
+                return row, "proved", "survived, proved equivalent (equiv/%s)" % proof.name, wall, cpu
         if ident in waived:
             return row, "waived", "survived, waived: " + waived[ident], wall, cpu
         return row, "survived", "SURVIVED", wall, cpu
 
-    survivors, broken, killed, proved = [], [], [], []
+    survivors, broken, killed, proved, waived_rows = [], [], [], [], []
+    statuses = {}
+    units = {r[0]: r[1] for r in rows}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         prepared = {t for t, ok in pool.map(prepare, shared) if ok}
         for target in sorted(set(shared) - prepared):
             print("shared build of %s failed, see %s" % (target, build / "shared" / target / "make.log"))
         # rows with a proof first, because a survivor's proof is the longest step
-        proofs = pathlib.Path(__file__).resolve().parent / "equiv"
-        ordered = sorted(selected, key=lambda row: not (proofs / (row[0] + ".eqy")).exists())
+        ordered = sorted(selected, key=lambda row: proof_script(row[0]) is None)
         for row, status, verdict, wall, cpu in pool.map(run, ordered):
             ident, unit, kind, name, number, test = row[0], row[1], row[2], row[3], row[4], row[8]
             print("%s %-10s %-8s %s:%s %s -> %s (%.0f s wall, %.0f s cpu)"
                   % (ident, unit, kind, name, number, test, verdict, wall, cpu), flush=True)
+            statuses[ident] = status
             if status == "killed":
                 killed.append(ident)
+            elif status == "waived":
+                waived_rows.append(ident)
             elif status == "survived":
                 survivors.append(ident)
             elif status == "proved":
@@ -190,8 +208,21 @@ def main():
             elif status in ("broken", "gone"):
                 broken.append(ident)
 
-    print("mutants: %d killed, %d proved equivalent, %d survived, %d without a verdict"
-          % (len(killed), len(proved), len(survivors), len(broken)))
+    verdicts = {}
+    for ident, status in statuses.items():
+        verdicts.setdefault((block_of(units[ident]), status), []).append(ident)
+    for block in sorted({block_of(r[1]) for r in rows}):
+        table = [r[0] for r in rows if block_of(r[1]) == block]
+        left = [r[0] for r in rows if block_of(r[1]) == block and r[0] not in statuses]
+        counts = ", ".join("%d %s" % (len(verdicts.get((block, status), [])), name)
+                           for status, name in (("killed", "killed"), ("proved", "proved equivalent"),
+                                                ("waived", "waived"), ("survived", "survived")))
+        print("mutants %s: %d rows, %d run: %s, %d without a verdict%s"
+              % (block, len(table), len(table) - len(left), counts,
+                 len(verdicts.get((block, "broken"), [])) + len(verdicts.get((block, "gone"), [])),
+                 (", not run: " + " ".join(left)) if left else ""))
+    print("mutants: %d killed, %d proved equivalent, %d waived, %d survived, %d without a verdict"
+          % (len(killed), len(proved), len(waived_rows), len(survivors), len(broken)))
     # one verdict line for each row that fails the table, in the test runner's failing-line form
     for ident in survivors:
         print("FAIL mutants: %s survived" % ident)

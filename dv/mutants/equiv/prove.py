@@ -1,5 +1,11 @@
 #!/usr/bin/env python3
-"""Prove mutants of the table equal to the RTL at their unit's ports, one eqy script per row."""
+"""Prove mutants of the table equal to the RTL, one script per row.
+
+A row's script is either an eqy script (<id>.eqy), which proves the unit equal to the original at its ports,
+or a SymbiYosys job (<id>.sby) with its own miter, which may state the unit's input rules as assumptions.
+Both run in a folder that holds the original RTL under gold/ and the row's copy under gate/, together with
+every file of this folder whose name starts with the row's id and an underscore.
+"""
 import argparse
 import pathlib
 import shutil
@@ -27,6 +33,15 @@ def apply_row(row, rtl):
     return True
 
 
+def proof_script(ident):
+    """The proof script of a row, or None."""
+    for suffix in (".eqy", ".sby"):
+        script = HERE / (ident + suffix)
+        if script.exists():
+            return script
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="rows to prove, all scripts here when none")
@@ -37,15 +52,15 @@ def main():
 
     rows = {r.split("\t")[0]: r.split("\t") for r in pathlib.Path(args.table).read_text().splitlines()[1:]
             if r.strip()}
-    ids = args.ids or sorted(p.stem for p in HERE.glob("*.eqy"))
+    ids = args.ids or sorted(p.stem for p in list(HERE.glob("*.eqy")) + list(HERE.glob("*.sby")))
     if not ids:
         print("no equivalence scripts")
         return 1
 
     failed = 0
     for ident in ids:
-        script = HERE / (ident + ".eqy")
-        if ident not in rows or not script.exists():
+        script = proof_script(ident)
+        if ident not in rows or script is None:
             print("%s: no table row or no script" % ident)
             failed += 1
             continue
@@ -60,14 +75,20 @@ def main():
             failed += 1
             continue
         shutil.copy(script, work)
+        for support in HERE.glob(ident + "_*"):
+            shutil.copy(support, work)
 
-        result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", "run", script.name], cwd=work,
-                                capture_output=True, text=True)
-        (work / "eqy.log").write_text(result.stdout + result.stderr)
-        if result.returncode == 0 and "DONE (PASS" in result.stdout:
-            print("%s: proved equal to the RTL" % ident)
+        if script.suffix == ".eqy":
+            command = ["eqy", "-f", "-j", str(args.jobs), "-d", "run", script.name]
         else:
-            print("%s: NOT proved, see %s" % (ident, work / "eqy.log"))
+            command = ["sby", "-f", "-d", "run", script.name]
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+        log = work / (script.suffix[1:] + ".log")
+        log.write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and "DONE (PASS" in result.stdout:
+            print("%s: proved equal to the RTL (%s)" % (ident, script.name))
+        else:
+            print("%s: NOT proved, see %s" % (ident, log))
             failed += 1
     return 1 if failed else 0
 
