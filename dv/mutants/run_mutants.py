@@ -23,8 +23,11 @@ from prove import apply_row, proof_script  # noqa: E402
 from timed_run import run_timed  # noqa: E402
 
 # a verdict of a test; a bench's report of a failed build is none, but a path under build/ in a verdict
-# line does not make it one
-KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b(?!/))|Assertion failed|watchdog", re.MULTILINE)
+# line does not make it one. Nor is a report that the bench could not be set up or did not report at all
+# (vectors or model export missing, no result line), because a test that did not run has no verdict.
+KILL_PATTERN = re.compile(r"^\s*FAIL\b(?!.*\bbuild\b(?!/))(?!.*(export failed|no vectors|no result line|"
+                          r"no test file|no model scenario|no RTL file list))|Assertion failed|watchdog",
+                          re.MULTILINE)
 
 # make variables that list a bench's cases; empty, the bench only generates its vectors and builds
 CASE_VARIABLES = {

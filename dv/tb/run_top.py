@@ -18,7 +18,9 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import tb_vectors  # noqa: E402
 
-ROOT = pathlib.Path(__file__).resolve().parents[2]
+# the tree the script was called from, not where its links lead, so that a copy of the repository made of
+# links with an rtl/ of its own (as the mutant rows are) builds that rtl/
+ROOT = pathlib.Path(os.path.abspath(__file__)).parents[2]
 TB_DIR = ROOT / "dv" / "tb"
 TEST_DIR = ROOT / "dv" / "tests" / "top"
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
