@@ -1,9 +1,15 @@
 `include "cnr_defs.vh"
 
-module cnr_carrier_sva (
+module cnr_carrier_sva #(
+    parameter integer CTX_AW = 5
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   tm_valid,
+    input wire                   fine_valid,
+    input wire [     CTX_AW-1:0] fine_ctx,
+    input wire                   eqc_preamble,
+    input wire                   eqc_launch,
     input wire                   eqo_valid,
     input wire [ `CNR_CAR_W-1:0] eqo_carrier,
     input wire                   sym_valid,
@@ -36,6 +42,21 @@ module cnr_carrier_sva (
 
   a_carrier :
   assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> sym_carrier == carrier_pipe[14]);
+
+  // records reach the fine-frequency estimator in slot order, so one carrier's records are never
+  // adjacent, and its labels come only with the record one cycle ahead of them
+  a_fine_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fine_valid && $past(
+      rst_n && fine_valid
+  ) |-> fine_ctx != $past(
+      fine_ctx
+  ));
+  a_fine_labels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (eqc_preamble || eqc_launch) |-> $past(
+      rst_n && fine_valid
+  ));
+
   a_strobe_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sym_strobe || sym_end || sym_launch |-> sym_valid);
 
@@ -51,18 +72,24 @@ module cnr_carrier_sva (
 
 endmodule
 
-bind cnr_carrier cnr_carrier_sva u_carrier_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .tm_valid   (tm_valid),
-    .eqo_valid  (eqo_valid),
-    .eqo_carrier(eqo_carrier),
-    .sym_valid  (sym_valid),
-    .sym_carrier(sym_carrier),
-    .sym_strobe (sym_strobe),
-    .sym_end    (sym_end),
-    .sym_launch (sym_launch),
-    .sym_outcome(sym_outcome),
-    .sym_reason (sym_reason),
-    .sym_slips  (sym_slips)
+bind cnr_carrier cnr_carrier_sva #(
+    .CTX_AW(CTX_AW)
+) u_carrier_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tm_valid    (tm_valid),
+    .fine_valid  (head_valid_pipe[1]),
+    .fine_ctx    (head_ctx_pipe[1]),
+    .eqc_preamble(eqc_preamble),
+    .eqc_launch  (eqc_launch),
+    .eqo_valid   (eqo_valid),
+    .eqo_carrier (eqo_carrier),
+    .sym_valid   (sym_valid),
+    .sym_carrier (sym_carrier),
+    .sym_strobe  (sym_strobe),
+    .sym_end     (sym_end),
+    .sym_launch  (sym_launch),
+    .sym_outcome (sym_outcome),
+    .sym_reason  (sym_reason),
+    .sym_slips   (sym_slips)
 );
