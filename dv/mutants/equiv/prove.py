@@ -52,7 +52,8 @@ def main():
 
     rows = {r.split("\t")[0]: r.split("\t") for r in pathlib.Path(args.table).read_text().splitlines()[1:]
             if r.strip()}
-    ids = args.ids or sorted(p.stem for p in list(HERE.glob("*.eqy")) + list(HERE.glob("*.sby")))
+    ids = args.ids or sorted(p.stem for p in list(HERE.glob("*.eqy")) + list(HERE.glob("*.sby"))
+                             if "_" not in p.stem)
     if not ids:
         print("no equivalence scripts")
         return 1
