@@ -9,6 +9,8 @@ module tb_ldpc_engine;
   localparam integer POOL_ADDR_W = $clog2(SLOTS * 48);
   localparam integer POOL_WORDS = SLOTS * 48;
   localparam integer ITER_W = `CNR_LDPC_ITER_W;
+  localparam integer RUN_CYCLES = 128;
+  localparam integer ITERATION_CYCLES = 186;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -84,6 +86,7 @@ module tb_ldpc_engine;
 
   run_t runs[$];
   run_t expected[$];
+  int run_limit[$];
   string vectors;
   string table_file;
   int refuse_percent;
@@ -105,6 +108,7 @@ module tb_ldpc_engine;
     int expected_file;
     int status;
     int total;
+    int iterations;
     int codeword = 0;
     stimulus = $fopen({vectors, "/engine_runs.hex"}, "r");
     expected_file = $fopen({vectors, "/engine_expect.hex"}, "r");
@@ -153,6 +157,11 @@ module tb_ldpc_engine;
         end
       end
       runs.push_back(run);
+      iterations = 0;
+      for (int g = 0; g < run.count; g++) begin
+        if (run.iters[g] > iterations) iterations = run.iters[g];
+      end
+      run_limit.push_back(RUN_CYCLES + ITERATION_CYCLES * iterations);
     end
     $fclose(stimulus);
     $fclose(expected_file);
@@ -295,6 +304,52 @@ module tb_ldpc_engine;
       @(negedge clk);
       res_done = 1'b0;
       checked_runs++;
+    end
+  endtask
+
+  // A run's result must come within the latency bound for its iterations, counted from the later of its
+  // offer and the release of the previous result or a reset, plus the pool reads the bench refused since.
+  longint offer_cycle[$];
+  longint offer_refusals[$];
+  longint release_cycle = 0;
+  longint release_refusals = 0;
+  longint refusals = 0;
+  longint closest = -1;
+  int taken_runs = 0;
+  int next_result = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_result = taken_runs;
+      release_cycle = cycle;
+      release_refusals = refusals;
+    end else begin
+      if (pool_rd_valid && !pool_rd_ready) refusals++;
+      if (run_valid && offer_cycle.size() == taken_runs) begin
+        offer_cycle.push_back(cycle);
+        offer_refusals.push_back(refusals);
+      end
+      if (run_valid && run_ready) taken_runs++;
+      if (res_valid && res_done) begin
+        next_result++;
+        release_cycle = cycle;
+        release_refusals = refusals;
+      end else if (!res_valid && next_result < offer_cycle.size()) begin
+        check_deadline();
+      end
+    end
+  end
+
+  task automatic check_deadline();
+    bit offer_later = offer_cycle[next_result] > release_cycle;
+    longint start = offer_later ? offer_cycle[next_result] : release_cycle;
+    longint allowed = longint'(run_limit[next_result]) + refusals -
+        (offer_later ? offer_refusals[next_result] : release_refusals);
+    if (closest < 0 || allowed - (cycle - start) < closest) closest = allowed - (cycle - start);
+    if (cycle - start > allowed) begin
+      $display("FAIL run %0d has no result %0d cycles after it could start, bound %0d",
+               next_result, cycle - start, allowed);
+      $finish;
     end
   endtask
 
@@ -452,6 +507,7 @@ module tb_ldpc_engine;
       $display("FAIL the output buffer never held a finished run");
       errors++;
     end
+    $display("%0d cycles to spare on the run closest to its result bound", closest);
     $display("%0d runs, %0d codewords checked, %0d runs lost in %0d resets", checked_runs,
              checked_codewords, lost_runs, resets);
     if (errors == 0) $display("PASS");

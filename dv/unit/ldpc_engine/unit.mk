@@ -5,7 +5,10 @@ LDPC_ENGINE_RTL := $(addprefix $(RTL_DIR)/,cnr_ram_1r1w.v cnr_ldpc_code_rom.v cn
   cnr_ldpc_engine_output.v cnr_ldpc_engine.v)
 LDPC_ENGINE_SVA := $(RTL_DIR)/sva/cnr_ldpc_engine_sva.sv $(RTL_DIR)/sva/cnr_ldpc_engine_shifter_sva.sv
 LDPC_ENGINE_SOURCES := $(LDPC_ENGINE_RTL) $(LDPC_ENGINE_SVA) $(LDPC_ENGINE_UNIT)/tb_ldpc_engine.sv
-LDPC_ENGINE_FLAGS := --binary --timing --assert -Wall -Wno-fatal --build-jobs 2 -CFLAGS -O0 -I$(RTL_DIR) \
+# The settle code, mostly the shifters' muxes, runs once and takes the longest to optimize, so only the
+# code that runs every cycle is compiled with -O1.
+LDPC_ENGINE_FLAGS := --binary --timing --assert -Wall -Wno-fatal --build-jobs 2 -I$(RTL_DIR) \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
   --top-module tb_ldpc_engine -o tb_ldpc_engine
 LDPC_ENGINE_VECTORS := $(PYTHON) $(LDPC_ENGINE_UNIT)/make_vectors.py
 
@@ -34,14 +37,16 @@ test-ldpc-engine:
 	$(if $(LDPC_ENGINE_HAZARD_BUILD),$(VERILATOR) $(LDPC_ENGINE_FLAGS) -I$(LDPC_ENGINE_UNIT) '+define+CNR_LDPC_CODES_FILE="cnr_ldpc_codes_hazard.vh"' \
 	  -Mdir $(LDPC_ENGINE_BUILD)/hazard_obj $(LDPC_ENGINE_SOURCES) \
 	  > $(LDPC_ENGINE_BUILD)/hazard_build.log 2>&1 || { tail -n 30 $(LDPC_ENGINE_BUILD)/hazard_build.log; exit 1; })
-	@status=0; \
+	@status=0; made=; \
 	for t in $(LDPC_ENGINE_SELECTED); do \
 	  name=$${t%%:*}; options=$$(echo $${t#*:} | sed 's/+/ +/g'); case=$$name; \
 	  test $$name = reset && case=codes; \
 	  binary=$(LDPC_ENGINE_BUILD)/obj/tb_ldpc_engine; test $$name = hazard && binary=$(LDPC_ENGINE_BUILD)/hazard_obj/tb_ldpc_engine; \
-	  $(LDPC_ENGINE_VECTORS) $$case $(LDPC_ENGINE_BUILD)/$$name || { echo "FAIL $$name: no vectors"; status=1; continue; }; \
+	  case " $$made " in *" $$case "*) ;; *) made="$$made $$case"; \
+	    $(LDPC_ENGINE_VECTORS) $$case $(LDPC_ENGINE_BUILD)/$$case || { echo "FAIL $$name: no vectors"; status=1; continue; };; \
+	  esac; \
 	  echo "ldpc engine: $$name"; \
-	  $$binary +vectors=$(LDPC_ENGINE_BUILD)/$$name $$options +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  $$binary +vectors=$(LDPC_ENGINE_BUILD)/$$case $$options +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
 	    > $(LDPC_ENGINE_BUILD)/$$name.log 2>&1; \
 	  rc=$$?; tail -n 20 $(LDPC_ENGINE_BUILD)/$$name.log; \
 	  if [ $$rc -ne 0 ] || ! grep -q "^PASS" $(LDPC_ENGINE_BUILD)/$$name.log || grep -q "^FAIL" $(LDPC_ENGINE_BUILD)/$$name.log; then \
