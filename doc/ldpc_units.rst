@@ -273,6 +273,13 @@ For every finished run the bench compares the count, iterations and outcomes wit
 number of cycles, reads every beat of every codeword, and then pulses ``res_done``. Every run is checked, and
 the bound checker ``rtl/sva/cnr_ldpc_engine_sva.sv`` runs in every case.
 
+The bench also bounds the latency of every run. The oldest run without a result must raise ``res_valid`` within
+128 + 186 I cycles, where I is the largest iteration count of its codewords in the model, plus the cycles in
+which the pool model refused a read. The count starts when the run is offered or when the result before it is
+released with ``res_done`` (or a reset ends), whichever is later, so the bench's own waits on the result port
+are not counted. A run past its bound fails the case at once, so a hung engine stops in a few hundred cycles
+rather than at the 4,000,000-cycle watchdog. The reset case uses the vectors of the codes case.
+
 ======== ======================================================================= ======= ===========
 Case     Runs                                                                    Refused Output wait
 ======== ======================================================================= ======= ===========
