@@ -57,6 +57,23 @@ module cnr_carrier_sva #(
       rst_n && fine_valid
   ));
 
+  // a preamble symbol comes only after a launch of its carrier since reset
+  reg [(1<<CTX_AW)-1:0] launched_reg;
+  reg [     CTX_AW-1:0] label_ctx_reg;
+
+  always @(posedge clk) begin
+    label_ctx_reg <= fine_ctx;
+    if (!rst_n) begin
+      launched_reg <= {(1 << CTX_AW) {1'b0}};
+    end else if (eqc_launch) begin
+      launched_reg[label_ctx_reg] <= 1'b1;
+    end
+  end
+
+  a_fine_launch_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && eqc_preamble |-> launched_reg[label_ctx_reg]);
+
   a_strobe_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sym_strobe || sym_end || sym_launch |-> sym_valid);
 
