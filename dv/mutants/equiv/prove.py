@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Prove mutants of the table equal to the RTL, one script per row.
 
-A row's script is either an eqy script (<id>.eqy), which proves the unit equal to the original at its ports,
-or a SymbiYosys job (<id>.sby) with its own miter, which may state the unit's input rules as assumptions.
+A row's script is an eqy script (<id>.eqy), which proves the unit equal to the original at its ports, a Yosys
+script (<id>.ys) that does the same with the equivalence passes in one process and ends in a checked
+equiv_status, or a SymbiYosys job (<id>.sby) with its own miter, which may state the unit's input rules as
+assumptions.
 Both run in a folder that holds the original RTL under gold/ and the row's copy under gate/, together with
 every file of this folder whose name starts with the row's id and an underscore.
 """
@@ -35,7 +37,7 @@ def apply_row(row, rtl):
 
 def proof_script(ident):
     """The proof script of a row, or None."""
-    for suffix in (".eqy", ".sby"):
+    for suffix in (".eqy", ".ys", ".sby"):
         script = HERE / (ident + suffix)
         if script.exists():
             return script
@@ -52,7 +54,7 @@ def main():
 
     rows = {r.split("\t")[0]: r.split("\t") for r in pathlib.Path(args.table).read_text().splitlines()[1:]
             if r.strip()}
-    ids = args.ids or sorted(p.stem for p in list(HERE.glob("*.eqy")) + list(HERE.glob("*.sby"))
+    ids = args.ids or sorted(p.stem for suffix in ("*.eqy", "*.ys", "*.sby") for p in HERE.glob(suffix)
                              if "_" not in p.stem)
     if not ids:
         print("no equivalence scripts")
@@ -80,13 +82,15 @@ def main():
             shutil.copy(support, work)
 
         if script.suffix == ".eqy":
-            command = ["eqy", "-f", "-j", str(args.jobs), "-d", "run", script.name]
+            command, passed = ["eqy", "-f", "-j", str(args.jobs), "-d", "run", script.name], "DONE (PASS"
+        elif script.suffix == ".ys":
+            command, passed = ["yosys", "-s", script.name], "Equivalence successfully proven!"
         else:
-            command = ["sby", "-f", "-d", "run", script.name]
+            command, passed = ["sby", "-f", "-d", "run", script.name], "DONE (PASS"
         result = subprocess.run(command, cwd=work, capture_output=True, text=True)
         log = work / (script.suffix[1:] + ".log")
         log.write_text(result.stdout + result.stderr)
-        if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        if result.returncode == 0 and passed in result.stdout:
             print("%s: proved equal to the RTL (%s)" % (ident, script.name))
         else:
             print("%s: NOT proved, see %s" % (ident, log))
