@@ -8,6 +8,7 @@ cnr_burst_ctrl_sva.sv
 cnr_bc_queue_sva.sv
 cnr_eq_sva.sv
 cnr_carrier_sva.sv
+cnr_carrier_input_sva.sv
 cnr_output_sva.sv
 cnr_output_arb_sva.sv
 cnr_regs_sva.sv
