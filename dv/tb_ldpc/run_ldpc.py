@@ -207,8 +207,10 @@ def run_test(case, args, build_root):
                 f"+counters={outdir / 'counters.txt'}", f"+outdir={outdir}", f"+seed={seed}"]
     plusargs += [f"+{key}={case[key]}" for key in SETTINGS if key in case]
     plusargs += [word.format(test=case["name"], outdir=outdir) for word in shlex.split(args.plusargs)]
+    # the simulator stops after a thousand failed assertions, because a broken checker fails in every
+    # cycle and printing a million of them took a minute without changing the verdict
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-               "+verilator+error+limit+1000000"] + plusargs
+               "+verilator+error+limit+1000"] + plusargs
     log = outdir / "run.log"
     code = run_logged(command, log)
     text = log.read_text(errors="replace")
