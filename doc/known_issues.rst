@@ -286,20 +286,6 @@ Failing tests
        (0.967 in the same-decisions column). The other three cases stay within 0.59 LSB. The differing lock
        or sector decisions behind this were not traced.
 
-   * - ``mutants``
-     - Rows M84, M100 and M101 of the mutant table survive every test. M84 and M101 take the write enables of
-       the fine-frequency estimator's segment and class contexts as an OR (``valid || (preamble || launch)``).
-       On a valid record that is neither a preamble symbol nor a launch they write back the word read two
-       cycles earlier, which changes nothing while one carrier's records are at least 2 cycles apart, as the
-       slot order makes them. M100 resets the class context's write enable to 1, so one word is written in
-       the first cycle after reset, and the launch that starts every burst clears it before a preamble symbol
-       reads it. All three are believed equivalent but not proved. eqy at the unit's ports cannot assume the
-       slot order or a launch ahead of the preamble (its partitions for the write enables ended unknown). A
-       SymbiYosys miter of the original and M84 at 4 carriers, with the slot order assumed, passed k-induction
-       only with one multiplier's equality assumed, and that equality and the miter without it stayed
-       undecided. The other rows that ``make mutants`` runs are killed (56) or proved equivalent (2). The
-       runner prints ``FAIL mutants: M84 survived`` and the same line for M100 and M101.
-
 Missing features and weaknesses
 -------------------------------
 
@@ -316,10 +302,18 @@ Missing features and weaknesses
      - ``make ldpc-targets`` (the RTL against the bit-exact model on 1,000 codewords of every code, with the
        throughput and latency runs) exists but was not run. Its Eb/N0 is the top of the model's range for each
        rate, not a measured point of FER 10^-3.
-   * - Decoder bank: mutants
-     - Rows M53 to M82 of the mutant table were drawn over the decoder's units. Their verdicts and the units
-       that join ``make mutants`` are given in dv/mutants/README.rst. A unit that is not in
-       ``dv/mutants/joined_units.txt`` has not joined CI.
+   * - Mutant proofs under input rules
+     - Rows M84, M100 and M101 are proved equivalent by SymbiYosys miters at 4 carriers that assume input
+       rules of the carrier unit (record spacing, labels only after a record, a launch before a preamble
+       symbol since reset). The rules are concurrent assertions in the carrier checkers and hold in every
+       bench and top-level test, but no proof shows that the units ahead obey them. M100's and M101's miters
+       compare the class sums of the records that the status stage uses, not every port, and M100's step
+       from those sums to the unit's ports is argued from the RTL text (dv/mutants/README.rst). M72 is proved
+       for the standard reading of an out-of-range index, which Verilator cuts to one bit.
+   * - Mutant rows that leave on width warnings
+     - Rows M43, M47, M87, M96, M99 and M102 widen a replication and left the table because the benches'
+       ``-Wall`` stops on the width warnings, so their copies do not build. Their faults were not run with the
+       warnings allowed, so whether they would survive is unknown.
    * - Decoder bank: coverage
      - ``make coverage`` reports the lines and branches of every file under ``rtl/``, the decoder's with the
        demodulator's, and gives no separate figure for the decoder's RTL. The decoder's cover points
