@@ -389,22 +389,17 @@ Missing features and weaknesses
        between the trees of two units, is not laid out, so a port path between units is timed on the
        assumption that the far register sees the clock as the reference register does.
    * - CI time on two cores
-     - ``.ci/run`` on two cores of an 8-core machine took 84 s for lint and 37.4 minutes for ``make test`` on
-       commit bdf21bc. ``make signoff`` used 81 minutes of processor time in the eight-core run of commit
-       de07f86, so on two cores it needs at least 40.5 minutes, and the whole run about 80 minutes or more,
-       at or over the 80 minutes allowed on two cores. That signoff was not run to its end on two cores. The
-       largest shares are the mutant table (31 minutes of processor time), the window proof of burst
-       control with the output unit (25 minutes, on one core) and the decoder bank's proofs (24 minutes).
-       On commit 898e9f5, with ten more mutant rows, three more top-level tests and 17 more carrier
-       bench cases, ``.ci/run`` took 36.1 minutes on eight cores, with 78.0 minutes of processor time in
-       ``make test`` and 66.5 in ``make signoff`` (the mutant table 27.9), so two cores need at least 72
-       minutes for those two steps alone. It was not run on two cores. The window proof runs on one core
-       and took 26 minutes in the run of commit de07f86, and less than 30 in that of 898e9f5. In two later
-       runs of ``.ci/run`` on the same machine (commits a871d31 and e5134d9) it reached only step 53 of its
-       56 in the 1,800 s that the runner then allowed a target, so ``make signoff`` now allows 3,600 s a
-       target.
+     - ``.ci/run`` on a clean clone of commit 67fa83a, run on two cores of an 8-core machine with nothing else
+       running, passed in 115 minutes against the 80 allowed on two cores: lint 2.4 minutes, ``make test``
+       56.6 minutes (111 minutes of processor time) and ``make signoff`` 55.4 minutes (110 minutes). The
+       largest shares are the top-level tests of the demodulator (46 minutes of processor time) and their
+       nine bench builds (19), the decoder's top-level tests and engine bench (27), the mutant table (51.5,
+       now every row of both blocks), the window proof of burst control with the output unit (30, on one
+       core) and the decoder bank's proofs (26). No check was taken out to shorten the run. The window proof
+       reached only step 53 of its 56 within 1,800 s in two earlier runs on a loaded machine, so ``make
+       signoff`` allows 3,600 s a target; it took 1,910 s in this run.
    * - Coverage of the capture guard table
-     - ``make coverage`` on commit 898e9f5 reaches 247 of the 377 entries of the generated guard table
+     - ``make coverage`` on commits 898e9f5 and 67fa83a reaches 247 of the 377 entries of the generated guard table
        (``rtl/cnr_carrier_guard_table.vh``), which lowers line coverage from 99.4 to 96.7 %. The entries not
        reached are pairs of preamble length and Es/N0 class that no test sends: 107 of the 130 at lengths
        past 128 symbols, where every entry is zero, and 23 at lengths of 128 symbols or less.
