@@ -176,23 +176,40 @@ payload                   after the last data symbol            none
 ========================= ===================================== ================================
 
 The frequency test passes when the magnitude of the descriptor's frequency (coarse plus fine) is at most
-CAPTURE - G. The guard G narrows the limit where the estimate spreads most, at short preambles and low Es/N0.
-It is taken from the preamble length L and the Es/N0 class q (0 to 12) that the carrier unit forms from the
-preamble (doc/units.rst, Fine frequency), in the descriptor's frequency units:
+CAPTURE - G. The guard G narrows the limit where the estimate spreads most, at short preambles and low Es/N0,
+so that a burst at 2.5 % of the symbol rate stays outside it. It is taken from the preamble length L and the
+Es/N0 class q (0 to 12) that the carrier unit forms from the preamble (doc/units.rst, Fine frequency), in the
+descriptor's frequency units:
 
 ======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-L       q 0-3 4     5     6     7     8     9     10    11    12
+L       q 0-1 2     3     4     5     6     7     8     9     10-12
 ======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-32      153   128   105   84    66    50    35    23    11    1
-40      86    68    51    37    24    12    2     0     0     0
-48      46    32    19    8     0     0     0     0     0     0
-56      19    8     0     0     0     0     0     0     0     0
-64 on   0     0     0     0     0     0     0     0     0     0
+32      102   82    64    48    34    22    10    0     0     0
+40      50    35    23    11    1     0     0     0     0     0
+48      18    7     0     0     0     0     0     0     0     0
+56 on   0     0     0     0     0     0     0     0     0     0
 ======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
 
 A CAPTURE below G passes no burst. When the carrier lock first asserted in the second half of the preamble
 (fewer than L / 2 preamble symbols from that symbol to the last, both counted), the coarse frequency from
 acquisition must also lie within CAPTURE, without the guard.
+
+The descriptor's clock flag is set when the carrier loop is locked at the burst's last symbol and the
+preamble's class q is at least Q_HOLD of the burst's modulation and preamble length. Below Q_HOLD the residual
+frequency that the preamble's estimate leaves can exceed what the decision-directed loop of the payload holds,
+and such a burst can decode as noise while its lock metric stays low, so its clock flag is cleared whatever
+the lock. Q_HOLD does not change the outcome, and a burst missed at the end of its preamble reports its clock
+flag by the same rule. A burst that ends before its last preamble symbol, by a flush for example, has no
+class yet and reports its clock flag cleared.
+
+========== ===================================================================================
+Modulation Q_HOLD by preamble length L
+========== ===================================================================================
+BPSK       2 at L = 32, 0 from 40 on
+QPSK       7 at 32, 5 at 40, 4 at 48 and 56, 3 at 64, 2 at 72 to 88, 0 from 96 on
+8PSK       13 at 32 (never set), 11 at 40 and 48, 10 at 56, 9 at 64, 8 at 72 and 80, 7 at 88 to
+           104, 6 at 112, 5 at 120, 4 at 128 to 152, 3 at 160, 2 from 168 on
+========== ===================================================================================
 
 A burst that fails before its payload ends missed and sends no data symbols, so its window closes with a
 no-data marker beat. In the payload a burst always
@@ -313,7 +330,8 @@ Bits         Field     Meaning
 [175:152]    runner    largest S more than one symbol from the peak, saturated at 2^24 - 1
 [199:176]    threshold eta_K x 8 x E at the peak, the same scale as S, saturated at 2^24 - 1
 [200]        tlock     timing loop locked at the end of the burst
-[201]        clock     carrier loop locked at the end of the burst
+[201]        clock     carrier loop locked at the end of the burst, with a preamble class of at least
+                       Q_HOLD (Burst processing)
 [202]        frozen    the equalizer froze at least once during the burst
 [203]        gap       a dropped beat fell on a sample of the window's search, from its first
                        candidate to 2(L - 1) samples after its last candidate, or into the burst's

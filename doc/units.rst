@@ -310,24 +310,50 @@ At the last preamble symbol the burst needs, in order:
   rounded to a multiple of 2 pi / M (M = 2, 4 or 8 for BPSK, QPSK and 8PSK), equal to zero.
 
 The first failure gives the reason CARRIER, FREQUENCY or AMBIGUITY. The carrier lock flag of the descriptor is
-the lock as it stands at the burst's last symbol, and it is taken before a launch on the same record clears the
-context.
+the lock as it stands at the burst's last symbol, and with the class test q >= Q_HOLD of the last preamble
+symbol, both taken before a launch on the same record clears the context. The class test is kept in the status
+context from the last preamble symbol on and is clear before it.
 
-The guard G of doc/interface.rst is tabulated for J = 4 to 32 and q = 0 to 12 by ``rtl/gen_carrier_tables.py``
-as::
+The guard G and the hold class Q_HOLD of doc/interface.rst are tabulated for J = 4 to 32 by
+``rtl/gen_carrier_tables.py``. Both take a burst of class q at the lowest Es/N0 of the class's estimates,
+e_q = max(3, q + 2) dB, and never below 3 dB, the lowest Es/N0 at which the requirements set a target::
 
-   G = max(0, ceil(4.5 (s_L(e_q) - s_64(3 dB)))),   e_q = max(3, q) dB
+   G = max(0, ceil(3.5 s_L(e_q) - (819.2 - 737)))
    s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) x 32768
 
 s_L(e) is the Cramer-Rao bound of a frequency estimate over L known symbols at Es/N0 e in cycles per symbol,
 widened by the spread of the fixed-point estimate over the bound (1.05, from the table above) and scaled to the
-descriptor's units. At the reset CAPTURE and 3 dB, a burst at 2.5 % of the symbol rate then lies at least as
-many standard deviations of its estimate outside the limit at every preamble length as at L = 64 (about 4.4).
-The guard of class q assumes an Es/N0 2 dB below the class's lowest estimate, because the class estimate itself
-spreads (1.2 dB RMS at L = 32 and 3 dB, ``make model-fine-freq``), and never less than 3 dB, the lowest Es/N0
-at which the requirements set a target. From L = 64 on, and at high Es/N0 at every length, the guard is zero.
-The unit registers CAPTURE - G ahead of the compare, and the subtraction's borrow, set when CAPTURE is below G,
-blocks the pass.
+descriptor's units. 819.2 is 2.5 % of the symbol rate in those units and 737 the reset CAPTURE, so at the reset
+CAPTURE a burst at 2.5 % lies at least 3.5 standard deviations of its estimate outside the limit at every
+length and class. The guard does not follow a CAPTURE written by software. From L = 56 on, and at high Es/N0
+at every length, it is zero. The unit registers CAPTURE - G ahead of the compare, and the subtraction's
+borrow, set when CAPTURE is below G, blocks the pass.
+
+At L = 32 the preamble carries too little to separate 2.0 % from 2.5 % of the symbol rate at low Es/N0: at
+3 dB the two offsets lie 164 units apart, 3.1 standard deviations of the estimate (52.5 units), so a limit
+cannot both find nearly every burst at 2.0 % and miss nearly every burst at 2.5 %. The guard keeps 2.5 %
+missed and takes the loss at 2.0 % (doc/known_issues.rst).
+
+Q_HOLD(M, L) is the lowest class q at which the decision-directed loop is expected to hold the residual that
+the estimate leaves::
+
+   H_M(e_q) >= 2.5 s_L(e_q)
+
+H_M(e) is the residual frequency, in the descriptor's units, at which 2 % of the payloads of modulation M at
+Es/N0 e lose the phase, measured with ``make model-hold`` (doc/model.rst) at the reset loop gains:
+
+========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+e (dB)     3     4     5     6     7     8     9     10    11    12    13    14
+========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+BPSK       127   140   152   165   175   185   192   201   208   212   218   222
+QPSK       28    35    42    52    60    68    75    82    90    96    102   108
+8PSK       5     10    10    12    12    12    15    18    22    25    31    35
+========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+A class for which no q up to 12 meets the test gives Q_HOLD = 13, and the flag is then never set. The
+table holds for the reset values of CR_KP_TRK and CR_KI_TRK and does not follow other gains. Phase slips
+that noise causes with a well-estimated frequency, which the loop also suffers at the lowest Es/N0 of a
+modulation, are outside this rule (doc/known_issues.rst).
 
 The same rule holds at every preamble length from 32 to MAX_PREAMBLE. It was chosen from the trade below
 between misses and wrong sectors. ``make model-handoff`` runs each rule over the same 1,000 QPSK bursts per
