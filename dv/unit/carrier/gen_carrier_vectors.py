@@ -22,12 +22,11 @@ import gen_eq_vectors as eqv  # noqa: E402
 from cnrmodel import demod  # noqa: E402
 
 CAPTURE_LIMIT = 737
-# G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 64 on
+# G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 56 on
 CAPTURE_GUARD = {
-    32: (153, 153, 153, 153, 128, 105, 84, 66, 50, 35, 23, 11, 1),
-    40: (86, 86, 86, 86, 68, 51, 37, 24, 12, 2, 0, 0, 0),
-    48: (46, 46, 46, 46, 32, 19, 8, 0, 0, 0, 0, 0, 0),
-    56: (19, 19, 19, 19, 8, 0, 0, 0, 0, 0, 0, 0, 0),
+    32: (102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0),
+    40: (50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0),
+    48: (18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
 }
 # class thresholds round(64 x 10^(i / 10)), i = 3 to 14, on rails shifted right by CLASS_SHIFT
 CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
@@ -37,14 +36,15 @@ TIMING_SYMBOLS = 8
 GUARD_RESIDUAL = 13
 # the bench's tolerance on the fine word against the residual
 FINE_TOLERANCE = 16
-# guard cases: preamble length, sign and seed at a low class, and the same with the frequency at class 12
-LOW_ESN0_DB = 6.0
-LOW_CLASS_CASES = ((32, 1, 72), (40, -1, 47), (48, 1, 46), (56, -1, 46))
-HIGH_CLASS_CASES = ((32, 1, 40, 623), (40, -1, 41, 688), (48, 1, 42, 714), (56, -1, 43, 727), (64, 1, 44, 727))
+# guard cases: preamble length, sign, seed and Es/N0 at a low class, the same at a zero guard with the margin
+# to CAPTURE, and preamble length, sign, seed and frequency at class 12
+LOW_CLASS_CASES = ((32, 1, 72, 6.0), (40, -1, 58, 4.0), (48, 1, 54, 3.0))
+ZERO_GUARD_CASE = (56, -1, 46, 3.0, 8)
+HIGH_CLASS_CASES = ((32, 1, 40, 680), (40, -1, 41, 712), (48, 1, 42, 728), (56, -1, 43, 730), (64, 1, 44, 727))
 # class boundary and level cases
 EDGE_INDEX = 7
 EDGE_ESN0_DB = 10.0
-EDGE_SEED = 50
+EDGE_SEED = 79
 LOUD_LEVEL = 2.75
 LOUD_TARGET = 727
 LOUD_SEED = 46
@@ -54,7 +54,9 @@ LOUD_MIDDLE_SEED = 73
 NOISY_ESN0_DB = 3.0
 NOISY_TARGET = 727
 NOISY_CASES = ((64, 43), (128, 49))
-ZERO_SEED = 43
+LOW_CAPTURE_SEED = 72
+ZERO_ESN0_DB = 10.0
+ZERO_SEED = 213
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
 
@@ -285,9 +287,10 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     return burst
 
 
-def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None, capture=CAPTURE_LIMIT):
+def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None, capture=CAPTURE_LIMIT, beyond=False):
     """A burst whose coarse plus residual frequency is target, and whose model estimate must fall on the same
-    side of the limit as the truth. Decisions are checked at 20 dB and up."""
+    side of the limit as the truth. Decisions are checked at 20 dB and up. Both lie within CAPTURE unless
+    beyond is set."""
     sign = 1 if target >= 0 else -1
     coarse = target - sign * GUARD_RESIDUAL
     burst = make_case(out_dir, name, eqv.MOD_QPSK, coarse, sign * GUARD_RESIDUAL / 32768, esn0_db=esn0_db,
@@ -299,7 +302,7 @@ def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None, captu
     assert abs(fine - sign * GUARD_RESIDUAL) <= FINE_TOLERANCE, f"{name}: fine word {fine}"
     if (abs(estimate) <= limit) != (abs(target) <= limit):
         raise SystemExit(f"{name}: the estimate {estimate} lies on the other side of {limit} from {target}")
-    assert abs(target) <= CAPTURE_LIMIT and abs(estimate) <= CAPTURE_LIMIT
+    assert beyond or (abs(target) <= CAPTURE_LIMIT and abs(estimate) <= CAPTURE_LIMIT)
     return burst, estimate
 
 
@@ -346,33 +349,41 @@ def main():
         if demod.fine_word(total + direction * 4, 4) == demod.fine_word(total, 4):
             raise SystemExit(f"{name}: slope sum {total} is not next to a step of the fine word")
 
-    # a low class at 6 dB: coarse plus residual inside and outside the limit of the preamble's own class by
-    # half its guard, so that the outer case lies within CAPTURE. The class depends on the samples alone,
-    # which the coarse frequency does not change, so a first pass finds it. The estimate spreads by 16 to
-    # 37 units RMS here, more than some of these margins, so the seeds are ones whose estimate falls on the
-    # truth's side, and within the bench's 16 units of it
-    for preamble, sign, seed in LOW_CLASS_CASES:
+    # a low class: coarse plus residual inside and outside the limit of the preamble's own class by half its
+    # guard, so that the outer case lies within CAPTURE. Each length runs at an Es/N0 whose class has a guard.
+    # The class depends on the samples alone, which the coarse frequency does not change, so a first pass
+    # finds it. The estimate spreads by 29 to 37 units RMS here, more than some of these margins, so the seeds
+    # are ones whose estimate falls on the truth's side, and within the bench's 16 units of it
+    for preamble, sign, seed, esn0_db in LOW_CLASS_CASES:
         burst = make_case(out_dir, f"guard{preamble}in", eqv.MOD_QPSK, 0, sign * GUARD_RESIDUAL / 32768,
-                          esn0_db=LOW_ESN0_DB, preamble=preamble, payload=64, seed=seed, decisions=False)
+                          esn0_db=esn0_db, preamble=preamble, payload=64, seed=seed, decisions=False)
         esn0 = esn0_class(burst, preamble)
         limit = capture_limit(preamble, esn0)
         margin = (CAPTURE_LIMIT - limit) // 2
         assert margin > 0, f"guard{preamble}: class {esn0} has no guard"
         for side, offset in (("in", -margin), ("out", margin)):
-            guard_case(out_dir, f"guard{preamble}{side}", preamble, sign * (limit + offset), seed, LOW_ESN0_DB)
+            guard_case(out_dir, f"guard{preamble}{side}", preamble, sign * (limit + offset), seed, esn0_db)
 
-    # 30 dB, class 12: beyond the limit of class 0, which is that of 3 dB, and within the limit of the
-    # preamble's class, and one inside the unguarded limit at 64. The estimate's error is a few units here
+    # the same at the first length without a guard, where the limit is CAPTURE at every class, so the outer
+    # case lies beyond it
+    preamble, sign, seed, esn0_db, margin = ZERO_GUARD_CASE
+    for side, offset in (("in", -margin), ("out", margin)):
+        burst, _ = guard_case(out_dir, f"guard{preamble}{side}", preamble, sign * (CAPTURE_LIMIT + offset), seed,
+                              esn0_db, beyond=True)
+    assert esn0_class(burst, preamble) <= 1 and capture_limit(preamble, 0) == CAPTURE_LIMIT
+
+    # 30 dB, class 12: beyond the limit of class 0 where the length has a guard, and within the limit of the
+    # preamble's class, which is CAPTURE. The estimate's error is a few units here
     for preamble, sign, seed, target in HIGH_CLASS_CASES:
         name = f"guard{preamble}high" if preamble < 64 else f"guard{preamble}in"
         burst, estimate = guard_case(out_dir, name, preamble, sign * target, seed, 30.0)
         esn0 = esn0_class(burst, preamble)
-        if preamble < 64 and abs(estimate) <= capture_limit(preamble, 0):
+        if preamble in CAPTURE_GUARD and abs(estimate) <= capture_limit(preamble, 0):
             raise SystemExit(f"{name}: the estimate {estimate} lies within the limit of class 0")
         assert esn0 == len(CLASS_THRESHOLDS)
 
-    # 10 dB at L = 32: the class statistic just below T_10 = 640 (class 7) and at or just above it (class 8), with the
-    # estimate on the limit of class 8. The first is missed and the second found
+    # 10 dB at L = 32: the class statistic just below T_10 = 640 (class 7) and at or just above it (class 8),
+    # with the estimate on the limit of class 8. The first is missed and the second found
     for name, above in (("guardedgeout", False), ("guardedgein", True)):
         shape = place_class(EDGE_INDEX, above)
         burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=EDGE_ESN0_DB, preamble=32,
@@ -381,6 +392,7 @@ def main():
         estimate = capture_limit(32, EDGE_INDEX + 1)
         target = estimate - model_fine(burst, 32) + GUARD_RESIDUAL
         guard_case(out_dir, name, 32, target, EDGE_SEED, EDGE_ESN0_DB, shape=shape)
+    assert capture_limit(32, EDGE_INDEX) < capture_limit(32, EDGE_INDEX + 1)
 
     # 3 dB at L = 48 with the samples at 2.75 times the unit radius, which takes n past 2^22 and into the top
     # chunk of the class compare, and a frequency beyond the limit of the preamble's class
@@ -405,26 +417,28 @@ def main():
                                  LOUD_MIDDLE_ESN0_DB, shape=shape)
         assert estimate == placed
 
-    # CAPTURE 0 (set by the bench) lies below the guard of 32 at every class, so a burst at the nominal
+    # CAPTURE 0 (set by the bench) lies below the guard of the preamble's class, so a burst at the nominal
     # frequency is missed
-    make_case(out_dir, "guardlow", eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=30.0, preamble=32, payload=64,
-              seed=40, capture=0)
+    burst = make_case(out_dir, "guardlow", eqv.MOD_QPSK, 0, GUARD_RESIDUAL / 32768, esn0_db=6.0, preamble=32,
+                      payload=64, seed=LOW_CAPTURE_SEED, decisions=False, capture=0)
+    assert CAPTURE_GUARD[32][esn0_class(burst, 32)] > 0
 
-    # no coarse frequency or residual and a fine word of 0 at class 12 of L = 32, with CAPTURE one below G
-    # (missed) and equal to it, a limit of 0 (found). The coarse word is kept at 0 so that the coarse test
-    # after a late lock passes at either CAPTURE
-    guard = CAPTURE_GUARD[32][-1]
+    # no coarse frequency or residual and a fine word of 0 at L = 32 and the highest class with a guard,
+    # with CAPTURE one below G (missed) and equal to it, a limit of 0 (found). The coarse word is kept at 0
+    # so that the coarse test after a late lock passes at either CAPTURE
+    guard = CAPTURE_GUARD[32][EDGE_INDEX]
     for name, capture in (("guardbelow", guard - 1), ("guardequal", guard)):
-        burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, 0.0, esn0_db=30.0, preamble=32, payload=64,
-                          seed=ZERO_SEED, capture=capture)
-        assert model_fine(burst, 32) == 0 and esn0_class(burst, 32) == len(CLASS_THRESHOLDS)
+        burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, 0.0, esn0_db=ZERO_ESN0_DB, preamble=32, payload=64,
+                          seed=ZERO_SEED, decisions=False, capture=capture)
+        assert model_fine(burst, 32) == 0 and esn0_class(burst, 32) == EDGE_INDEX
+    assert guard > 0 and CAPTURE_GUARD[32][EDGE_INDEX + 1] == 0
 
-    # 3 dB from L = 64 on, a class of 3 or less, and the estimate inside CAPTURE but outside it less the
-    # guard of L = 56 at that class
+    # 3 dB from L = 64 on, a class of 1 or less, and the estimate inside CAPTURE but outside it less the
+    # guard of L = 48 at that class
     for preamble, seed in NOISY_CASES:
         burst, estimate = guard_case(out_dir, f"guard{preamble}noisy", preamble, NOISY_TARGET, seed, NOISY_ESN0_DB)
         esn0 = esn0_class(burst, preamble)
-        assert esn0 <= 3 and capture_limit(56, esn0) < estimate <= CAPTURE_LIMIT
+        assert esn0 <= 1 and capture_limit(48, esn0) < estimate <= CAPTURE_LIMIT
 
 
 if __name__ == "__main__":

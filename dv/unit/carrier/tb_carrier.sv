@@ -591,6 +591,16 @@ module tb_carrier;
     end
   endtask
 
+  function automatic bit reset_registers(input string name);
+    case (name)
+      "guard32in", "guard32out", "guard40in", "guard40out", "guard48in", "guard48out", "guard56in", "guard56out",
+          "guardedgeout", "guardedgein", "guardloud", "guardloudin", "guardloudout", "guardlow", "guardbelow",
+          "guardequal", "guard64noisy", "guard128noisy":
+      reset_registers = 1'b1;
+      default: reset_registers = 1'b0;
+    endcase
+  endfunction
+
   initial begin
     failures = 0;
     running  = 1'b0;
@@ -603,17 +613,13 @@ module tb_carrier;
       cfg_freeze_hi = 16'd19661;
       cfg_freeze_lo = 16'd16384;
     end
-    // a CAPTURE below the guard of a 32-symbol preamble at every class
+    // a CAPTURE below the guard of the preamble's class
     if (test == "guardlow") cfg_capture_limit = 16'd0;
-    // one below and equal to the guard of a 32-symbol preamble at class 12
-    if (test == "guardbelow") cfg_capture_limit = 16'd0;
-    if (test == "guardequal") cfg_capture_limit = 16'd1;
-    // the guard cases at 3 and 6 dB and the class and level cases run the equalizer and carrier registers at
-    // their reset values
-    if (test == "guard32in" || test == "guard32out" || test == "guard40in" || test == "guard40out" ||
-        test == "guard48in" || test == "guard48out" || test == "guard56in" || test == "guard56out" ||
-        test == "guardedgeout" || test == "guardedgein" || test == "guardloud" || test == "guardloudin" ||
-        test == "guardloudout" || test == "guard64noisy" || test == "guard128noisy") begin
+    // one below and equal to the guard of a 32-symbol preamble at class 7
+    if (test == "guardbelow") cfg_capture_limit = 16'd9;
+    if (test == "guardequal") cfg_capture_limit = 16'd10;
+    // the cases at 3 to 10 dB run the equalizer and carrier registers at their reset values
+    if (reset_registers(test)) begin
       cfg_lms_mu_train  = 4'd7;
       cfg_lms_mu_dd     = 4'd9;
       cfg_train_thr     = 16'd16384;
