@@ -5,9 +5,10 @@ Every case is a burst after coarse derotation: the record carries the coarse
 frequency, the samples carry a residual frequency and phase that the carrier
 loop must find. Expected outcomes follow from the capture limit less the
 guard of the preamble length and the preamble's Es/N0 class, the known residual
-and the slip rule, never from the design. The class is formed here from the
-stimulus' own centre samples. The fine frequency must also equal the reference
-model's fixed-point estimate from the same samples.
+and the slip rule, and the clock flag from the class and Q_HOLD, never from the
+design. The class is formed here from the stimulus' own centre samples. The
+fine frequency must also equal the reference model's fixed-point estimate from
+the same samples.
 """
 
 import os
@@ -27,6 +28,13 @@ CAPTURE_GUARD = {
     32: (102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0),
     40: (50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0),
     48: (18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+}
+# Q_HOLD of doc/interface.rst by modulation, as (first preamble length, class) steps
+HOLD_CLASS = {
+    eqv.MOD_BPSK: ((32, 2), (40, 0)),
+    eqv.MOD_QPSK: ((32, 7), (40, 5), (48, 4), (64, 3), (72, 2), (96, 0)),
+    eqv.MOD_8PSK: ((32, 13), (40, 11), (56, 10), (64, 9), (72, 8), (88, 7), (112, 6), (120, 5), (128, 4),
+                   (160, 3), (168, 2)),
 }
 # class thresholds round(64 x 10^(i / 10)), i = 3 to 14, on rails shifted right by CLASS_SHIFT
 CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
@@ -57,12 +65,27 @@ NOISY_CASES = ((64, 43), (128, 49))
 LOW_CAPTURE_SEED = 72
 ZERO_ESN0_DB = 10.0
 ZERO_SEED = 213
+# clock flag cases: name, modulation, preamble length, Es/N0, seed and the threshold index of a placed class
+HOLD_EDGE_CASES = (("clock32", eqv.MOD_QPSK, 32, 9.0, 72, 6), ("clock48", eqv.MOD_QPSK, 48, 6.0, 54, 3))
+HOLD_CASES = (("clock8psk32", eqv.MOD_8PSK, 32, 20.0, 43), ("clockbpsk32", eqv.MOD_BPSK, 32, 3.0, 72),
+              ("clockbpsk40", eqv.MOD_BPSK, 40, 3.0, 58), ("clock88", eqv.MOD_QPSK, 88, 3.0, 42),
+              ("clock96", eqv.MOD_QPSK, 96, 3.0, 42))
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
 
 
+def expected_clock(burst, preamble):
+    """The descriptor's clock flag. Every burst here passes the carrier lock test, which latches, and ends
+    found or missed after it, so the flag is the class test alone."""
+    return int(esn0_class(burst, preamble) >= hold_class(burst.mod, preamble))
+
+
 def capture_limit(preamble, esn0_class, capture=CAPTURE_LIMIT):
     return capture - CAPTURE_GUARD.get(preamble, (0,) * (len(CLASS_THRESHOLDS) + 1))[esn0_class]
+
+
+def hold_class(mod, preamble):
+    return [hold for first, hold in HOLD_CLASS[mod] if preamble >= first][-1]
 
 
 def class_sums(burst, preamble):
@@ -152,7 +175,7 @@ def place_class(index, above):
 
 
 def layout(rng, preamble, payload, mod, pilot_len, spacing):
-    points = {eqv.MOD_QPSK: (1, 3, 5, 7), eqv.MOD_8PSK: tuple(range(8))}[mod]
+    points = {eqv.MOD_BPSK: (0, 4), eqv.MOD_QPSK: (1, 3, 5, 7), eqv.MOD_8PSK: tuple(range(8))}[mod]
     kinds, known, truth = [], [], []
     bits = rng.integers(0, 2, preamble)
     for bit in bits:
@@ -179,28 +202,31 @@ def make_burst(rng, symbols, kinds, known, mod, coarse, phase, esn0_db, qidx, ti
     return eqv.Burst(stream, kinds, known, mod, states, qidx=qidx, freq=coarse & 0xFFFF)
 
 
-def shared_launch(out_dir, seed=13):
-    """Two clean bursts in capture range, the second launched on the record that carries the
-    last symbol and the end of the first. Both must end found with the carrier locked."""
+def shared_launch(out_dir, name, bursts, seed=13):
+    """Two bursts in capture range, the second launched on the record that carries the last symbol and the
+    end of the first. Both must end found, each with the clock flag of its own class, modulation and
+    preamble length. Each burst is given as queue index, modulation, preamble length, coarse frequency,
+    residual and Es/N0."""
     rng = np.random.default_rng(seed)
-    bursts = []
-    for qidx, coarse, residual in ((3, 200, 0.0005), (4, -200, -0.0005)):
-        kinds, known, truth = layout(rng, 64, 64, eqv.MOD_QPSK, 0, 32)
+    made = []
+    for qidx, mod, preamble, coarse, residual, esn0_db in bursts:
+        kinds, known, truth = layout(rng, preamble, 64, mod, 0, 32)
         count = eqv.LEAD + 2 * len(truth)
         phase = 0.5 + 2 * np.pi * residual * (np.arange(count) - eqv.LEAD) / 2.0
-        bursts.append(make_burst(rng, eqv.point(np.array(truth)), kinds, known, eqv.MOD_QPSK, coarse, phase,
-                                 20.0, qidx))
-    first, second = bursts
-    rows = eqv.visits(first, idle_after=0, pre_end=63)
+        made.append((make_burst(rng, eqv.point(np.array(truth)), kinds, known, mod, coarse, phase, esn0_db,
+                                qidx), preamble))
+    (first, first_preamble), (second, second_preamble) = made
+    rows = eqv.visits(first, idle_after=0, pre_end=first_preamble - 1)
     rows[-1].update(launch=1, qidx=second.qidx, mod=second.mod, payload=len(second.kinds), freq=second.freq,
                     state=eqv.STATE_TIMING)
     blank = dict.fromkeys(eqv.FIELDS.split(), 0)
     rows += [dict(blank, qidx=second.qidx, mod=second.mod, state=eqv.STATE_TIMING) for _ in range(2)]
-    rows += eqv.visits(second, idle_before=0, pre_end=63)[1:]
-    eqv.write_rows(os.path.join(out_dir, "shared_stim.txt"), rows)
-    with open(os.path.join(out_dir, "shared_exp.txt"), "w") as f:
-        for burst in bursts:
-            f.write(f"{burst.qidx} 1 1 {model_fine(burst, 64) & 0xFFFF:x} {len(burst.kinds)}\n")
+    rows += eqv.visits(second, idle_before=0, pre_end=second_preamble - 1)[1:]
+    eqv.write_rows(os.path.join(out_dir, f"{name}_stim.txt"), rows)
+    with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
+        for burst, preamble in made:
+            f.write(f"{burst.qidx} 1 {expected_clock(burst, preamble)} {model_fine(burst, preamble) & 0xFFFF:x} "
+                    f"{len(burst.kinds)}\n")
 
 
 def preamble_centres(burst, preamble):
@@ -257,7 +283,7 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
         classes = [IGNORE] * len(kinds)
 
     # a step is a slip when it rounds to a non-zero multiple of 2 pi / M
-    order = {eqv.MOD_QPSK: 4, eqv.MOD_8PSK: 8}[mod]
+    order = {eqv.MOD_BPSK: 2, eqv.MOD_QPSK: 4, eqv.MOD_8PSK: 8}[mod]
     multiple = int(np.round(step / (2 * np.pi / order))) if step_at is not None else 0
     offset = multiple * 8 // order
     slips = 0
@@ -281,7 +307,8 @@ def make_case(out_dir, name, mod, coarse, residual, esn0_db=20.0, preamble=64, p
     with open(os.path.join(out_dir, f"{name}_exp.txt"), "w") as f:
         reason = 0 if found else (6 if ambiguous else 5)
         f.write(f"{int(found)} {reason} {int(round(fine)) & 0xFFFF:x} {slips} {len(kinds)} "
-                f"{kinds.count(eqv.KIND_DATA)} {offset} {model_fine(burst, preamble) & 0xFFFF:x}\n")
+                f"{kinds.count(eqv.KIND_DATA)} {offset} {model_fine(burst, preamble) & 0xFFFF:x} "
+                f"{expected_clock(burst, preamble)}\n")
         for k in range(len(kinds)):
             f.write(f"{kinds[k]} {truth[k]} {classes[k]}\n")
     return burst
@@ -309,7 +336,8 @@ def guard_case(out_dir, name, preamble, target, seed, esn0_db, shape=None, captu
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
-    shared_launch(out_dir)
+    shared_launch(out_dir, "shared", ((3, eqv.MOD_QPSK, 64, 200, 0.0005, 20.0),
+                                      (4, eqv.MOD_QPSK, 64, -200, -0.0005, 20.0)))
     make_case(out_dir, "plus2", eqv.MOD_QPSK, 655, 0.001)
     make_case(out_dir, "minus2", eqv.MOD_8PSK, -655, -0.001, seed=4)
     make_case(out_dir, "over", eqv.MOD_QPSK, 819, 0.0005, seed=5)
@@ -439,6 +467,36 @@ def main():
         burst, estimate = guard_case(out_dir, f"guard{preamble}noisy", preamble, NOISY_TARGET, seed, NOISY_ESN0_DB)
         esn0 = esn0_class(burst, preamble)
         assert esn0 <= 1 and capture_limit(48, esn0) < estimate <= CAPTURE_LIMIT
+
+    # the clock flag at Q_HOLD (at) and one class below it (below), with the class statistic placed next to
+    # its threshold and the frequency well inside the limit. Both are found with the loop locked
+    for name, mod, preamble, esn0_db, seed, index in HOLD_EDGE_CASES:
+        assert hold_class(mod, preamble) == index + 1
+        for side, above in (("below", False), ("at", True)):
+            burst = make_case(out_dir, f"{name}{side}", mod, 0, GUARD_RESIDUAL / 32768, esn0_db=esn0_db,
+                              preamble=preamble, payload=64, seed=seed, decisions=False,
+                              shape=place_class(index, above))
+            assert esn0_class(burst, preamble) == index + int(above)
+            assert abs(model_fine(burst, preamble) - GUARD_RESIDUAL) <= FINE_TOLERANCE
+        assert GUARD_RESIDUAL + FINE_TOLERANCE <= capture_limit(preamble, index)
+
+    # Q_HOLD by modulation and length: 8PSK at L = 32 never holds, BPSK from 40 and QPSK from 96 hold at
+    # every class, BPSK at 32 and QPSK at 88 from class 2. Each is found, and the 3 dB cases lie below
+    # class 2
+    for name, mod, preamble, esn0_db, seed in HOLD_CASES:
+        burst = make_case(out_dir, name, mod, 0, GUARD_RESIDUAL / 32768, esn0_db=esn0_db, preamble=preamble,
+                          payload=64, seed=seed, decisions=esn0_db >= 20)
+        esn0 = esn0_class(burst, preamble)
+        assert abs(model_fine(burst, preamble) - GUARD_RESIDUAL) <= FINE_TOLERANCE
+        assert GUARD_RESIDUAL + FINE_TOLERANCE <= capture_limit(preamble, esn0)
+        assert esn0_db >= 20 or esn0 < 2, f"{name}: class {esn0}"
+
+    # a launch on the end record of a burst of the other side of Q_HOLD, so the earlier flag must be
+    # taken before the launch clears the class test, and from the earlier burst's modulation and length
+    shared_launch(out_dir, "sharedhigh", ((3, eqv.MOD_QPSK, 64, 200, 0.0005, 20.0),
+                                          (4, eqv.MOD_8PSK, 32, -200, -0.0005, 20.0)))
+    shared_launch(out_dir, "sharedlow", ((3, eqv.MOD_8PSK, 32, 200, 0.0005, 20.0),
+                                         (4, eqv.MOD_QPSK, 64, -200, -0.0005, 20.0)))
 
 
 if __name__ == "__main__":

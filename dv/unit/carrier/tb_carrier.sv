@@ -468,6 +468,7 @@ module tb_carrier;
     integer wrong;
     integer not_slipped;
     integer fine_diff;
+    integer clock;
     reg [15:0] fine;
     reg [15:0] model_fine;
     begin
@@ -489,8 +490,8 @@ module tb_carrier;
         $display("FAIL %s: cannot open expectations", test);
         $fatal(1);
       end
-      n = $fscanf(fd, "%d %d %h %d %d %d %d %h", found, reason, fine, slips, nsym, ndata, offset, model_fine);
-      if (n != 8) fail("expectation header");
+      n = $fscanf(fd, "%d %d %h %d %d %d %d %h %d", found, reason, fine, slips, nsym, ndata, offset, model_fine, clock);
+      if (n != 9) fail("expectation header");
       fine_diff = {{16{end_fine[15]}}, end_fine} - {{16{fine[15]}}, fine};
       wrong = 0;
       not_slipped = 0;
@@ -504,9 +505,9 @@ module tb_carrier;
       end
       $fclose(fd);
       $display(
-          "  %s: %0d strobes, %0d ends, outcome %0d reason %0d, fine %0d (residual %0d, model %0d), slips %0d, clock %0d, %0d wrong, %0d uncorrected-region mismatches",
+          "  %s: %0d strobes, %0d ends, outcome %0d reason %0d, fine %0d (residual %0d, model %0d), slips %0d, clock %0d (expected %0d), %0d wrong, %0d uncorrected-region mismatches",
           name, strobe_count, end_count, end_outcome, end_reason, $signed(end_fine),
-          $signed(fine), $signed(model_fine), end_slips, end_clock, wrong, not_slipped);
+          $signed(fine), $signed(model_fine), end_slips, end_clock, clock, wrong, not_slipped);
       if (end_count != 1) fail($sformatf("%0d end records", end_count));
       if (strobes_after_end != 0) fail("strobes after the end");
       if (record_errors != 0) fail("record fields");
@@ -517,7 +518,6 @@ module tb_carrier;
         if (not_slipped != 0) fail("symbols before the snap were corrected or wrong");
         if ({28'd0, end_slips} != slips)
           fail($sformatf("%0d slips, expected %0d", end_slips, slips));
-        if (!end_clock) fail("carrier not locked at the end");
         if (last_count != 1) fail($sformatf("%0d last flags", last_count));
         else if (last_strobe_log[0] != nsym)
           fail($sformatf("last flag on strobe %0d, expected %0d with the end", last_strobe_log[0], nsym));
@@ -528,6 +528,7 @@ module tb_carrier;
         if (last_count != 0) fail($sformatf("%0d last flags", last_count));
       end
       if (stray_lasts != 0) fail($sformatf("%0d last flags on other carriers", stray_lasts));
+      if ({31'd0, end_clock} != clock) fail($sformatf("clock flag %0d, expected %0d", end_clock, clock));
       if (fine_diff > 16 || fine_diff < -16)
         fail($sformatf("fine frequency off by %0d", fine_diff));
       if (end_fine != model_fine)
@@ -536,18 +537,18 @@ module tb_carrier;
   endtask
 
   // the second burst launches on the end record of the first
-  task automatic run_shared_launch;
+  task automatic run_shared_launch(input string name);
     integer fd;
     integer n;
     integer b;
     integer qidx;
     integer found;
-    integer locked;
+    integer clock;
     integer nsym;
     integer strobes;
     reg [15:0] model_fine;
     begin
-      load_rows({dir, "/shared_stim.txt"});
+      load_rows({dir, "/", name, "_stim.txt"});
       row_next = 0;
       cycle = 0;
       strobe_count = 0;
@@ -558,33 +559,33 @@ module tb_carrier;
       while (row_next < row_count) @(posedge clk);
       repeat (96) @(posedge clk);
 
-      fd = $fopen({dir, "/shared_exp.txt"}, "r");
+      fd = $fopen({dir, "/", name, "_exp.txt"}, "r");
       if (fd == 0) begin
         $display("FAIL %s: cannot open expectations", test);
         $fatal(1);
       end
-      $display("  shared: %0d strobes, %0d ends", strobe_count, end_count);
+      $display("  %s: %0d strobes, %0d ends", name, strobe_count, end_count);
       if (end_count != 2) fail($sformatf("%0d end records, expected 2", end_count));
       if (last_count != 2) fail($sformatf("%0d last flags, expected 2", last_count));
       if (stray_lasts != 0) fail($sformatf("%0d last flags on other carriers", stray_lasts));
       strobes = 0;
       for (b = 0; b < 2; b = b + 1) begin
-        n = $fscanf(fd, "%d %d %d %h %d", qidx, found, locked, model_fine, nsym);
+        n = $fscanf(fd, "%d %d %d %h %d", qidx, found, clock, model_fine, nsym);
         if (n != 5) fail("expectation line");
         strobes = strobes + nsym;
         if (b < last_count && last_strobe_log[b] != strobes)
           fail($sformatf("burst %0d last flag on strobe %0d, expected %0d with the end", b, last_strobe_log[b],
                          strobes));
         if (b < end_count) begin
-          $display("  burst %0d: queue index %0d, outcome %0d, carrier lock %0d, fine %0d (model %0d)", b,
-                   end_qidx_log[b], end_outcome_log[b], end_clock_log[b], $signed(end_fine_log[b]),
+          $display("  burst %0d: queue index %0d, outcome %0d, clock %0d (expected %0d), fine %0d (model %0d)", b,
+                   end_qidx_log[b], end_outcome_log[b], end_clock_log[b], clock, $signed(end_fine_log[b]),
                    $signed(model_fine));
           if (end_fine_log[b] != model_fine)
             fail($sformatf("burst %0d fine frequency %0d", b, $signed(end_fine_log[b])));
           if (end_qidx_log[b] != qidx) fail($sformatf("end %0d names queue index %0d", b, end_qidx_log[b]));
           if ((end_outcome_log[b] == {30'd0, `CNR_OUT_FOUND}) != (found != 0))
             fail($sformatf("burst %0d outcome %0d", b, end_outcome_log[b]));
-          if (end_clock_log[b] != locked) fail($sformatf("burst %0d carrier lock flag %0d", b, end_clock_log[b]));
+          if (end_clock_log[b] != clock) fail($sformatf("burst %0d clock flag %0d", b, end_clock_log[b]));
         end
       end
       $fclose(fd);
@@ -595,7 +596,8 @@ module tb_carrier;
     case (name)
       "guard32in", "guard32out", "guard40in", "guard40out", "guard48in", "guard48out", "guard56in", "guard56out",
           "guardedgeout", "guardedgein", "guardloud", "guardloudin", "guardloudout", "guardlow", "guardbelow",
-          "guardequal", "guard64noisy", "guard128noisy":
+          "guardequal", "guard64noisy", "guard128noisy", "clock32below", "clock32at", "clock48below", "clock48at",
+          "clockbpsk32", "clockbpsk40", "clock88", "clock96":
       reset_registers = 1'b1;
       default: reset_registers = 1'b0;
     endcase
@@ -647,7 +649,7 @@ module tb_carrier;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    if (test == "shared") run_shared_launch();
+    if (test.substr(0, 5) == "shared") run_shared_launch(test);
     else run_case(test);
     if (failures == 0) begin
       $display("PASS %s", test);
