@@ -183,6 +183,8 @@ SCREEN_LEVELS = {3: (3.0, 64.0), 10: (10.0, 24.0)}
 SCREEN_LENGTHS = tuple(range(32, params.MAX_PREAMBLE + 1, params.SEGMENT))
 SCREEN_PAYLOAD = 128
 SCREEN_WINDOW = 8
+# level from which the screen at the capture limit holds the found share at every preamble length
+SCREEN_FOUND_EVERY_LENGTH_DB = 10.0
 
 
 def plan_capture_screen(per_sign, seed, offset, preamble=64, level=3):
@@ -542,8 +544,9 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None)
             symbols = sum(len(window.soft) for window in found)
             lines.append(f"        SER of the found bursts {errors / max(symbols, 1):.3e} over "
                          f"{symbols} symbols")
-            # the capture limit holds its share at L = 64, and shorter preambles are rejected more
-            if preamble == 64:
+            # the capture limit holds its share at L = 64, and at 10 dB at every length, because
+            # shorter preambles at 3 dB are rejected more
+            if preamble == 64 or esn0 >= SCREEN_FOUND_EVERY_LENGTH_DB:
                 checks.append((located / len(part) >= share, f"{label} found",
                                f"{located} of {len(part)} found near the truth, target {share:.0%}"))
             checks.append((complete == len(found), f"{label} full count",
@@ -557,10 +560,14 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None)
         lines.append(f"beyond the capture range at Es/N0 {esn0:.0f} dB {rule}")
     else:
         rule += ", every found burst whole"
-        if 64 in lengths:
-            rule += f", and at L = 64 at least {share:.0%} found near the truth"
-        lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB {rule}. The found share at other lengths "
-                     "is reported only")
+        if esn0 >= SCREEN_FOUND_EVERY_LENGTH_DB:
+            rule += f", and at least {share:.0%} found near the truth"
+            lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB {rule}")
+        else:
+            if 64 in lengths:
+                rule += f", and at L = 64 at least {share:.0%} found near the truth"
+            lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB {rule}. The found share at other "
+                         "lengths is reported only")
     checks.append((judged == len(windows), "capture screen windows judged",
                    f"{judged} of {len(windows)} windows in a length and sign of the run"))
     return all(ok for ok, _, _ in checks), lines + found_lines + check_lines(checks)
