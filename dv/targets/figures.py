@@ -187,9 +187,9 @@ SCREEN_WINDOW = 8
 SCREEN_FOUND_EVERY_LENGTH_DB = 10.0
 
 
-def plan_capture_screen(per_sign, seed, offset, preamble=64, level=3):
+def plan_capture_screen(per_sign, seed, offset, preamble=64, level=3, uniform=False):
     """Bursts at +offset and -offset in turn on every carrier, at one preamble length or one drawn per
-    burst (preamble None)."""
+    burst (preamble None). With uniform, each burst's offset is drawn uniformly up to offset in size."""
     if per_sign % (NUM_CARRIERS // 2):
         raise ValueError(f"{per_sign} bursts per sign do not fill the {NUM_CARRIERS} carriers evenly")
     esn0, noise = SCREEN_LEVELS[level]
@@ -198,7 +198,8 @@ def plan_capture_screen(per_sign, seed, offset, preamble=64, level=3):
         plan.carrier(carrier, noise_rms=noise)
     for round_ in range(2 * per_sign // NUM_CARRIERS):
         for carrier in range(NUM_CARRIERS):
-            freq = offset if (round_ + carrier) % 2 == 0 else -offset
+            size = float(plan.rng.uniform(0.0, offset)) if uniform else offset
+            freq = size if (round_ + carrier) % 2 == 0 else -size
             length = preamble
             if length is None:
                 length = SCREEN_LENGTHS[int(plan.rng.integers(len(SCREEN_LENGTHS)))]
@@ -213,6 +214,10 @@ def plan_capture_beyond(per_sign, seed, **options):
 
 def plan_capture_limit(per_sign, seed, **options):
     return plan_capture_screen(per_sign, seed, CAPTURE_FOUND, **options)
+
+
+def plan_capture_decode(per_sign, seed, **options):
+    return plan_capture_screen(per_sign, seed, CAPTURE_FOUND, uniform=True, **options)
 
 
 # evaluation, each returning (passed, report lines)
@@ -463,11 +468,23 @@ def window_table(windows):
         desc = window.desc
         ser = symbol_error_rate(window)
         lines.append(f"{window.info['run_seed']} {window.tag} {window.carrier} {window.info['preamble']} "
-                     f"{100 * window.info['freq']:+.2f} {window.info['seed']} {desc.outcome} "
+                     f"{100 * window.info['freq']:+.4f} {window.info['seed']} {desc.outcome} "
                      f"{receiver.REASONS.get(desc.reason, desc.reason)} {desc.frequency} "
                      f"{100 * frequency_error(window):+.4f} {desc.tlock} {desc.clock} {desc.count} "
                      f"{'-' if ser is None else f'{ser:.4f}'}")
     return lines
+
+
+def miss_reasons(windows):
+    """Windows not found, counted by reason, with aborted windows apart."""
+    reasons = {}
+    for window in windows:
+        if not window.found:
+            name = receiver.REASONS.get(window.desc.reason, str(window.desc.reason))
+            if window.desc.outcome == results.OUTCOME_ABORTED:
+                name = "aborted " + name
+            reasons[name] = reasons.get(name, 0) + 1
+    return reasons
 
 
 def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None):
@@ -493,13 +510,7 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None)
             located = sum(rtl_detected(window) for window in part)
             complete = sum(len(window.soft) == window.info["payload"] and window.desc.erasures == 0
                            for window in found)
-            reasons = {}
-            for window in part:
-                if not window.found:
-                    name = receiver.REASONS.get(window.desc.reason, str(window.desc.reason))
-                    if window.desc.outcome == results.OUTCOME_ABORTED:
-                        name = "aborted " + name
-                    reasons[name] = reasons.get(name, 0) + 1
+            reasons = miss_reasons(part)
             tested = [frequency_error(window) for window in part
                       if window.found or window.desc.reason == REASON_FREQUENCY]
             rms = 100 * np.sqrt(np.mean(np.square(tested))) if tested else float("nan")
@@ -571,3 +582,92 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None)
     checks.append((judged == len(windows), "capture screen windows judged",
                    f"{judged} of {len(windows)} windows in a length and sign of the run"))
     return all(ok for ok, _, _ in checks), lines + found_lines + check_lines(checks)
+
+
+# bands of the descriptor's frequency error, in its own units, for the decoding screen's breakdown
+DECODE_ERROR_BANDS = (20, 40, 60, 80)
+
+
+def frequency_error_units(window):
+    return abs(frequency_error(window)) * 65536 / params.SPS
+
+
+def error_band(window):
+    error = frequency_error_units(window)
+    return next((index for index, edge in enumerate(DECODE_ERROR_BANDS) if error < edge),
+                len(DECODE_ERROR_BANDS))
+
+
+def band_names():
+    edges = (0,) + DECODE_ERROR_BANDS
+    names = [f"{low}-{high}" for low, high in zip(edges, edges[1:])]
+    return names + [f">={DECODE_ERROR_BANDS[-1]}"]
+
+
+def evaluate_capture_decode(windows, model_soft, full, lengths=None, noise_ser=0.4):
+    """Decoding of found bursts with offsets inside the capture range: a found burst with both lock
+    flags set must not decode at an SER above noise_ser against the sent symbols."""
+    esn0 = windows[0].info["esn0_db"]
+    lines = [f"   L  bursts  found  near truth (Wilson interval)     both locks of found (Wilson)      "
+             f"SER both locks  SER > {noise_ser}: clock 1 (tlock 1)  clock 0  missed by reason"]
+    checks, detail = [], []
+    judged = 0
+    lengths = sorted(set(lengths or ()) | {window.info["preamble"] for window in windows})
+    for preamble in lengths:
+        label = f"decode screen {esn0:.1f} dB L = {preamble}"
+        part = [window for window in windows if window.info["preamble"] == preamble]
+        judged += len(part)
+        if not part:
+            checks.append((False, f"{label} bursts", "no burst in the run, target at least one"))
+            continue
+        found = [window for window in part if window.found]
+        located = sum(rtl_detected(window) for window in part)
+        locked = [window for window in found if window.desc.tlock and window.desc.clock]
+        noisy = [window for window in found if (symbol_error_rate(window) or 0.0) > noise_ser]
+        noisy_locked = [window for window in noisy if window.desc.tlock and window.desc.clock]
+        noisy_clock = sum(window.desc.clock == 1 for window in noisy)
+        complete = sum(len(window.soft) == window.info["payload"] and window.desc.erasures == 0
+                       for window in found)
+        reasons = miss_reasons(part)
+        missed = ", ".join(f"{name} {count}" for name, count in sorted(reasons.items())) or "none"
+        errors = sum(window.symbol_errors() for window in locked)
+        symbols = sum(len(window.soft) for window in locked)
+        ser = f"{errors / symbols:.3e}" if symbols else "-"
+        low, high = results.wilson(located, len(part))
+        locked_low, locked_high = results.wilson(len(locked), len(found))
+        locked_share = len(locked) / len(found) if found else 0.0
+        lines.append(f"{preamble:4d}  {len(part):6d}  {len(found):5d}  {located:5d} "
+                     f"{located / len(part):6.4f} ({low:6.4f} to {high:6.4f})  {len(locked):5d} "
+                     f"{locked_share:6.4f} ({locked_low:6.4f} to {locked_high:6.4f})  {ser:>14s}  "
+                     f"{noisy_clock:15d} ({len(noisy_locked):5d})  {len(noisy) - noisy_clock:7d}  {missed}")
+
+        # the share that decodes as noise follows the error of the descriptor's frequency
+        bands = []
+        for index, name in enumerate(band_names()):
+            band = [window for window in found if error_band(window) == index]
+            bad = sum((symbol_error_rate(window) or 0.0) > noise_ser for window in band)
+            bands.append(f"{name} {bad}/{len(band)}")
+        tested = [frequency_error_units(window) for window in found]
+        rms = np.sqrt(np.mean(np.square(tested))) if tested else float("nan")
+        detail.append(f"  L = {preamble}: found bursts above SER {noise_ser} by frequency error "
+                      f"(2^-16 cycle per sample): {', '.join(bands)}, error RMS {rms:.1f}")
+        if has_model(windows):
+            model_found = [window for window in part if window.truth["outcome"] == 0]
+            model_noisy = sum((model_ser([window], model_soft) or 0.0) > noise_ser
+                              for window in model_found)
+            detail.append(f"  L = {preamble}: the model finds {len(model_found)} of the same bursts, of "
+                          f"which {model_noisy} decode above SER {noise_ser}")
+
+        aborted = sum(window.desc.outcome == results.OUTCOME_ABORTED for window in part)
+        checks.append((aborted == 0, f"{label} aborted", f"{aborted} of {len(part)} aborted, target none"))
+        checks.append((complete == len(found), f"{label} full count",
+                       f"{complete} of {len(found)} found bursts whole without erasures"))
+        checks.append((not noisy_locked, f"{label} decoded with both locks",
+                       f"{len(noisy_locked)} of {len(locked)} found bursts with tlock and clock set "
+                       f"decode at an SER above {noise_ser}, target none"))
+    lines.append(f"offsets uniform over +-{100 * CAPTURE_FOUND:.0f} % at Es/N0 {esn0:.0f} dB: at every "
+                 f"length no found burst with tlock and clock set above SER {noise_ser}, none aborted and "
+                 "every found burst whole. The found shares are reported only")
+    checks.append((judged == len(windows), "decode screen windows judged",
+                   f"{judged} of {len(windows)} windows in a length of the run"))
+    return all(ok for ok, _, _ in checks), lines + detail + check_lines(checks)

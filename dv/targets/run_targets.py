@@ -32,16 +32,16 @@ FIGURES = {
     "capture": (figures.plan_capture, 200, 4, figures.evaluate_capture, 106),
     "capture-beyond": (figures.plan_capture_beyond, 15360, 32, figures.evaluate_capture_screen, 107),
     "capture-limit": (figures.plan_capture_limit, 3072, 32, figures.evaluate_capture_screen, 108),
+    "capture-decode": (figures.plan_capture_decode, 3072, 32, figures.evaluate_capture_decode, 109),
 }
 
 # full runs of these are split into parts of this many bursts per sign, each a bench run of its own well
 # under the bench's hour, with the stimulus of a run with seed 1000 x seed + part and the part's size
-PART_SIZE = {"capture-beyond": 256, "capture-limit": 256}
+PART_SIZE = {"capture-beyond": 256, "capture-limit": 256, "capture-decode": 256}
 
 # screens of the capture check, which take a preamble and a level and write one line per window into
-# windows.txt
-SCREENS = ("capture-beyond", "capture-limit")
-SCREEN_DEFAULTS = {"preamble": "64", "level": 3}
+# windows.txt, with their default preamble and level
+SCREENS = {"capture-beyond": ("64", 3), "capture-limit": ("64", 3), "capture-decode": ("32", 3)}
 
 # full runs that also run the model on their stimulus, which takes about 0.2 s per window
 MODEL_FULL = ("arrival", "detect")
@@ -120,13 +120,14 @@ def preamble_choice(text):
 
 
 def add_screen_options(parser):
+    defaults = ", ".join(f"{preamble} for {screen}" for screen, (preamble, _) in SCREENS.items())
     parser.add_argument("--preamble", type=preamble_choice,
                         help="preamble length of a screen, or mixed for one drawn per burst from "
                         f"{figures.SCREEN_LENGTHS[0]} to {figures.SCREEN_LENGTHS[-1]} (default "
-                        f"{SCREEN_DEFAULTS['preamble']})")
+                        f"{defaults})")
     parser.add_argument("--level", type=int, choices=sorted(figures.SCREEN_LEVELS),
                         help="Es/N0 of a screen in dB, 3 on 64 LSB of noise per rail or 10 on 24 LSB "
-                        f"(default {SCREEN_DEFAULTS['level']})")
+                        "(default 3)")
 
 
 def screen_options(parser, args):
@@ -137,12 +138,13 @@ def screen_options(parser, args):
         if args.preamble is not None or args.level is not None:
             parser.error("--preamble and --level are options of the capture screens")
         return plan_of, "", None
-    preamble = args.preamble or SCREEN_DEFAULTS["preamble"]
-    level = args.level or SCREEN_DEFAULTS["level"]
+    default_preamble, default_level = SCREENS[args.figure]
+    preamble = args.preamble or default_preamble
+    level = args.level or default_level
     plan_of = functools.partial(plan_of, preamble=None if preamble == "mixed" else int(preamble),
                                 level=level)
-    suffix = "" if preamble == SCREEN_DEFAULTS["preamble"] else f"_L{preamble}"
-    suffix += "" if level == SCREEN_DEFAULTS["level"] else f"_{level}db"
+    suffix = "" if preamble == default_preamble else f"_L{preamble}"
+    suffix += "" if level == default_level else f"_{level}db"
     lengths = figures.SCREEN_LENGTHS if preamble == "mixed" else (int(preamble),)
     return plan_of, suffix, lengths
 
@@ -197,8 +199,8 @@ def main():
     parser.add_argument("--full", action="store_true", help="the specification's counts")
     parser.add_argument("--size", type=int,
                         help="override the run's size: bursts (arrival), bursts per length (detect), "
-                        "windows per carrier and length (false-alarm), bursts per carrier (loss) or "
-                        "bursts per point (capture)")
+                        "windows per carrier and length (false-alarm), bursts per carrier (loss), "
+                        "bursts per point (capture) or bursts per sign (screens)")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--build", default=str(ROOT / "build" / "tb-verilator"))
     parser.add_argument("--model", choices=("on", "off"),
