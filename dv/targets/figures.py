@@ -463,7 +463,7 @@ def symbol_error_rate(window):
 def window_table(windows):
     """One line per window of a screening run, for its record."""
     lines = ["# run_seed tag carrier preamble offset_% burst_seed outcome reason frequency "
-             "frequency_error_% tlock clock count SER"]
+             "frequency_error_% tlock clock count SER slips"]
     for window in windows:
         desc = window.desc
         ser = symbol_error_rate(window)
@@ -471,7 +471,7 @@ def window_table(windows):
                      f"{100 * window.info['freq']:+.4f} {window.info['seed']} {desc.outcome} "
                      f"{receiver.REASONS.get(desc.reason, desc.reason)} {desc.frequency} "
                      f"{100 * frequency_error(window):+.4f} {desc.tlock} {desc.clock} {desc.count} "
-                     f"{'-' if ser is None else f'{ser:.4f}'}")
+                     f"{'-' if ser is None else f'{ser:.4f}'} {desc.slips}")
     return lines
 
 

@@ -35,6 +35,7 @@ DESCRIPTOR_FIELDS = {
     "frequency": (96, 16, True),      # cycles per sample x 2^16
     "tlock": (200, 1, False),
     "clock": (201, 1, False),
+    "slips": (208, 4, False),
     "count": (216, 13, False),
     "erasures": (232, 13, False),
 }
@@ -50,6 +51,7 @@ class Descriptor:
     frequency: int
     tlock: int
     clock: int
+    slips: int
     count: int
     erasures: int
 
