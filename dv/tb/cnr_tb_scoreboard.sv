@@ -82,6 +82,7 @@ module cnr_tb_scoreboard #(
     int     slips;
     int     echo;
     int     alternative;
+    int     clock;
   } desc_expect_t;
 
   typedef struct {
@@ -325,7 +326,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -344,9 +345,10 @@ module cnr_tb_scoreboard #(
           d.gap,
           d.slips,
           d.echo,
-          d.alternative
+          d.alternative,
+          d.clock
       );
-      if (fields != 19 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 20 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -566,6 +568,9 @@ module cnr_tb_scoreboard #(
     if (want.gap >= 0 && int'(desc_tdata[`CNR_DESC_GAP]) != want.gap)
       fail("gap flag", name, $sformatf("%0d", want.gap), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_GAP]));
+    if (want.clock >= 0 && int'(desc_tdata[`CNR_DESC_CLOCK]) != want.clock)
+      fail_noted("clock flag", want.index, -1, name, $sformatf("%0d", want.clock), $sformatf(
+                 "%0d", desc_tdata[`CNR_DESC_CLOCK]));
     if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
       fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_TRUNC]));

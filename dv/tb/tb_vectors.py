@@ -22,7 +22,8 @@ SOFT_BOUND = 1
 OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
 
 # descriptor expectations a test file may set per tag, with the bench's value for "no check"
-EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort", "gap", "slips")
+EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort", "gap", "slips",
+                 "clock")
 UNCHECKED = -1
 SLIPS_MAX = 15
 
@@ -96,7 +97,7 @@ def window_records(source):
 def convert_desc(source, target, expects=(), records=None):
     """One line per window and alternative, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort gap slips echo alternative
+    truncated overflow erasures_min erasures_max abort gap slips echo alternative clock
     (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
     outcome, reason and count, and set the status checks of the window with that tag. The slip
     count of a window the model finds is the model's, and an expected count must agree with it.
@@ -144,6 +145,7 @@ def convert_desc(source, target, expects=(), records=None):
                 erasures = erasures * 2
             abort = int(want.get("abort", [UNCHECKED])[0])
             gap = int(want.get("gap", [UNCHECKED])[0])
+            clock = int(want.get("clock", [UNCHECKED])[0])
             # the descriptor's 4-bit slip field saturates
             slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
                 else min(int(model), SLIPS_MAX)
@@ -154,7 +156,7 @@ def convert_desc(source, target, expects=(), records=None):
             lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                          f"{frequency} {int(truth_valid)} {truncated} {overflow} "
                          f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo} "
-                         f"{alternative}")
+                         f"{alternative} {clock}")
             # the model's soft symbols stay expected where the window is still found, where the
             # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that
             # is not found
