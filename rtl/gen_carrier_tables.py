@@ -18,11 +18,17 @@ of W(J). Entries below J = 4 are zero.
 cnr_carrier_guard_table.vh: the guard G that the frequency test takes off
 CAPTURE, indexed by {j, q} with j = J - 1 for L = 8 J and q the Es/N0 class,
 in cycles per sample * 2^16:
-  G = max(0, ceil(4.5 (s_L(e_q) - s_64(3 dB)))),  e_q = max(3, q) dB,
+  G = max(0, ceil(3.5 s_L(e_q) - (819.2 - 737))),  e_q = max(3, q + 2) dB,
   s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) * 32768,
 where s_L(e) is the Cramer-Rao bound of a frequency estimate over L known
 symbols at Es/N0 e in cycles per symbol, widened by the fixed-point estimate's
-measured spread of 1.05 and taken to cycles per sample * 2^16.
+measured spread of 1.05 and taken to cycles per sample * 2^16, 819.2 is 2.5 %
+of the symbol rate and 737 the reset CAPTURE. Only non-zero entries are
+written, and the case default gives zero.
+
+cnr_carrier_hold_table.vh: the hold class Q_HOLD, indexed by {M, j} with M the
+modulation code, the lowest q for which H_M(e_q) >= 2.5 s_L(e_q), or 13 when
+no class up to 12 passes. Only non-zero entries are written.
 """
 
 import math
@@ -35,13 +41,27 @@ ATAN_STEPS = 12
 SEGMENTS_MIN = 4
 SEGMENTS_MAX = 32
 POST_SHIFT = 22
-GUARD_ESN0_DB = 3.0
-GUARD_SPREAD = 1.05
-GUARD_SIGMAS = 4.5
-GUARD_REFERENCE = 64
+ESN0_MIN_DB = 3
+CLASS_OFFSET_DB = 2
+SPREAD = 1.05
+GUARD_SIGMAS = 3.5
+GUARD_EDGE = 0.025 * 32768
+CAPTURE_RESET = 737
 GUARD_W = 8
 CLASS_W = 4
 CLASSES = 12
+HOLD_SIGMAS = 2.5
+MOD_W = 2
+MODULATIONS = {"BPSK": 0, "QPSK": 1, "8PSK": 2}
+
+# residual frequency in cycles per sample * 2^16 at which 2 % of the payloads lose the phase, at the reset
+# CR_KP_TRK and CR_KI_TRK, by Es/N0 from 3 to 14 dB, as measured by make model-hold (doc/model.rst)
+HOLD_ESN0_DB = list(range(3, 15))
+HOLD_RESIDUAL = {
+    "BPSK": [127, 140, 152, 165, 175, 185, 192, 201, 208, 212, 218, 222],
+    "QPSK": [28, 35, 42, 52, 60, 68, 75, 82, 90, 96, 102, 108],
+    "8PSK": [5, 10, 10, 12, 12, 12, 15, 18, 22, 25, 31, 35],
+}
 
 
 def sincos_lines():
@@ -84,22 +104,45 @@ def fine_lines():
 def spread(length, esn0_db):
     snr = 10.0 ** (esn0_db / 10)
     bound = math.sqrt(6.0 / ((2 * math.pi) ** 2 * snr * length * (length * length - 1)))
-    return GUARD_SPREAD * bound * 32768
+    return SPREAD * bound * 32768
+
+
+def class_esn0(esn0_class):
+    return max(ESN0_MIN_DB, esn0_class + CLASS_OFFSET_DB)
 
 
 def guard_entry(segments, esn0_class):
-    esn0_db = max(GUARD_ESN0_DB, esn0_class)
-    excess = spread(8 * segments, esn0_db) - spread(GUARD_REFERENCE, GUARD_ESN0_DB)
-    return max(0, math.ceil(GUARD_SIGMAS * excess))
+    limit = GUARD_SIGMAS * spread(8 * segments, class_esn0(esn0_class)) - (GUARD_EDGE - CAPTURE_RESET)
+    return max(0, math.ceil(limit))
 
 
-# the table of doc/interface.rst, by preamble length and class 0 to 12
+def hold_entry(modulation, segments):
+    for esn0_class in range(CLASSES + 1):
+        esn0_db = class_esn0(esn0_class)
+        residual = HOLD_RESIDUAL[modulation][HOLD_ESN0_DB.index(esn0_db)]
+        if residual >= HOLD_SIGMAS * spread(8 * segments, esn0_db):
+            return esn0_class
+    return CLASSES + 1
+
+
+# the guard table of doc/interface.rst, by preamble length and class 0 to 12, zero from L = 56 on
 GUARD_ROWS = {
-    32: [153, 153, 153, 153, 128, 105, 84, 66, 50, 35, 23, 11, 1],
-    40: [86, 86, 86, 86, 68, 51, 37, 24, 12, 2, 0, 0, 0],
-    48: [46, 46, 46, 46, 32, 19, 8, 0, 0, 0, 0, 0, 0],
-    56: [19, 19, 19, 19, 8, 0, 0, 0, 0, 0, 0, 0, 0],
+    32: [102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0],
+    40: [50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0],
+    48: [18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0],
 }
+
+# the Q_HOLD table of doc/interface.rst, as runs of (first preamble length, class) up to L = 256
+HOLD_RUNS = {
+    "BPSK": [(32, 2), (40, 0)],
+    "QPSK": [(32, 7), (40, 5), (48, 4), (64, 3), (72, 2), (96, 0)],
+    "8PSK": [(32, 13), (40, 11), (56, 10), (64, 9), (72, 8), (88, 7), (112, 6), (120, 5), (128, 4), (160, 3),
+             (168, 2)],
+}
+
+
+def hold_row(modulation, length):
+    return [value for first, value in HOLD_RUNS[modulation] if first <= length][-1]
 
 
 def guard_lines():
@@ -111,7 +154,20 @@ def guard_lines():
         for esn0_class in range(CLASSES + 1):
             value = guard_entry(segments, esn0_class)
             assert value < 1 << GUARD_W
-            lines.append(f"  {{6'd{segments - 1}, {CLASS_W}'d{esn0_class}}}: guard = {GUARD_W}'d{value};")
+            if value:
+                lines.append(f"  {{6'd{segments - 1}, {CLASS_W}'d{esn0_class}}}: guard = {GUARD_W}'d{value};")
+    return lines
+
+
+def hold_lines():
+    lines = []
+    for modulation, code in MODULATIONS.items():
+        for segments in range(SEGMENTS_MIN, SEGMENTS_MAX + 1):
+            value = hold_entry(modulation, segments)
+            assert value == hold_row(modulation, 8 * segments), (modulation, 8 * segments)
+            assert value < 1 << CLASS_W
+            if value:
+                lines.append(f"  {{{MOD_W}'d{code}, 6'd{segments - 1}}}: hold_class = {CLASS_W}'d{value};")
     return lines
 
 
@@ -129,6 +185,9 @@ def main():
     with open(os.path.join(out_dir, "cnr_carrier_guard_table.vh"), "w") as f:
         f.write("// generated by gen_carrier_tables.py\n")
         f.write("\n".join(guard_lines()) + "\n")
+    with open(os.path.join(out_dir, "cnr_carrier_hold_table.vh"), "w") as f:
+        f.write("// generated by gen_carrier_tables.py\n")
+        f.write("\n".join(hold_lines()) + "\n")
 
 if __name__ == "__main__":
     main()
