@@ -461,10 +461,12 @@ Stage     Fine frequency and end of the preamble (segment context read at 1 and 
 16        increment d_j from the last segment's angle
 17        j d_j
 18        line and slope sums
-19        slope context write, pre-shift by s, guard G from j and the class q
-20        product with m, rounding constant, limit CAPTURE - G
+19        slope context write, pre-shift by s, guard G from j and the class q, Q_HOLD from the
+          modulation and j
+20        product with m, rounding constant, limit CAPTURE - G, class test q >= Q_HOLD
 21        fine word, capture compare
-22        end-of-preamble decision, fine frequency to the loaded frequency
+22        end-of-preamble decision, fine frequency to the loaded frequency and the class test to the
+          status, clock flag from the lock and the class test
 23        status and loaded frequency written, symbol record to the output unit
 ========= ============================================================================================
 
@@ -484,7 +486,7 @@ Stage     Es/N0 class (class context read at 4 and written at 6)
 7 to 9    64 s - T_i n for the 12 thresholds, over chunks of 11 bits of s and n from the lowest, each
           passing its sum divided by 2^11 and rounded down to the next
 10        class q, the count of thresholds whose top chunk sum is not negative
-11 to 19  q carried to the guard table
+11 to 19  q carried to the guard table and the class test
 ========= ============================================================================================
 
 ========= ============================================================================================

@@ -103,6 +103,7 @@ module cnr_carrier #(
   localparam integer LOOP_READ_STAGE = IN_STAGE - 1;
   localparam integer LOOP_WRITE_STAGE = 14;
   localparam integer FINE_STAGE = 22;
+  localparam integer HOLD_STAGE = FINE_STAGE - 3;
   localparam integer STATUS_READ_STAGE = FINE_STAGE - 1;
   localparam integer STATUS_WRITE_STAGE = FINE_STAGE + 1;
   localparam integer FREQ_READ_STAGE = 11;
@@ -367,6 +368,8 @@ module cnr_carrier #(
   wire [`CNR_PHASE_W-1:0] fine;
   wire freq_pass;
   wire lock_pass;
+  wire [`CNR_SEG_W-1:0] segment_hold;
+  wire [`CNR_CLASS_W-1:0] class_hold;
 
   cnr_carrier_fine #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -387,6 +390,8 @@ module cnr_carrier #(
       .coarse           (loop_wr_reg[M_COARSE+:`CNR_PHASE_W]),
       .locked           (loop_wr_reg[M_GEAR]),
       .lock_n           (loop_wr_reg[M_NLOCK+:LOCK_N_W]),
+      .segment_hold     (segment_hold),
+      .class_hold       (class_hold),
       .fine             (fine),
       .freq_pass        (freq_pass),
       .lock_pass        (lock_pass)
@@ -412,6 +417,9 @@ module cnr_carrier #(
       .locked13        (lock_flag),
       .slips13         (slips_next),
       .amb_position13  (amb_position13),
+      .segment19       (segment_hold),
+      .class19         (class_hold),
+      .mod19           (record_pipe[HOLD_STAGE][R_MOD+:`CNR_MOD_W]),
       .status_rd_en    (head_valid_pipe[STATUS_READ_STAGE]),
       .fine            (fine),
       .freq_pass       (freq_pass),

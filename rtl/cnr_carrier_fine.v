@@ -28,6 +28,10 @@ module cnr_carrier_fine #(
     input wire                    locked,
     input wire [    LOCK_N_W-1:0] lock_n,
 
+    // stage 19: segment index j and class q, to the hold class
+    output wire [  `CNR_SEG_W-1:0] segment_hold,
+    output wire [`CNR_CLASS_W-1:0] class_hold,
+
     // stage OUT_STAGE
     output reg  [`CNR_PHASE_W-1:0] fine,
     output reg                     freq_pass,
@@ -71,7 +75,7 @@ module cnr_carrier_fine #(
   localparam integer PART_W = CHUNK_W + THRESHOLD_W + 1;
   localparam integer CARRY_W = PART_W - CHUNK_W;
   localparam integer TOP_SUM_W = TOP_W + THRESHOLD_W + 1;
-  localparam integer CLASS_W = 4;
+  localparam integer CLASS_W = `CNR_CLASS_W;
 
   // round(64 x 10^(i / 10)) for i = 3 to 14, lowest first
   localparam [CLASSES*THRESHOLD_W-1:0] THRESHOLDS = {
@@ -430,6 +434,9 @@ module cnr_carrier_fine #(
       class_pipe[k] <= class_pipe[k-1];
     end
   end
+
+  assign segment_hold = segment_pipe[SLOPE_WRITE_STAGE];
+  assign class_hold   = class_pipe[SLOPE_WRITE_STAGE];
 
   // stages 3 to 15: angle of the segment sum
   wire [ANGLE_W-1:0] angle;

@@ -28,6 +28,11 @@ module cnr_carrier_status #(
     input wire [`CNR_SLIP_W-1:0] slips13,
     input wire [            2:0] amb_position13,
 
+    // stage 19: segment index j, class q and modulation
+    input wire [  `CNR_SEG_W-1:0] segment19,
+    input wire [`CNR_CLASS_W-1:0] class19,
+    input wire [  `CNR_MOD_W-1:0] mod19,
+
     // stage 21: status context read
     input wire status_rd_en,
 
@@ -71,7 +76,8 @@ module cnr_carrier_status #(
   localparam integer S_DEAD = 0;
   localparam integer S_QIDX = S_DEAD + 1;
   localparam integer S_FINE = S_QIDX + `CNR_QIDX_W;
-  localparam integer S_W = S_FINE + `CNR_PHASE_W;
+  localparam integer S_HOLD = S_FINE + `CNR_PHASE_W;
+  localparam integer S_W = S_HOLD + 1;
 
   generate
     if (REC_W != R_W) begin : g_bad_width
@@ -130,6 +136,32 @@ module cnr_carrier_status #(
     end
   end
 
+  // stage 19: hold class Q_HOLD of the modulation and j
+  wire [`CNR_MOD_W+`CNR_SEG_W-1:0] hold_index = {mod19, segment19};
+  reg  [         `CNR_CLASS_W-1:0] hold_class;
+  reg  [         `CNR_CLASS_W-1:0] hold_class_reg;
+  reg  [         `CNR_CLASS_W-1:0] class_reg;
+
+  always @(*) begin
+    case (hold_index)
+      `include "cnr_carrier_hold_table.vh"
+      default: hold_class = {`CNR_CLASS_W{1'b0}};
+    endcase
+  end
+
+  always @(posedge clk) begin
+    hold_class_reg <= hold_class;
+    class_reg      <= class19;
+  end
+
+  // stage 20: class test, carried to the decision
+  reg hold_pass_pipe[21:22];
+
+  always @(posedge clk) begin
+    hold_pass_pipe[21] <= class_reg >= hold_class_reg;
+    hold_pass_pipe[22] <= hold_pass_pipe[21];
+  end
+
   // stage 22: end-of-preamble decision
   wire [         S_W-1:0] status_rd;
   reg                     status_wr_en_reg;
@@ -145,6 +177,7 @@ module cnr_carrier_status #(
   reg  [        FREQ_W:0] freq_load_next;
   reg  [        FREQ_W:0] freq_load_wr_reg;
   reg  [`CNR_PHASE_W-1:0] end_fine;
+  reg                     end_hold;
 
   always @(*) begin
     status_next = status_rd;
@@ -167,6 +200,7 @@ module cnr_carrier_status #(
 
     if (strobe && rec22[R_PRE]) begin
       status_next[S_FINE+:`CNR_PHASE_W] = fine;
+      status_next[S_HOLD]               = hold_pass_pipe[22];
       if (!tracking) begin
         fail        = 1'b1;
         fail_reason = (state_pipe[22] == `CNR_BST_TRAINING) ? `CNR_RSN_TRAINING : `CNR_RSN_TIMING;
@@ -205,8 +239,9 @@ module cnr_carrier_status #(
     end
 
     // a launch can share its record with the end of the burst before it, which reports the fine
-    // frequency held before the launch clears it
+    // frequency and the class test held before the launch clears them
     end_fine = status_next[S_FINE+:`CNR_PHASE_W];
+    end_hold = status_next[S_HOLD];
 
     if (launch_pipe[22]) begin
       status_next                      = {S_W{1'b0}};
@@ -251,7 +286,7 @@ module cnr_carrier_status #(
     sym_outcome       <= fail ? `CNR_OUT_MISSED : rec22[R_OUTC+:`CNR_OUT_W];
     sym_reason        <= fail ? fail_reason : rec22[R_RSN+:`CNR_RSN_W];
     sym_tlock         <= fail ? (state_pipe[22] != `CNR_BST_TIMING) : rec22[R_TLOCK];
-    sym_clock         <= lock13_pipe[22];
+    sym_clock         <= lock13_pipe[22] && end_hold;
     sym_frozen        <= rec22[R_FROZEN];
     sym_slips         <= slips_pipe[22];
     sym_fine_freq     <= end_fine;

@@ -20,6 +20,7 @@
 `define CNR_SOFT_W 8
 `define CNR_SOFT_SCALE 32
 `define CNR_METRIC_W 24
+`define CNR_CLASS_W 4
 `define CNR_LAUNCH_LEAD 7
 `define CNR_QIDX_W 5
 `define CNR_CAND_W 7
