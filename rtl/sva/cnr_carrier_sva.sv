@@ -19,7 +19,14 @@ module cnr_carrier_sva #(
     input wire                   sym_launch,
     input wire [ `CNR_OUT_W-1:0] sym_outcome,
     input wire [ `CNR_RSN_W-1:0] sym_reason,
-    input wire [`CNR_SLIP_W-1:0] sym_slips
+    input wire [`CNR_SLIP_W-1:0] sym_slips,
+    input wire                   sym_clock,
+    input wire                   rec_valid,
+    input wire [     CTX_AW-1:0] rec_ctx,
+    input wire                   rec_sym,
+    input wire                   rec_pre,
+    input wire                   rec_launch,
+    input wire                   hold_pass
 );
 
   // the equalizer record follows the timing record by nine cycles, the output by fourteen more. The
@@ -87,6 +94,27 @@ module cnr_carrier_sva #(
   c_slip_reported :
   cover property (@(posedge clk) disable iff (!rst_n) sym_end && sym_slips != 4'd0);
 
+  // clock flag only with the class test of the burst's last preamble symbol, which a launch clears after
+  // the end of the burst before it on the same record
+  reg  [(1<<CTX_AW)-1:0] held_reg;
+  reg                    held_expect_reg;
+  wire                   held_now = (rec_sym && rec_pre) ? hold_pass : held_reg[rec_ctx];
+
+  always @(posedge clk) begin
+    held_expect_reg <= held_now;
+    if (!rst_n) begin
+      held_reg <= {(1 << CTX_AW) {1'b0}};
+    end else if (rec_valid) begin
+      held_reg[rec_ctx] <= held_now && !rec_launch;
+    end
+  end
+
+  a_clock_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_valid && sym_clock |-> held_expect_reg);
+  c_clock_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sym_end && sym_outcome == `CNR_OUT_FOUND && !sym_clock);
+
 endmodule
 
 bind cnr_carrier cnr_carrier_sva #(
@@ -108,5 +136,12 @@ bind cnr_carrier cnr_carrier_sva #(
     .sym_launch  (sym_launch),
     .sym_outcome (sym_outcome),
     .sym_reason  (sym_reason),
-    .sym_slips   (sym_slips)
+    .sym_slips   (sym_slips),
+    .sym_clock   (sym_clock),
+    .rec_valid   (record_pipe[OUT_STAGE-1][R_VALID]),
+    .rec_ctx     (record_pipe[OUT_STAGE-1][R_CAR+:CTX_AW]),
+    .rec_sym     (record_pipe[OUT_STAGE-1][R_SYM]),
+    .rec_pre     (record_pipe[OUT_STAGE-1][R_PRE]),
+    .rec_launch  (record_pipe[OUT_STAGE-1][R_LAUNCH]),
+    .hold_pass   (u_status.hold_pass_pipe[22])
 );
