@@ -51,6 +51,7 @@ class Settings:
     ambiguity_sector: str = "modulation"  # multiples of 2 pi / M, or "eighth": 1/8-cycle sectors
     capture_limit: float = params.CAPTURE_LIMIT
     capture_guard: bool = True            # the frequency test takes G off the limit, False for one limit
+    hold_rule: bool = True                # the clock flag also needs the class q >= Q_HOLD
     halfway_candidates: bool = False      # acquisition also tests the points between sample phases
     pin_centre: bool = True
     load_fine: bool = True
@@ -82,7 +83,7 @@ class Result:
     decisions: np.ndarray      # (B, data symbols) constellation index
     slips: np.ndarray
     timing_lock: np.ndarray
-    carrier_lock: np.ndarray
+    carrier_lock: np.ndarray   # the descriptor's clock flag
     frozen: np.ndarray
     clock: np.ndarray          # samples per symbol at the end of the burst
     trace: dict = field(default_factory=dict)
@@ -91,6 +92,8 @@ class Result:
     states: dict = field(default_factory=dict)
     # the preamble's Es/N0 terms s and n and its class q
     esn0: tuple = None
+    hold: np.ndarray = None    # q >= Q_HOLD at the last preamble symbol
+    last: np.ndarray = None    # the burst's last symbol, at which its clock flag is taken
 
 
 REASON_TIMING = 2
@@ -529,6 +532,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     ambiguity_sum = np.zeros(batch, dtype=complex)
     fine = np.zeros(batch)
     esn0 = (np.zeros(batch, dtype=np.int64),) * 3
+    hold = np.zeros(batch, dtype=bool)
+    lock_flag = np.zeros((batch, nsym), dtype=bool)
+    timed_out = np.zeros(batch, dtype=bool)
     data_count = int(np.sum(kinds == KIND_DATA))
     soft = np.zeros((batch, data_count), dtype=complex)
     decisions = np.zeros((batch, data_count), dtype=np.int64)
@@ -588,6 +594,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
         if k == settings.timing_lock_timeout:
             late = (state == STATE_TIMING) & (reason == 0)
             reason = np.where(late, REASON_TIMING, reason)
+            timed_out = late
 
         # adaptation
         adapt = (state >= STATE_TRAINING) & ~frozen & ("taps" not in ideal)
@@ -671,6 +678,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             fine = fine_estimate(centre_history, known[:, :preamble], settings.fixed_point,
                                  settings.fine_segment)
             esn0 = esn0_class(centre_history, known[:, :preamble], settings.fine_segment)
+            hold = esn0[2] >= params.hold_class(frame.modulation, preamble)
+            if not settings.hold_rule:
+                hold = np.ones(batch, dtype=bool)
             if settings.load_fine:
                 freq = 2 * np.pi * fine
             if "freq" in ideal:
@@ -707,6 +717,8 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             reason = np.where(amb_fail & (reason == 0), REASON_AMBIGUITY, reason)
             state = np.where(reason == 0, STATE_PAYLOAD, state)
 
+        lock_flag[:, k] = locked & (lock_metric < settings.carrier_lock_thresh)
+
         if traces is not None:
             traces["theta"].append(theta.copy())
             traces["power"].append(power.copy())
@@ -714,10 +726,18 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             traces["freq"].append(freq.copy())
             traces["taps"].append(np.concatenate([w[:, ::-1], dfe], axis=-1))
 
-    carrier_lock = locked & (lock_metric < settings.carrier_lock_thresh)
+    # a found burst ends at its last strobe, a missed one where it failed, and one that ends
+    # before its last preamble symbol has no class and reports no clock
+    last = np.where(reason == 0, last_symbol,
+                    np.where(timed_out, settings.timing_lock_timeout, preamble - 1))
+    last = np.minimum(last, last_symbol)
+    at_last = lock_flag[np.arange(batch), np.maximum(last, 0)]
+    carrier_lock = at_last & hold & (last >= preamble - 1)
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
                     lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
     result.esn0 = esn0
+    result.hold = hold
+    result.last = last
     result.states = {"timing_lock": np.where(lock_at < preamble, lock_at, -1),
                      "training_end": training_end,
                      "carrier_lock": np.where(lock_symbol < preamble, lock_symbol, -1),

@@ -85,12 +85,20 @@ FINE_POST_SHIFT = 22             # final shift of the scaled slope
 CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
 # guard G taken off the capture limit, cycles per sample * 2^16, by preamble length and Es/N0
-# class q = 0 .. 12 (classes 0 to 3 share one value), and none from L = 64 on
+# class q = 0 .. 12 (classes 0 and 1 share one value), and none from L = 56 on
 CAPTURE_GUARD = {
-    32: (153, 153, 153, 153, 128, 105, 84, 66, 50, 35, 23, 11, 1),
-    40: (86, 86, 86, 86, 68, 51, 37, 24, 12, 2, 0, 0, 0),
-    48: (46, 46, 46, 46, 32, 19, 8, 0, 0, 0, 0, 0, 0),
-    56: (19, 19, 19, 19, 8, 0, 0, 0, 0, 0, 0, 0, 0),
+    32: (102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0),
+    40: (50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0),
+    48: (18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+}
+
+# lowest class Q_HOLD at which the descriptor's clock flag may be set, by modulation, as
+# (first preamble length, class) steps that hold up to the next step; 13 is never set
+HOLD_CLASS = {
+    "bpsk": ((32, 2), (40, 0)),
+    "qpsk": ((32, 7), (40, 5), (48, 4), (64, 3), (72, 2), (96, 0)),
+    "8psk": ((32, 13), (40, 11), (56, 10), (64, 9), (72, 8), (88, 7), (112, 6), (120, 5), (128, 4),
+             (160, 3), (168, 2)),
 }
 
 # Es/N0 class: rails taken to their top bits by this shift, and the thresholds on 64 s / n,
@@ -109,3 +117,9 @@ def capture_guard(preamble, esn0_class):
     if preamble not in CAPTURE_GUARD:
         return np.zeros(esn0_class.shape)
     return SPS * np.asarray(CAPTURE_GUARD[preamble])[esn0_class] / 2 ** PHASE_W
+
+
+def hold_class(modulation, preamble):
+    """Q_HOLD of a modulation and preamble length."""
+    steps = HOLD_CLASS[modulation]
+    return [value for first, value in steps if first <= preamble][-1]

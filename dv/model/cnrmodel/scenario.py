@@ -416,6 +416,7 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
         expected.detail["peak_frame"] = int(samples.frame[min(result.search.peak[0],
                                                                len(samples.frame) - 1)])
         expected.states = {name: int(value[0]) for name, value in result.detail.states.items()}
+        expected.detail["clock"] = int(result.detail.carrier_lock[0])
         # decisions as positions k of the angle k pi / 4, as the slicer numbers them
         points = generator.constellation(modulation)[result.detail.decisions[0]]
         expected.states["decisions"] = np.round(np.angle(points) / (np.pi / 4)).astype(int) % 8
