@@ -36,7 +36,7 @@ def run_point(args, modulation, esn0_db, pilots):
                          esn0_db=esn0_db, rolloff=args.rolloff,
                          pilot_len=1 if pilots else 0, pilot_spacing=16, pilot_pattern=0b0110)
     settings = demod.Settings(alpha=args.rolloff)
-    errors = symbols = missed = slips = blocks = 0
+    errors = symbols = missed = slips = blocks = clocked = 0
     for batch, result in run_batches(template, args.bursts, args.seed, settings=settings,
                                      freq_range=args.freq, ppm_range=args.ppm,
                                      echo_db=args.echo):
@@ -46,9 +46,10 @@ def run_point(args, modulation, esn0_db, pilots):
         errors += int(np.sum(per_burst[found]))
         symbols += int(np.sum(found)) * args.payload
         slips += int(np.sum(result.detail.slips[found]))
+        clocked += int(np.sum(result.detail.carrier_lock[found]))
         if pilots:
             blocks += int(np.sum(found)) * ((args.payload - 1) // 16)
-    return errors, symbols, missed, slips, blocks
+    return errors, symbols, missed, slips, blocks, clocked
 
 
 def main():
@@ -73,7 +74,7 @@ def main():
     print(f"{args.payload}-symbol bursts, L = {args.preamble}, roll-off {args.rolloff}, "
           f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, echo {args.echo} dB at T/2, "
           f"{args.bursts} bursts per point")
-    print("mod    pilots  Es/N0   theory SER  model SER   errors  missed  slips/block")
+    print("mod    pilots  Es/N0   theory SER  model SER   errors  missed  slips/block  clock")
     ok = True
     for modulation in args.modulation:
         target = POINTS[modulation]
@@ -83,13 +84,15 @@ def main():
             for offset in offsets:
                 esn0 = reference + offset
                 start = time.time()
-                errors, symbols, missed, slips, blocks = run_point(args, modulation, esn0, pilots)
+                errors, symbols, missed, slips, blocks, clocked = run_point(args, modulation, esn0,
+                                                                            pilots)
                 ser = errors / max(symbols, 1)
                 measured.append((esn0, ser))
                 slip_rate = f"{slips / blocks:.2e}" if blocks else "-"
                 print(f"{modulation:5s}  {'P=1' if pilots else 'none':6s} {esn0:6.2f}  "
                       f"{theory_ser(modulation, 10 ** (esn0 / 10)):.3e}   {ser:.3e}  "
-                      f"{errors:7d}  {missed:6d}  {slip_rate:>10s}   ({time.time() - start:.0f} s)")
+                      f"{errors:7d}  {missed:6d}  {slip_rate:>10s}  {clocked}/{args.bursts - missed}"
+                      f"   ({time.time() - start:.0f} s)")
                 ok &= missed == 0
             loss = loss_estimate(measured, target, reference)
             print(f"       implementation loss at SER {target:g}: {loss}")
