@@ -3,7 +3,8 @@ MODEL_MEASURE := dv/model/measure
 .PHONY: test-model-arrival test-model-detect-32 test-model-detect-64 test-model-detect-128 \
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
   test-model-slips test-model-bias test-model-bound test-model-strong model-full model-fine-freq \
-  model-capture-limit model-handoff model-loss-budget model-detect-bound model-handoff-split
+  model-capture-limit model-handoff model-loss-budget model-detect-bound model-handoff-split \
+  model-hold
 
 test-model-arrival:
 	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
@@ -42,7 +43,7 @@ model-capture-limit:
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 56:3 --spread --bursts 2000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 64:3 --spread --bursts 2000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 128:3 --spread --bursts 2000
-	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:10 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:10 --spread --bursts 4000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 40:10 --spread --bursts 2000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 48:10 --spread --bursts 2000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 56:10 --spread --bursts 2000
@@ -54,6 +55,8 @@ model-capture-limit:
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1002
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1003
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --offsets 2.5 -2.5 --spread --bursts 2500 --seed 1004
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 40:3 48:3 56:3 64:3 128:3 --uniform 2 --payload 128 \
+	  --spread --bursts 4000
 model-handoff:
 	$(PYTHON) $(MODEL_MEASURE)/handoff.py
 model-loss-budget:
@@ -68,3 +71,5 @@ model-detect-bound:
 	$(PYTHON) $(MODEL_MEASURE)/detection_bound.py --halfway
 model-handoff-split:
 	$(PYTHON) $(MODEL_MEASURE)/handoff_split.py
+model-hold:
+	$(PYTHON) $(MODEL_MEASURE)/hold.py
