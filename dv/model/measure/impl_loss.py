@@ -39,7 +39,7 @@ def run_point(args, modulation, esn0_db, pilots):
     errors = symbols = missed = slips = blocks = clocked = 0
     for batch, result in run_batches(template, args.bursts, args.seed, settings=settings,
                                      freq_range=args.freq, ppm_range=args.ppm,
-                                     echo_db=args.echo):
+                                     echo_db=args.echo or None):
         found = result.outcome == 0
         missed += int(np.sum(~found))
         per_burst = receiver.symbol_errors(batch, result)
@@ -63,7 +63,7 @@ def main():
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--freq", type=float, default=0.02)
     parser.add_argument("--ppm", type=float, default=100.0)
-    parser.add_argument("--echo", type=float, default=-12.0)
+    parser.add_argument("--echo", type=float, default=-12.0, help="echo at T/2 in dB, 0 for none")
     parser.add_argument("--seed", type=int, default=23)
     args = parser.parse_args()
     if args.bursts is None:
@@ -72,7 +72,8 @@ def main():
     pilot_runs = {"off": (False,), "on": (True,), "both": (False, True)}[args.pilots]
 
     print(f"{args.payload}-symbol bursts, L = {args.preamble}, roll-off {args.rolloff}, "
-          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, echo {args.echo} dB at T/2, "
+          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, "
+          f"{f'echo {args.echo} dB at T/2' if args.echo else 'no echo'}, "
           f"{args.bursts} bursts per point")
     print("mod    pilots  Es/N0   theory SER  model SER   errors  missed  slips/block  clock")
     ok = True
