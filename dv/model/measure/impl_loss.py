@@ -36,19 +36,20 @@ def run_point(args, modulation, esn0_db, pilots):
                          esn0_db=esn0_db, rolloff=args.rolloff,
                          pilot_len=1 if pilots else 0, pilot_spacing=16, pilot_pattern=0b0110)
     settings = demod.Settings(alpha=args.rolloff)
-    errors = symbols = missed = slips = blocks = 0
+    errors = symbols = missed = slips = blocks = clocked = 0
     for batch, result in run_batches(template, args.bursts, args.seed, settings=settings,
                                      freq_range=args.freq, ppm_range=args.ppm,
-                                     echo_db=args.echo):
+                                     echo_db=args.echo or None):
         found = result.outcome == 0
         missed += int(np.sum(~found))
         per_burst = receiver.symbol_errors(batch, result)
         errors += int(np.sum(per_burst[found]))
         symbols += int(np.sum(found)) * args.payload
         slips += int(np.sum(result.detail.slips[found]))
+        clocked += int(np.sum(result.detail.carrier_lock[found]))
         if pilots:
             blocks += int(np.sum(found)) * ((args.payload - 1) // 16)
-    return errors, symbols, missed, slips, blocks
+    return errors, symbols, missed, slips, blocks, clocked
 
 
 def main():
@@ -62,7 +63,7 @@ def main():
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--freq", type=float, default=0.02)
     parser.add_argument("--ppm", type=float, default=100.0)
-    parser.add_argument("--echo", type=float, default=-12.0)
+    parser.add_argument("--echo", type=float, default=-12.0, help="echo at T/2 in dB, 0 for none")
     parser.add_argument("--seed", type=int, default=23)
     args = parser.parse_args()
     if args.bursts is None:
@@ -71,9 +72,10 @@ def main():
     pilot_runs = {"off": (False,), "on": (True,), "both": (False, True)}[args.pilots]
 
     print(f"{args.payload}-symbol bursts, L = {args.preamble}, roll-off {args.rolloff}, "
-          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, echo {args.echo} dB at T/2, "
+          f"frequency +-{100 * args.freq:.1f}%, +-{args.ppm} ppm, "
+          f"{f'echo {args.echo} dB at T/2' if args.echo else 'no echo'}, "
           f"{args.bursts} bursts per point")
-    print("mod    pilots  Es/N0   theory SER  model SER   errors  missed  slips/block")
+    print("mod    pilots  Es/N0   theory SER  model SER   errors  missed  slips/block  clock")
     ok = True
     for modulation in args.modulation:
         target = POINTS[modulation]
@@ -83,13 +85,15 @@ def main():
             for offset in offsets:
                 esn0 = reference + offset
                 start = time.time()
-                errors, symbols, missed, slips, blocks = run_point(args, modulation, esn0, pilots)
+                errors, symbols, missed, slips, blocks, clocked = run_point(args, modulation, esn0,
+                                                                            pilots)
                 ser = errors / max(symbols, 1)
                 measured.append((esn0, ser))
                 slip_rate = f"{slips / blocks:.2e}" if blocks else "-"
                 print(f"{modulation:5s}  {'P=1' if pilots else 'none':6s} {esn0:6.2f}  "
                       f"{theory_ser(modulation, 10 ** (esn0 / 10)):.3e}   {ser:.3e}  "
-                      f"{errors:7d}  {missed:6d}  {slip_rate:>10s}   ({time.time() - start:.0f} s)")
+                      f"{errors:7d}  {missed:6d}  {slip_rate:>10s}  {clocked}/{args.bursts - missed}"
+                      f"   ({time.time() - start:.0f} s)")
                 ok &= missed == 0
             loss = loss_estimate(measured, target, reference)
             print(f"       implementation loss at SER {target:g}: {loss}")
