@@ -181,14 +181,15 @@ so that a burst at 2.5 % of the symbol rate stays outside it. It is taken from t
 Es/N0 class q (0 to 12) that the carrier unit forms from the preamble (doc/units.rst, Fine frequency), in the
 descriptor's frequency units:
 
-======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-L       q 0-1 2     3     4     5     6     7     8     9     10-12
-======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-32      102   82    64    48    34    22    10    0     0     0
-40      50    35    23    11    1     0     0     0     0     0
-48      18    7     0     0     0     0     0     0     0     0
-56 on   0     0     0     0     0     0     0     0     0     0
-======= ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+======= ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+L       q 0-1 2     3     4     5     6     7     8     9     10    11-12
+======= ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+32      128   105   85    67    51    36    24    12    2     0     0
+40      68    52    38    25    13    3     0     0     0     0     0
+48      33    20    9     0     0     0     0     0     0     0     0
+56      9     0     0     0     0     0     0     0     0     0     0
+64 on   0     0     0     0     0     0     0     0     0     0     0
+======= ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
 
 A CAPTURE below G passes no burst. When the carrier lock first asserted in the second half of the preamble
 (fewer than L / 2 preamble symbols from that symbol to the last, both counted), the coarse frequency from

@@ -318,15 +318,17 @@ The guard G and the hold class Q_HOLD of doc/interface.rst are tabulated for J =
 ``rtl/gen_carrier_tables.py``. Both take a burst of class q at the lowest Es/N0 of the class's estimates,
 e_q = max(3, q + 2) dB, and never below 3 dB, the lowest Es/N0 at which the requirements set a target::
 
-   G = max(0, ceil(3.5 s_L(e_q) - (819.2 - 737)))
+   G = max(0, ceil(4 s_L(e_q) - (819.2 - 737)))
    s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) x 32768
 
 s_L(e) is the Cramer-Rao bound of a frequency estimate over L known symbols at Es/N0 e in cycles per symbol,
 widened by the spread of the fixed-point estimate over the bound (1.05, from the table above) and scaled to the
 descriptor's units. 819.2 is 2.5 % of the symbol rate in those units and 737 the reset CAPTURE, so at the reset
-CAPTURE a burst at 2.5 % lies at least 3.5 standard deviations of its estimate outside the limit at every
-length and class. The guard does not follow a CAPTURE written by software. From L = 56 on, and at high Es/N0
-at every length, it is zero. The unit registers CAPTURE - G ahead of the compare, and the subtraction's
+CAPTURE a burst at 2.5 % lies at least 4 standard deviations of its estimate outside the limit at every
+length and class, taken at e_q. Fewer than 3.5 would let through about one burst in 2,000 at L = 32 and 3 dB,
+because the estimate's tail is heavier than a normal one there and a class can lie above the burst's Es/N0.
+The guard does not follow a CAPTURE written by software. From L = 64 on, and at high Es/N0 at every length, it
+is zero. The unit registers CAPTURE - G ahead of the compare, and the subtraction's
 borrow, set when CAPTURE is below G, blocks the pass.
 
 At L = 32 the preamble carries too little to separate 2.0 % from 2.5 % of the symbol rate at low Es/N0: at
