@@ -18,7 +18,7 @@ of W(J). Entries below J = 4 are zero.
 cnr_carrier_guard_table.vh: the guard G that the frequency test takes off
 CAPTURE, indexed by {j, q} with j = J - 1 for L = 8 J and q the Es/N0 class,
 in cycles per sample * 2^16:
-  G = max(0, ceil(3.5 s_L(e_q) - (819.2 - 737))),  e_q = max(3, q + 2) dB,
+  G = max(0, ceil(4 s_L(e_q) - (819.2 - 737))),  e_q = max(3, q + 2) dB,
   s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) * 32768,
 where s_L(e) is the Cramer-Rao bound of a frequency estimate over L known
 symbols at Es/N0 e in cycles per symbol, widened by the fixed-point estimate's
@@ -44,7 +44,7 @@ POST_SHIFT = 22
 ESN0_MIN_DB = 3
 CLASS_OFFSET_DB = 2
 SPREAD = 1.05
-GUARD_SIGMAS = 3.5
+GUARD_SIGMAS = 4.0
 GUARD_EDGE = 0.025 * 32768
 CAPTURE_RESET = 737
 GUARD_W = 8
@@ -125,11 +125,12 @@ def hold_entry(modulation, segments):
     return CLASSES + 1
 
 
-# the guard table of doc/interface.rst, by preamble length and class 0 to 12, zero from L = 56 on
+# the guard table of doc/interface.rst, by preamble length and class 0 to 12, zero from L = 64 on
 GUARD_ROWS = {
-    32: [102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0],
-    40: [50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0],
-    48: [18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0],
+    32: [128, 128, 105, 85, 67, 51, 36, 24, 12, 2, 0, 0, 0],
+    40: [68, 68, 52, 38, 25, 13, 3, 0, 0, 0, 0, 0, 0],
+    48: [33, 33, 20, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0],
+    56: [9, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0],
 }
 
 # the Q_HOLD table of doc/interface.rst, as runs of (first preamble length, class) up to L = 256
