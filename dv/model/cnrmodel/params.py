@@ -85,11 +85,12 @@ FINE_POST_SHIFT = 22             # final shift of the scaled slope
 CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
 # guard G taken off the capture limit, cycles per sample * 2^16, by preamble length and Es/N0
-# class q = 0 .. 12 (classes 0 and 1 share one value), and none from L = 56 on
+# class q = 0 .. 12 (classes 0 and 1 share one value), and none from L = 64 on
 CAPTURE_GUARD = {
-    32: (102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0),
-    40: (50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0),
-    48: (18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    32: (128, 128, 105, 85, 67, 51, 36, 24, 12, 2, 0, 0, 0),
+    40: (68, 68, 52, 38, 25, 13, 3, 0, 0, 0, 0, 0, 0),
+    48: (33, 33, 20, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    56: (9, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
 }
 
 # lowest class Q_HOLD at which the descriptor's clock flag may be set, by modulation, as
