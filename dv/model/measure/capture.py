@@ -137,7 +137,8 @@ def main():
                     for row in np.nonzero(found[-1])[0]:
                         spec = batch.specs[row]
                         print(f"      found at {100 * freq:+.2f}%: burst {first + row}, carrier {spec.carrier}, "
-                              f"seed {spec.seed}, frequency {100 * estimate[-1][row]:.3f}%")
+                              f"seed {spec.seed}, frequency {100 * estimate[-1][row]:.3f}%, "
+                              f"class {result.detail.esn0[2][row]}")
             found, freq_miss, errors, estimate, located, reasons, limits, clock, truth = (
                 np.concatenate(parts) for parts in (found, freq_miss, errors, estimate, located, reasons,
                                                     limits, clock, truth))
