@@ -268,12 +268,26 @@ the thresholds T_i of doc/units.rst (``CLASS_THRESHOLDS``) for which
 64 s >= T_i n. All of it is integer arithmetic, so the class equals the RTL's
 wherever the centre words are equal. The table ``CAPTURE_GUARD`` in
 ``params.py`` holds G of doc/interface.rst by preamble length and class in the
-descriptor's units, none from L = 64 on, and the test takes 2 G / 2^16 off the
+descriptor's units, none from L = 56 on, and the test takes 2 G / 2^16 off the
 limit, so a limit below the guard passes no burst. In fixed point coarse and
 fine frequency lie on the descriptor's grid and the test is exact, a frequency
 word equal to CAPTURE - G included. The result holds s, n and q
 (``Result.esn0``). ``Settings.capture_guard`` set to false tests every length
 against CAPTURE_LIMIT alone, for comparison.
+
+The descriptor's clock flag (``Result.carrier_lock``) is the lock at the
+burst's last symbol, latched and with the metric below CARRIER_LOCK_THRESH
+after that symbol's update, together with the class test q >= Q_HOLD of the
+last preamble symbol (``Result.hold``). The table ``HOLD_CLASS`` in
+``params.py`` holds Q_HOLD of doc/interface.rst by modulation and preamble
+length. The last symbol (``Result.last``) is the last strobe of a found burst,
+which the next launch on the carrier can bring forward, the timeout symbol of
+a burst missed in timing before its last preamble symbol, and the last
+preamble symbol of every other missed burst. A burst whose last symbol comes
+before its last preamble symbol has no class and reports the flag clear. The
+flag never changes the outcome. ``Settings.hold_rule`` set to false takes the
+lock alone, for comparison. Flushes are not modelled, and a window whose
+outcome the scenario file sets has no clock flag in the export.
 
 At the end of each pilot block the phase of the block's sum z p is rounded to
 a multiple of 2 pi / M, with M = 2, 4 and 8 for BPSK, QPSK and 8PSK. A slip is
@@ -439,7 +453,7 @@ replay depth and the equalizer length. ``export`` writes these files.
    * - truth_symbols.txt
      - per burst with a truth, a line ``burst CARRIER TAG COUNT``, then the transmitted data symbols
    * - truth.json
-     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips and gap
+     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips, gap and the clock flag of a launched burst (``clock``)
 
 The soft values are unrounded and unsaturated. The testbench applies
 sat8(round()) to them before it compares. Outcome and reason codes are the
@@ -534,7 +548,8 @@ All figures are from the model, measured against the generator's truth. The
 arrival figures use the ``--full`` size and the others the default size of
 each script, given in the conditions. Each script exits non-zero when its
 target is missed. Where a row names a make target, its figures are the output
-of that target.
+of that target. Every row but the soft-symbol bound was run on the model of
+commit 9d58810.
 
 .. list-table::
    :header-rows: 1
@@ -547,28 +562,28 @@ of that target.
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0003 to +0.0012
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
-     - L = 128: 99.7 %. L = 64: 99.3 %. L = 32: 80.3 % (missed)
+     - L = 128: 99.7 %. L = 64: 99.3 %. L = 32: 88.7 % (missed)
    * - false detections <= 2 per 10^6 positions
      - ``make test-model-false-alarm``. Noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
-     - at theory + 0.5 dB (10.85 dB): SER 7.32e-4 without pilots, 7.45e-4 with pilots, no false slip
+     - at theory + 0.5 dB (10.85 dB): SER 7.08e-4 without pilots, 7.69e-4 with pilots, no false slip, clock flag on every burst
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 9.27e-3 without pilots, 9.28e-3 with pilots, no false slip
+     - at theory + 0.5 dB (14.05 dB): SER 9.17e-3 without pilots, 9.14e-3 with pilots, no false slip, clock flag on 28 and 31 of the 40 bursts (payload hold, below)
    * - capture limit, L = 64
      - ``make test-model-capture``. 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
-     - 10 dB: all found at 2.0 % and all missed by frequency at 2.5 %. 3 dB: all found at +2.0 and -2.0 %, none found and 99.0 and 99.5 % missed by frequency at 2.5 % (the rest in training and at the detector). Frequency error 0.023 to 0.025 % RMS at 10 dB, 0.054 to 0.059 % at 3 dB
+     - 10 dB: all found at 2.0 % with the clock flag and all missed by frequency at 2.5 %. 3 dB: all found at +2.0 and -2.0 %, 11.5 and 8.0 % of them decoding as noise (SER above 0.4), none of those and 1.0 and 2.0 % of all with the clock flag, none found and 99.0 and 99.5 % missed by frequency at 2.5 % (the rest in training and at the detector). Frequency error 0.023 to 0.025 % RMS at 10 dB, 0.054 to 0.059 % at 3 dB
    * - capture limit, L = 32
-     - ``make test-model-capture``. 10 and 3 dB, 200 bursts per point, CAPTURE - G of 1.86 to 2.22 % at 10 dB and 1.78 to 1.86 % at 3 dB over the located bursts
-     - 10 dB: 77.0 and 75.0 % found at 2.0 % (reported), at SER 2.36e-3 and 2.63e-3, none found and all missed by frequency at 2.5 %. 3 dB: 8.5 and 7.0 % found at 2.0 % (reported), at SER 0.805 and 0.815, none found at 2.5 %, and 75.0 and 68.0 % missed by frequency (reported, the rest at the detector, in timing, in training and in the carrier lock). Frequency error 0.068 to 0.073 % RMS at 10 dB, 0.16 to 0.29 % at 3 dB (the larger with a burst located a segment off)
+     - ``make test-model-capture``. 10 and 3 dB, 200 bursts per point, CAPTURE - G of 2.10 to 2.25 % at 10 dB and 1.94 to 2.10 % at 3 dB over the located bursts
+     - 10 dB: 100 and 99.5 % found at 2.0 % (reported), at SER 2.52e-3 and 2.87e-3, 81 % of them with the clock flag, none found and all missed by frequency at 2.5 %. 3 dB: 32.5 and 29.0 % found at 2.0 % (reported), at SER 0.515 and 0.493, 57 and 55 % of them decoding as noise and none with the clock flag, none found at 2.5 %, and 75.0 and 68.0 % missed by frequency (reported, the rest at the detector, in training and in the carrier lock). Frequency error 0.068 to 0.073 % RMS at 10 dB, 0.16 to 0.29 % at 3 dB (the larger with a burst located a segment off)
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
-     - QPSK: none (P = 1 and P = 2, SER 8.1e-4 and 9.6e-4). 8PSK: none (P = 1), 7.9e-4 per block (P = 2)
+     - QPSK: none (P = 1 and P = 2, SER 6.7e-4 and 8.5e-4). 8PSK: none (P = 1), 3.9e-4 per block (P = 2)
    * - pi/4 step in 8PSK
      - ``make test-model-slips``. 16 dB, step at burst symbol 1,000, P = 1 and 2
-     - one slip counted in every burst. SER 1.25e-3 before and 1.22e-3 after the snap (P = 1), 1.20e-3 and 8.1e-4 (P = 2)
+     - one slip counted in every burst. SER 1.25e-3 before and 1.12e-3 after the snap (P = 1), 9.6e-4 and 7.2e-4 (P = 2)
    * - found >= 99 % and arrival RMS <= 0.02 symbol over the input level range
      - ``make test-model-strong``. QPSK on 24 LSB of noise per rail at 10, 14, 20, 26 and 32 dB and at 35.6 dB, where the matched-filter peak reaches the input's full scale (radius 2,045 LSB), L = 32, 64 and 128, 100 bursts per point, +-2 %, +-100 ppm, roll-off 0.25
      - every burst found at every point. Arrival RMS 0.0177, 0.0142 and 0.0092 symbol at 10 dB (L = 32, 64 and 128), falling to 0.0029 to 0.0042 from 26 dB up. The gain word is 1.05 to 1.09 times the generator's (median) at every level, at most 1.28 times on one burst
@@ -585,49 +600,85 @@ frequency at exactly +-2.0 and +-2.5 % of the symbol rate, +-100 ppm of clock
 offset, roll-off 0.25 and the preambles of all 32 carriers. ``make
 model-capture-limit`` (outside CI) runs ``capture.py --cases L:dB --spread
 --bursts N`` for each row, with 4,000 bursts a point at L = 32 and 40 at 3 dB
-and 2,000 elsewhere, and then the four runs of the further bursts below. The
-figures were measured by those same commands on the model of commit 7d23b8e,
-before the target existed. Each pair gives the positive and the negative
-offset. CAPTURE - G is the range of the limit over the located bursts of the
-four offsets, and the frequency error the RMS of coarse plus fine against the
-truth over the same bursts.
+and at L = 32 at 10 dB and 2,000 elsewhere, then the four runs of the further
+bursts and the run at offsets uniform over +-2 % below. The figures were
+measured by those commands on the model of commit 9d58810. Each pair gives the
+positive and the negative offset. CAPTURE - G is the range of the limit over
+the located bursts of the four offsets, and the frequency error the RMS of
+coarse plus fine against the truth over the same bursts.
 
-=== ===== ============== =============== ================= ======== =============== ================
-L   Es/N0 CAPTURE - G    Found at        SER of found      Found at Missed by       Frequency error
-                         +-2.0 %         at +-2.0 %        +-2.5 %  frequency at    RMS
-                                                                    +-2.5 %
-=== ===== ============== =============== ================= ======== =============== ================
-32  3 dB  1.78 to 1.93 % 7.03 / 7.88 %   0.818 / 0.816     0 / 0    75.18 / 74.88 % 0.160 to 0.164 %
-40  3 dB  1.99 to 2.09 % 44.57 / 45.87 % 0.386 / 0.388     0 / 0    92.85 / 92.75 % 0.113 to 0.116 %
-48  3 dB  2.11 to 2.15 % 89.70 / 89.50 % 0.275 / 0.267     0 / 0    98.30 / 98.40 % 0.086 to 0.088 %
-56  3 dB  2.19 to 2.22 % 99.35 / 99.35 % 0.259 / 0.260     0 / 0    99.45 / 99.70 % 0.067 to 0.070 %
-64  3 dB  2.25 %         99.60 / 99.30 % 0.234 / 0.230     0 / 0    99.80 / 99.55 % 0.055 to 0.057 %
-128 3 dB  2.25 %         99.55 / 99.70 % 0.183 / 0.183     0 / 0    100 / 100 %     0.019 to 0.020 %
-32  10 dB 1.86 to 2.22 % 76.35 / 76.55 % 2.69e-3 / 2.35e-3 0 / 0    100 / 100 %     0.070 to 0.073 %
-40  10 dB 2.04 to 2.25 % 99.95 / 99.80 % 2.32e-3 / 2.36e-3 0 / 0    100 / 100 %     0.050 to 0.051 %
-48  10 dB 2.15 to 2.25 % 100 / 100 %     2.12e-3 / 2.09e-3 0 / 0    100 / 100 %     0.037 to 0.038 %
-56  10 dB 2.25 %         100 / 100 %     2.05e-3 / 2.10e-3 0 / 0    100 / 100 %     0.029 to 0.030 %
-64  10 dB 2.25 %         100 / 100 %     2.03e-3 / 2.05e-3 0 / 0    100 / 100 %     0.024 to 0.025 %
-128 10 dB 2.25 %         100 / 100 %     1.92e-3 / 2.02e-3 0 / 0    100 / 100 %     0.008 to 0.009 %
-32  20 dB 2.246 %        100 / 100 %     0 / 0             0 / 0    100 / 100 %     0.022 to 0.023 %
-40  20 dB 2.25 %         100 / 100 %     0 / 0             0 / 0    100 / 100 %     0.016 %
-=== ===== ============== =============== ================= ======== =============== ================
+=== ===== ============== =============== ================= ========= =============== ================
+L   Es/N0 CAPTURE - G    Found at        SER of found      Found at  Missed by       Frequency error
+                         +-2.0 %         at +-2.0 %        +-2.5 %   frequency at    RMS
+                                                                     +-2.5 %
+=== ===== ============== =============== ================= ========= =============== ================
+32  3 dB  1.94 to 2.15 % 32.35 / 32.62 % 0.531 / 0.537     2 / 5     75.12 / 74.75 % 0.160 to 0.164 %
+40  3 dB  2.10 to 2.25 % 78.55 / 78.47 % 0.315 / 0.315     1 / 0     92.83 / 92.75 % 0.113 to 0.116 %
+48  3 dB  2.19 to 2.25 % 97.70 / 98.05 % 0.300 / 0.296     1 / 2     98.25 / 98.30 % 0.086 to 0.088 %
+56  3 dB  2.25 %         99.70 / 99.60 % 0.261 / 0.262     0 / 0     99.45 / 99.70 % 0.067 to 0.070 %
+64  3 dB  2.25 %         99.60 / 99.30 % 0.234 / 0.230     0 / 0     99.80 / 99.55 % 0.055 to 0.057 %
+128 3 dB  2.25 %         99.55 / 99.70 % 0.183 / 0.183     0 / 0     100 / 100 %     0.019 to 0.020 %
+32  10 dB 2.05 to 2.25 % 99.78 / 99.78 % 3.09e-3 / 2.68e-3 0 / 0     100 / 100 %     0.070 to 0.072 %
+40  10 dB 2.22 to 2.25 % 100 / 100 %     2.32e-3 / 2.37e-3 0 / 0     100 / 100 %     0.050 to 0.051 %
+48  10 dB 2.25 %         100 / 100 %     2.12e-3 / 2.09e-3 0 / 0     100 / 100 %     0.037 to 0.038 %
+56  10 dB 2.25 %         100 / 100 %     2.05e-3 / 2.10e-3 0 / 0     100 / 100 %     0.029 to 0.030 %
+64  10 dB 2.25 %         100 / 100 %     2.03e-3 / 2.05e-3 0 / 0     100 / 100 %     0.024 to 0.025 %
+128 10 dB 2.25 %         100 / 100 %     1.92e-3 / 2.02e-3 0 / 0     100 / 100 %     0.008 to 0.009 %
+32  20 dB 2.25 %         100 / 100 %     0 / 0             0 / 0     100 / 100 %     0.022 to 0.023 %
+40  20 dB 2.25 %         100 / 100 %     0 / 0             0 / 0     100 / 100 %     0.016 %
+=== ===== ============== =============== ================= ========= =============== ================
 
-No burst at +-2.5 % is found at any length or level. The bursts at +-2.5 % that
-are not missed by frequency are missed before the frequency test, most of them
-at the detector (899 of 4,000 at each offset at L = 32 and 3 dB, 224 and 231 at
-L = 40). At L = 32 and 3 dB the bursts found at 2.0 % are those whose estimate
-errs towards zero, and their data decode as noise. At 10 dB the class lifts the
-limit above 2.0 % for about three quarters of the bursts at L = 32 and for
-nearly all at L = 40. At 20 dB the guard is one unit at L = 32 (class 12) and
-zero at L = 40.
+Found counts at +-2.5 % are bursts, out of 4,000 per offset at L = 32 and 40 at
+3 dB and L = 32 at 10 dB and out of 2,000 elsewhere. At L = 32 to 48 and 3 dB
+the guard lets a few bursts at 2.5 % through. Their estimates err towards zero
+by 2.9 to 4.1 times the RMS error at their length, and 9 of the 16 at L = 32
+(this table and the further runs below) have class 0 or 1, and so the largest
+guard. Every one of them decodes as noise (SER 0.74 to 0.81) with the clock
+flag clear. The bursts at +-2.5 % that are not missed by frequency are missed
+before the frequency test, most of them at the detector (899 of 4,000 at each
+offset at L = 32 and 3 dB, 224 and 231 at L = 40). At L = 32 and 3 dB, 62 and
+63 % of the bursts found at 2.0 % decode as noise (SER above 0.4), none with
+the clock flag. At 10 dB, 9 of the 4,000 bursts at each offset at L = 32 are
+missed by frequency, and the clock flag is set on 81 % of the found bursts
+there (Q_HOLD is 7 at L = 32). At 20 dB the guard is zero.
 
 A further 20,000 bursts at L = 32 and 3 dB, 10,000 at each of +2.5 and -2.5 %,
 were run in four parts (``--cases 32:3 --offsets 2.5 -2.5 --spread --bursts
-2500`` with ``--seed`` 1001 to 1004). None was found. 14,915 were missed by
-frequency and the rest before the frequency test. Of the bursts that reached
-the frequency test, the nearest to its limit had an estimate of 1.874 % against
-CAPTURE - G of 1.78 % (class 0).
+2500`` with ``--seed`` 1001 to 1004). 6 at +2.5 % and 3 at -2.5 % were found,
+with estimates of 1.874 to 2.042 % in magnitude, all decoding as noise with
+the clock flag clear. 14,906 were missed by frequency and the rest before the
+frequency test.
+
+The last run of ``make model-capture-limit`` (``capture.py --cases 32:3 40:3
+48:3 56:3 64:3 128:3 --uniform 2 --payload 128 --spread --bursts 4000``) draws
+the offset of each burst uniformly over +-2 % and sends 128 data symbols. A
+found burst decodes as noise when its SER against the sent symbols exceeds 0.4.
+The lock alone is the clock flag without the class test (the same command with
+``--no-hold``), and the last column the found share of ``capture.py --cases
+32:3 40:3 64:3 --uniform 2 --payload 128 --spread --bursts 4000 --no-guard``,
+which draws the same bursts.
+
+=== ======== ========= ======== =========== ============ ========== ========== ==========
+L   Found    Missed by SER of   Decoding as Of those,    Clock flag Lock alone Found
+             frequency found    noise       clock flag                         without
+                                                                               the guard
+=== ======== ========= ======== =========== ============ ========== ========== ==========
+32  87.15 %  4.10 %    0.355    32.70 %     0 of 1,140   0          99.80 %    91.10 %
+40  97.18 %  0.50 %    0.295    21.43 %     0 of 833     0          99.95 %    97.68 %
+48  99.38 %  0.03 %    0.255    13.26 %     0 of 527     0.05 %     99.95 %    not run
+56  99.48 %  0         0.227    7.49 %      0 of 298     0.03 %     100 %      not run
+64  99.52 %  0         0.211    4.67 %      1 of 186     0.45 %     100 %      99.52 %
+128 99.78 %  0         0.185    0.45 %      18 of 18     100 %      100 %      not run
+=== ======== ========= ======== =========== ============ ========== ========== ==========
+
+Shares of bursts decoding as noise and with the clock flag are of the found
+bursts. With the lock alone nearly every found burst has the flag (1,139 of
+the 1,140 that decode as noise at L = 32). With the class test the flag is set
+on no burst at L = 32 and 40 at 3 dB and on fewer than 1 % from L = 48 to 64,
+because Q_HOLD asks for a class estimate of 6 dB and more at L = 48 and 56 and
+5 dB at 64 (doc/interface.rst). At L = 128 it is set on every found burst,
+including the 18 that decode as noise. Those have slipped with a good
+frequency estimate, which the hold rule does not cover.
 
 Loss budget
 ~~~~~~~~~~~
@@ -738,23 +789,93 @@ brought the SER to 0.219 at best at 0 % and 0.220 at 2 %, both with kp 0.06
 and ki 6e-4. A payload loop fed by any estimate from a 64-symbol preamble
 therefore stays above the rule.
 
+Payload hold
+~~~~~~~~~~~~
+
+``make model-hold`` (``measure/hold.py``, outside CI) measures H_M(e) of
+doc/units.rst, the residual frequency at which 2 % of the payloads of
+modulation M at Es/N0 e lose the phase, at the reset loop gains. Each point
+runs 600 bursts with L = 64, 128 data symbols, the frequency uniform over
++-2 %, +-100 ppm, roll-off 0.25 and the preambles of all 32 carriers. The
+frequency loaded at the first payload symbol is the true residual (as in the
+loss budget) plus Delta with a random sign per burst, in place of the fine
+estimate. Delta runs from 0 in steps of 5 units (cycles per sample x 2^16)
+until more than half of the found bursts fail. A found burst fails when its
+data SER against the sent symbols exceeds (p + 1 - 1/M) / 2, with p the SER
+of M-PSK at e (exact for BPSK and QPSK, 2 Q(sqrt(2 Es/N0) sin(pi/8)) for
+8PSK). H is the linear interpolation of the 2 % crossing between grid points.
+The script prints its table beside that of doc/units.rst and fails when a
+point has no crossing within its grid or the table cannot be read, but not on
+a difference. ``--bursts``, ``--modulation`` and ``--esn0`` shorten a run, and
+the points run in ``--jobs`` processes (8 by default, about 2 minutes for the
+full run).
+
+On the model of commit 9d58810 it gives, in units, with the difference from
+doc/units.rst in parentheses:
+
+====== ============== ============= =============
+e (dB) BPSK           QPSK          8PSK
+====== ============== ============= =============
+3      126.6 (-0.4)   28.7 (+0.7)   7.4 (+2.4)
+4      138.9 (-1.1)   35.9 (+0.9)   7.8 (-2.2)
+5      149.4 (-2.6)   41.7 (-0.3)   12.7 (+2.7)
+6      162.2 (-2.8)   49.5 (-2.5)   11.6 (-0.4)
+7      175.0 (0.0)    60.2 (+0.2)   10.4 (-1.6)
+8      183.3 (-1.7)   65.3 (-2.7)   15.2 (+3.2)
+9      193.3 (+1.3)   75.4 (+0.4)   16.4 (+1.4)
+10     200.5 (-0.5)   81.6 (-0.4)   18.8 (+0.8)
+11     207.0 (-1.0)   90.0 (0.0)    21.8 (-0.2)
+12     215.1 (+3.1)   95.0 (-1.0)   26.5 (+1.5)
+13     220.0 (+2.0)   100.2 (-1.8)  28.8 (-2.2)
+14     224.1 (+2.1)   107.0 (-1.0)  35.5 (+0.5)
+====== ============== ============= =============
+
+The largest difference is 3.2 units (8PSK at 8 dB) and the RMS difference 1.7
+units over the 36 points. At 600 bursts a point, 2 % is 12 bursts, so the
+crossing moves by a few units from one set of bursts to another, and the 8PSK
+column, whose grid steps are as wide as H itself, is not monotonic. The model
+takes Q_HOLD from the table of doc/interface.rst and does not derive it from
+these figures.
+
+The clock flag at the implementation-loss points was counted with 256 data
+symbols and 2,000 bursts per point, the conditions of ``make
+test-model-loss-qpsk`` and ``-8psk`` otherwise (``impl_loss.py --modulation
+8psk qpsk --pilots off --payload 256 --bursts 2000``). It is set on every QPSK
+burst at 10.85 dB and on 1,558 of the 2,000 8PSK bursts at 14.05 dB (77.9 %),
+where Q_HOLD is 9. Without the echo (``--echo 0``) it is set on every burst of
+both. The class is formed from the centre samples ahead of the equalizer, so
+the -12 dB echo at T/2 counts as noise in it.
+
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 80.3 % of bursts at 3 dB with +-2 % of
-  frequency offset (``make test-model-detect-32``). Of the 59 misses in 300
-  bursts, 12 have no peak, 5 fail the training, 5 the carrier lock and 37 the
-  frequency test.
-- CAPTURE - G lies below 2.0 % of the symbol rate at L = 32 for classes up to
-  6 and at L = 40 up to class 3, so at 3 dB bursts at +-2.0 % are found at
-  L = 32 only when the estimate errs towards zero, and at 10 dB about a quarter
-  of them are missed at L = 32 (capture limit, above).
+- A 32-symbol preamble is found in 88.7 % of bursts at 3 dB with +-2 % of
+  frequency offset (``make test-model-detect-32``). Of the 34 misses in 300
+  bursts, 12 have no peak, 5 fail the training, 5 the carrier lock and 12 the
+  frequency test. Over 4,000 bursts with 128 data symbols 87.15 % are found,
+  and 91.10 % without the guard (capture limit, above). A 40-symbol preamble
+  is found in 97.18 % of the same bursts.
+- CAPTURE - G lies below 2.0 % of the symbol rate (655.36 units) at L = 32 for
+  classes 0 to 2 (635 to 655 units), so at 3 dB about two thirds of the bursts
+  at +-2.0 % are missed at L = 32, and 0.22 % are missed at 10 dB (capture
+  limit, above).
+- At L = 32 to 48 and 3 dB the guard lets a few bursts at +-2.5 % through: 16
+  of 28,000 at L = 32, 1 of 8,000 at L = 40 and 3 of 4,000 at L = 48 (capture
+  limit, above). They decode as noise with the clock flag clear. The 200 bursts
+  per point of ``make test-model-capture`` find none.
 - At 3 dB and L = 32 to 48, more than 1 % of the bursts at +-2.5 % are missed
   at the detector, in timing, in training or in the carrier lock before the
   frequency test, so ``make test-model-capture`` checks the 99 % missed by
   frequency at L = 64 only.
 - Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
   offset, 0.232 to 0.248 at L = 64. The loss budget above bounds it.
+- At 3 dB the class test clears the clock flag of nearly every QPSK burst with
+  a preamble of 64 symbols or fewer, and at the 8PSK implementation-loss point
+  it clears the flag of 22 % of the bursts, whose class the echo lowers
+  (payload hold, above).
+- Found bursts that slip with a good frequency estimate keep the clock flag: 18
+  of the 3,991 found QPSK bursts at L = 128 and 3 dB decode as noise with the
+  flag set (capture limit, above).
 - A half-symbol echo moves the estimated arrival towards the echo, because the
   estimator finds the peak of the received pulse. The arrival target is
   specified without echo.
