@@ -602,7 +602,9 @@ model-capture-limit`` (outside CI) runs ``capture.py --cases L:dB --spread
 --bursts N`` for each row, with 4,000 bursts a point at L = 32 and 40 at 3 dB
 and at L = 32 at 10 dB and 2,000 elsewhere, then the four runs of the further
 bursts and the run at offsets uniform over +-2 % below. The figures were
-measured by those commands on the model of commit 9d58810. Each pair gives the
+measured by those commands on the model of commit 9d58810, each run on its own,
+because the runs at L = 32 to 48 and 3 dB find bursts at 2.5 % (below), exit
+non-zero, and stop make at the first of them. Each pair gives the
 positive and the negative offset. CAPTURE - G is the range of the limit over
 the located bursts of the four offsets, and the frequency error the RMS of
 coarse plus fine against the truth over the same bursts.
