@@ -47,6 +47,8 @@ module cnr_carrier_fine #(
   localparam integer TERM_W = ANGLE_W + SEG_W;
   localparam integer LINE_W = 27;
   localparam integer SLOPE_W = 31;
+  localparam integer SLOPE_LOW_W = 16;
+  localparam integer SLOPE_HIGH_W = SLOPE_W - SLOPE_LOW_W;
   localparam integer SCALED_W = 19;
   localparam integer PRODUCT_W = SCALED_W + 17;
   localparam integer POST_SHIFT = 22;
@@ -470,15 +472,24 @@ module cnr_carrier_fine #(
   end
 
   // stage 17: increment times the segment index, and the two running sums added ahead of it, so that
-  // stage 18 has no three-operand add
-  wire signed [ LINE_W-1:0] line17 = slope_pipe[ANGLE_STAGE+1][P_LINE+:LINE_W];
+  // stage 18 has no three-operand add. The slope adds of stages 17 and 18 are split in halves with the
+  // upper half formed for both carries, because the whole block's synthesis built them as ripple chains
+  // that missed the clock
+  wire signed [LINE_W-1:0] line17 = slope_pipe[ANGLE_STAGE+1][P_LINE+:LINE_W];
   wire signed [SLOPE_W-1:0] slope_sum17 = slope_pipe[ANGLE_STAGE+1][P_SLOPE+:SLOPE_W];
-  reg signed  [ TERM_W-1:0] term_reg;
-  reg signed  [SLOPE_W-1:0] base_reg;
+  wire [SLOPE_W-1:0] line17_wide = {{(SLOPE_W - LINE_W) {line17[LINE_W-1]}}, line17};
+  wire [SLOPE_LOW_W:0] base_low = {1'b0, slope_sum17[SLOPE_LOW_W-1:0]} +
+      {1'b0, line17_wide[SLOPE_LOW_W-1:0]};
+  wire [SLOPE_HIGH_W-1:0] base_high = slope_sum17[SLOPE_W-1:SLOPE_LOW_W] +
+      line17_wide[SLOPE_W-1:SLOPE_LOW_W];
+  wire [SLOPE_HIGH_W-1:0] base_high_carry = slope_sum17[SLOPE_W-1:SLOPE_LOW_W] +
+      line17_wide[SLOPE_W-1:SLOPE_LOW_W] + 1'b1;
+  reg signed [TERM_W-1:0] term_reg;
+  reg signed [SLOPE_W-1:0] base_reg;
 
   always @(posedge clk) begin
     term_reg <= $signed(step_reg) * $signed({1'b0, segment_pipe[ANGLE_STAGE+1]});
-    base_reg <= slope_sum17 + {{(SLOPE_W - LINE_W) {line17[LINE_W-1]}}, line17};
+    base_reg <= {base_low[SLOPE_LOW_W] ? base_high_carry : base_high, base_low[SLOPE_LOW_W-1:0]};
   end
 
   // stage 18: the running sums. line_j = line_(j-1) + j d_j and slope_j = slope_(j-1) + line_j give
@@ -487,7 +498,16 @@ module cnr_carrier_fine #(
   wire signed [LINE_W-1:0] line18 = slope18[P_LINE+:LINE_W];
   wire signed [LINE_W-1:0] term_wide = {{(LINE_W - TERM_W) {term_reg[TERM_W-1]}}, term_reg};
   wire signed [LINE_W-1:0] line_next = line18 + term_wide;
-  wire signed [SLOPE_W-1:0] slope_next = base_reg + {{(SLOPE_W - LINE_W) {term_wide[LINE_W-1]}}, term_wide};
+  wire [SLOPE_W-1:0] term_slope = {{(SLOPE_W - LINE_W) {term_wide[LINE_W-1]}}, term_wide};
+  wire [SLOPE_LOW_W:0] slope_low = {1'b0, base_reg[SLOPE_LOW_W-1:0]} +
+      {1'b0, term_slope[SLOPE_LOW_W-1:0]};
+  wire [SLOPE_HIGH_W-1:0] slope_high = base_reg[SLOPE_W-1:SLOPE_LOW_W] +
+      term_slope[SLOPE_W-1:SLOPE_LOW_W];
+  wire [SLOPE_HIGH_W-1:0] slope_high_carry = base_reg[SLOPE_W-1:SLOPE_LOW_W] +
+      term_slope[SLOPE_W-1:SLOPE_LOW_W] + 1'b1;
+  wire signed [SLOPE_W-1:0] slope_next = {
+    slope_low[SLOPE_LOW_W] ? slope_high_carry : slope_high, slope_low[SLOPE_LOW_W-1:0]
+  };
 
   reg [P_W-1:0] slope_wr_next;
   reg slope_wr_en_reg;
