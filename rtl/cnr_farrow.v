@@ -20,6 +20,8 @@ module cnr_farrow #(
   localparam integer D_W = SW + 4;
   localparam integer PROD_W = 2 * SW;
   localparam integer ACC_W = PROD_W + 2;
+  localparam integer ACC_LOW_W = ACC_W / 2;
+  localparam integer ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam integer OUT_SHIFT = 13;
   localparam signed [SW:0] SIXTH = 17'sd43691;
   localparam signed [ACC_W-1:0] ROUND = 1 <<< (OUT_SHIFT - 1);
@@ -68,6 +70,7 @@ module cnr_farrow #(
   wire signed [2*MU_W+1:0] sixth_full[0:1];
   wire signed [2*MU_W+1:0] square_full[0:1];
   wire signed [2*SW-1:0] cube_full[0:1];
+  wire [ACC_W-1:0] sum_a[0:3];
 
   // window samples widened for the coefficient sums, index 2*k+rail
   wire signed [D_W-1:0] x[0:7];
@@ -89,6 +92,19 @@ module cnr_farrow #(
       assign sixth_full[g]  = mu[g] * SIXTH;
       assign square_full[g] = mu[g] * mu[g];
       assign cube_full[g]   = s1_half_sq_reg[g] * s1_sixth_reg[g];
+    end
+
+    // the first partial sum is split in halves with the upper half formed for both carries, because
+    // the whole block's synthesis built it as a ripple chain that missed the clock
+    for (g = 0; g < 4; g = g + 1) begin : g_sum_a
+      wire [ACC_W-1:0] t1_wide = {{2{s3_t1_reg[g][PROD_W-1]}}, s3_t1_reg[g]};
+      wire [ACC_W-1:0] t2_half = {{3{s3_t2_reg[g][PROD_W-1]}}, s3_t2_reg[g][PROD_W-1:1]};
+      wire [ACC_LOW_W:0] low = {1'b0, t1_wide[ACC_LOW_W-1:0]} + {1'b0, t2_half[ACC_LOW_W-1:0]};
+      wire [ACC_HIGH_W-1:0] high = t1_wide[ACC_W-1:ACC_LOW_W] + t2_half[ACC_W-1:ACC_LOW_W];
+      wire [ACC_HIGH_W-1:0] high_carry = t1_wide[ACC_W-1:ACC_LOW_W] +
+          t2_half[ACC_W-1:ACC_LOW_W] + 1'b1;
+
+      assign sum_a[g] = {low[ACC_LOW_W] ? high_carry : high, low[ACC_LOW_W-1:0]};
     end
   endgenerate
 
@@ -124,11 +140,7 @@ module cnr_farrow #(
     s3_x0_reg[1] <= s2_x0_reg[1];
 
     for (n = 0; n < 4; n = n + 1) begin
-      s4_a_reg[n] <= $signed(
-          {{2{s3_t1_reg[n][PROD_W-1]}}, s3_t1_reg[n]}
-      ) + ($signed(
-          {{2{s3_t2_reg[n][PROD_W-1]}}, s3_t2_reg[n]}
-      ) >>> 1);
+      s4_a_reg[n] <= sum_a[n];
       s4_b_reg[n] <= ($signed(
           {{2{s3_t3_reg[n][PROD_W-1]}}, s3_t3_reg[n]}
       ) >>> 1) + ($signed(
