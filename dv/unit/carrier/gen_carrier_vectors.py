@@ -23,11 +23,12 @@ import gen_eq_vectors as eqv  # noqa: E402
 from cnrmodel import demod  # noqa: E402
 
 CAPTURE_LIMIT = 737
-# G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 56 on
+# G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 64 on
 CAPTURE_GUARD = {
-    32: (102, 102, 82, 64, 48, 34, 22, 10, 0, 0, 0, 0, 0),
-    40: (50, 50, 35, 23, 11, 1, 0, 0, 0, 0, 0, 0, 0),
-    48: (18, 18, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    32: (128, 128, 105, 85, 67, 51, 36, 24, 12, 2, 0, 0, 0),
+    40: (68, 68, 52, 38, 25, 13, 3, 0, 0, 0, 0, 0, 0),
+    48: (33, 33, 20, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    56: (9, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
 }
 # Q_HOLD of doc/interface.rst by modulation, as (first preamble length, class) steps
 HOLD_CLASS = {
@@ -44,10 +45,10 @@ TIMING_SYMBOLS = 8
 GUARD_RESIDUAL = 13
 # the bench's tolerance on the fine word against the residual
 FINE_TOLERANCE = 16
-# guard cases: preamble length, sign, seed and Es/N0 at a low class, the same at a zero guard with the margin
-# to CAPTURE, and preamble length, sign, seed and frequency at class 12
-LOW_CLASS_CASES = ((32, 1, 72, 6.0), (40, -1, 58, 4.0), (48, 1, 54, 3.0))
-ZERO_GUARD_CASE = (56, -1, 46, 3.0, 8)
+# guard cases: preamble length, sign, seed, Es/N0 and margin to the limit at a low class, the same at a zero
+# guard, and preamble length, sign, seed and frequency at class 12
+LOW_CLASS_CASES = ((32, 1, 72, 6.0, 9), (40, -1, 58, 4.0, 9), (48, 1, 54, 3.0, 7), (56, -1, 46, 3.0, 5))
+ZERO_GUARD_CASE = (64, -1, 43, 3.0, 8)
 HIGH_CLASS_CASES = ((32, 1, 40, 680), (40, -1, 41, 712), (48, 1, 42, 728), (56, -1, 43, 730), (64, 1, 44, 727))
 # class boundary and level cases
 EDGE_INDEX = 7
@@ -60,10 +61,11 @@ LOUD_MIDDLE_ESN0_DB = 10.0
 LOUD_MIDDLE_SEED = 73
 # low class from L = 64 on: preamble length and seed
 NOISY_ESN0_DB = 3.0
-NOISY_TARGET = 727
+NOISY_TARGET = 733
 NOISY_CASES = ((64, 43), (128, 49))
 LOW_CAPTURE_SEED = 72
-ZERO_ESN0_DB = 10.0
+ZERO_CLASS = 9
+ZERO_ESN0_DB = 11.5
 ZERO_SEED = 213
 # clock flag cases: name, modulation, preamble length, Es/N0, seed and the threshold index of a placed class
 HOLD_EDGE_CASES = (("clock32", eqv.MOD_QPSK, 32, 9.0, 72, 6), ("clock48", eqv.MOD_QPSK, 48, 6.0, 54, 3))
@@ -377,27 +379,26 @@ def main():
         if demod.fine_word(total + direction * 4, 4) == demod.fine_word(total, 4):
             raise SystemExit(f"{name}: slope sum {total} is not next to a step of the fine word")
 
-    # a low class: coarse plus residual inside and outside the limit of the preamble's own class by half its
-    # guard, so that the outer case lies within CAPTURE. Each length runs at an Es/N0 whose class has a guard.
-    # The class depends on the samples alone, which the coarse frequency does not change, so a first pass
-    # finds it. The estimate spreads by 29 to 37 units RMS here, more than some of these margins, so the seeds
-    # are ones whose estimate falls on the truth's side, and within the bench's 16 units of it
-    for preamble, sign, seed, esn0_db in LOW_CLASS_CASES:
+    # a low class: coarse plus residual just inside and just outside the limit of the preamble's own class.
+    # Each margin is about half the amount by which the guard grew from 3.5 to 4 standard deviations, so the
+    # outer case lies within CAPTURE and would pass the smaller guard. Each length runs at an Es/N0 whose class
+    # has a guard. The class depends on the samples alone, which the coarse frequency does not change, so a
+    # first pass finds it. The estimate spreads by 23 to 37 units RMS here, several times these margins, so the
+    # seeds are ones whose estimate falls on the truth's side, and within the bench's 16 units of it
+    for preamble, sign, seed, esn0_db, margin in LOW_CLASS_CASES:
         burst = make_case(out_dir, f"guard{preamble}in", eqv.MOD_QPSK, 0, sign * GUARD_RESIDUAL / 32768,
                           esn0_db=esn0_db, preamble=preamble, payload=64, seed=seed, decisions=False)
         esn0 = esn0_class(burst, preamble)
         limit = capture_limit(preamble, esn0)
-        margin = (CAPTURE_LIMIT - limit) // 2
-        assert margin > 0, f"guard{preamble}: class {esn0} has no guard"
+        assert 0 < margin < CAPTURE_LIMIT - limit, f"guard{preamble}: class {esn0}, guard {CAPTURE_LIMIT - limit}"
         for side, offset in (("in", -margin), ("out", margin)):
             guard_case(out_dir, f"guard{preamble}{side}", preamble, sign * (limit + offset), seed, esn0_db)
 
-    # the same at the first length without a guard, where the limit is CAPTURE at every class, so the outer
-    # case lies beyond it
+    # the first length without a guard, where the limit is CAPTURE at every class, just beyond it. The case
+    # just inside it is guard64noisy
     preamble, sign, seed, esn0_db, margin = ZERO_GUARD_CASE
-    for side, offset in (("in", -margin), ("out", margin)):
-        burst, _ = guard_case(out_dir, f"guard{preamble}{side}", preamble, sign * (CAPTURE_LIMIT + offset), seed,
-                              esn0_db, beyond=True)
+    burst, _ = guard_case(out_dir, f"guard{preamble}out", preamble, sign * (CAPTURE_LIMIT + margin), seed, esn0_db,
+                          beyond=True)
     assert esn0_class(burst, preamble) <= 1 and capture_limit(preamble, 0) == CAPTURE_LIMIT
 
     # 30 dB, class 12: beyond the limit of class 0 where the length has a guard, and within the limit of the
@@ -454,19 +455,20 @@ def main():
     # no coarse frequency or residual and a fine word of 0 at L = 32 and the highest class with a guard,
     # with CAPTURE one below G (missed) and equal to it, a limit of 0 (found). The coarse word is kept at 0
     # so that the coarse test after a late lock passes at either CAPTURE
-    guard = CAPTURE_GUARD[32][EDGE_INDEX]
+    guard = CAPTURE_GUARD[32][ZERO_CLASS]
     for name, capture in (("guardbelow", guard - 1), ("guardequal", guard)):
         burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, 0.0, esn0_db=ZERO_ESN0_DB, preamble=32, payload=64,
                           seed=ZERO_SEED, decisions=False, capture=capture)
-        assert model_fine(burst, 32) == 0 and esn0_class(burst, 32) == EDGE_INDEX
-    assert guard > 0 and CAPTURE_GUARD[32][EDGE_INDEX + 1] == 0
+        assert model_fine(burst, 32) == 0 and esn0_class(burst, 32) == ZERO_CLASS
+    assert guard > 0 and CAPTURE_GUARD[32][ZERO_CLASS + 1] == 0
 
     # 3 dB from L = 64 on, a class of 1 or less, and the estimate inside CAPTURE but outside it less the
-    # guard of L = 48 at that class
+    # guard of L = 56 at that class
     for preamble, seed in NOISY_CASES:
         burst, estimate = guard_case(out_dir, f"guard{preamble}noisy", preamble, NOISY_TARGET, seed, NOISY_ESN0_DB)
         esn0 = esn0_class(burst, preamble)
-        assert esn0 <= 1 and capture_limit(48, esn0) < estimate <= CAPTURE_LIMIT
+        if not (esn0 <= 1 and capture_limit(56, esn0) < estimate <= CAPTURE_LIMIT):
+            raise SystemExit(f"guard{preamble}noisy: class {esn0}, estimate {estimate}")
 
     # the clock flag at Q_HOLD (at) and one class below it (below), with the class statistic placed next to
     # its threshold and the frequency well inside the limit. Both are found with the loop locked

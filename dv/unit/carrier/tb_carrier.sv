@@ -595,9 +595,9 @@ module tb_carrier;
   function automatic bit reset_registers(input string name);
     case (name)
       "guard32in", "guard32out", "guard40in", "guard40out", "guard48in", "guard48out", "guard56in", "guard56out",
-          "guardedgeout", "guardedgein", "guardloud", "guardloudin", "guardloudout", "guardlow", "guardbelow",
-          "guardequal", "guard64noisy", "guard128noisy", "clock32below", "clock32at", "clock48below", "clock48at",
-          "clockbpsk32", "clockbpsk40", "clock88", "clock96":
+          "guard64out", "guardedgeout", "guardedgein", "guardloud", "guardloudin", "guardloudout", "guardlow",
+          "guardbelow", "guardequal", "guard64noisy", "guard128noisy", "clock32below", "clock32at", "clock48below",
+          "clock48at", "clockbpsk32", "clockbpsk40", "clock88", "clock96":
       reset_registers = 1'b1;
       default: reset_registers = 1'b0;
     endcase
@@ -617,9 +617,9 @@ module tb_carrier;
     end
     // a CAPTURE below the guard of the preamble's class
     if (test == "guardlow") cfg_capture_limit = 16'd0;
-    // one below and equal to the guard of a 32-symbol preamble at class 7
-    if (test == "guardbelow") cfg_capture_limit = 16'd9;
-    if (test == "guardequal") cfg_capture_limit = 16'd10;
+    // one below and equal to the guard of a 32-symbol preamble at class 9
+    if (test == "guardbelow") cfg_capture_limit = 16'd1;
+    if (test == "guardequal") cfg_capture_limit = 16'd2;
     // the cases at 3 to 10 dB run the equalizer and carrier registers at their reset values
     if (reset_registers(test)) begin
       cfg_lms_mu_train  = 4'd7;

@@ -7,7 +7,7 @@ CARRIER_SOURCES := $(RTL_DIR)/cnr_eq_slicer.v $(RTL_DIR)/cnr_eq_ffsum.v $(RTL_DI
 	$(RTL_DIR)/cnr_carrier.v $(RTL_DIR)/cnr_context_ram.v $(RTL_DIR)/cnr_ram_1r1w.v $(RTL_DIR)/sva/cnr_eq_sva.sv \
 	$(RTL_DIR)/sva/cnr_carrier_sva.sv $(RTL_DIR)/sva/cnr_carrier_input_sva.sv
 CARRIER_TESTS := plus2 minus2 over slip2 slip1 clean qturn1 qturn2 qslip2 qslip1 shared openq open8 lastlock stepdown stepup \
-	guard32in guard32out guard40in guard40out guard48in guard48out guard56in guard56out guard64in guardlow \
+	guard32in guard32out guard40in guard40out guard48in guard48out guard56in guard56out guard64in guard64out guardlow \
 	guard32high guard40high guard48high guard56high guardedgeout guardedgein guardloud \
 	guardloudin guardloudout guardbelow guardequal guard64noisy guard128noisy \
 	clock32below clock32at clock48below clock48at clock8psk32 clockbpsk32 clockbpsk40 clock88 clock96 \
