@@ -39,8 +39,8 @@ model-fine-freq:
 model-capture-limit:
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:3 --spread --bursts 4000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 40:3 --spread --bursts 4000
-	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 48:3 --spread --bursts 2000
-	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 56:3 --spread --bursts 2000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 48:3 --spread --bursts 4000
+	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 56:3 --spread --bursts 4000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 64:3 --spread --bursts 2000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 128:3 --spread --bursts 2000
 	$(PYTHON) $(MODEL_MEASURE)/capture.py --cases 32:10 --spread --bursts 4000

@@ -94,6 +94,11 @@ class Result:
     esn0: tuple = None
     hold: np.ndarray = None    # q >= Q_HOLD at the last preamble symbol
     last: np.ndarray = None    # the burst's last symbol, at which its clock flag is taken
+    last_strobe: np.ndarray = None    # the last symbol whose strobe the burst formed
+    # (B, nsym) carrier lock, latched and with the metric below the threshold, and the metric,
+    # each after the symbol's update
+    lock_flag: np.ndarray = None
+    lock_metric: np.ndarray = None
 
 
 REASON_TIMING = 2
@@ -534,6 +539,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     esn0 = (np.zeros(batch, dtype=np.int64),) * 3
     hold = np.zeros(batch, dtype=bool)
     lock_flag = np.zeros((batch, nsym), dtype=bool)
+    metric_trace = np.zeros((batch, nsym))
     timed_out = np.zeros(batch, dtype=bool)
     data_count = int(np.sum(kinds == KIND_DATA))
     soft = np.zeros((batch, data_count), dtype=complex)
@@ -718,6 +724,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             state = np.where(reason == 0, STATE_PAYLOAD, state)
 
         lock_flag[:, k] = locked & (lock_metric < settings.carrier_lock_thresh)
+        metric_trace[:, k] = lock_metric
 
         if traces is not None:
             traces["theta"].append(theta.copy())
@@ -738,6 +745,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     result.esn0 = esn0
     result.hold = hold
     result.last = last
+    result.last_strobe = last_symbol
+    result.lock_flag = lock_flag
+    result.lock_metric = metric_trace
     result.states = {"timing_lock": np.where(lock_at < preamble, lock_at, -1),
                      "training_end": training_end,
                      "carrier_lock": np.where(lock_symbol < preamble, lock_symbol, -1),

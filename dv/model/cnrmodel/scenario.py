@@ -308,6 +308,10 @@ def _validate(command, scenario, last_end):
     return 0
 
 
+# an aborted window reports these status fields as zero, launched or not
+ABORTED_STATUS = {"tlock": 0, "clock": 0, "frozen": 0, "slips": 0}
+
+
 @dataclass
 class Expected:
     command: Command
@@ -342,11 +346,14 @@ def expected_results(scenario, stream, truths, preambles):
         reason = _validate(command, scenario, last_end)
         expect = getattr(command, "extra_expect", None)
         if expect:
-            results.append(Expected(command, expect["outcome"], expect["reason"]))
+            item = Expected(command, expect["outcome"], expect["reason"])
+            if item.outcome == receiver.OUTCOME_ABORTED:
+                item.detail.update(ABORTED_STATUS)
+            results.append(item)
             continue
         if reason:
             results.append(Expected(command, receiver.OUTCOME_ABORTED, reason,
-                                    detail={"gap": False}))
+                                    detail=dict(ABORTED_STATUS, gap=False)))
             continue
         last_end[command.carrier] = command.start + command.window * params.SPS
         results.append(_receive_window(command, scenario, fronts, truths, preambles))
@@ -416,10 +423,13 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
         expected.detail["peak_frame"] = int(samples.frame[min(result.search.peak[0],
                                                                len(samples.frame) - 1)])
         expected.states = {name: int(value[0]) for name, value in result.detail.states.items()}
-        expected.detail["clock"] = int(result.detail.carrier_lock[0])
+        expected.detail.update(_lock_status(result.detail, modulation, length,
+                                            expected.outcome == receiver.OUTCOME_FOUND))
         # decisions as positions k of the angle k pi / 4, as the slicer numbers them
         points = generator.constellation(modulation)[result.detail.decisions[0]]
         expected.states["decisions"] = np.round(np.angle(points) / (np.pi / 4)).astype(int) % 8
+    else:
+        expected.detail.update(tlock=0, clock=0, frozen=0)
     if expected.outcome == receiver.OUTCOME_FOUND:
         arrival = float(result.arrival[0])
         whole = int(np.floor(arrival))
@@ -432,6 +442,30 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
                                   int(result.search.peak[0]) - params.MF_DELAY
                                   if result.search.found[0] else None, layout.kinds.size)
     return expected
+
+
+def _lock_status(detail, modulation, length, found):
+    """Lock flags of a launched burst. Besides its own clock flag, the flag that the burst
+    would report if found (taken at its last strobe) and if missed at its last preamble
+    symbol, for a test that expects another outcome than the model's. The model runs the
+    payload of a missed burst too, so its frozen flag is kept only when found."""
+    strobe = int(detail.last_strobe[0])
+    end = length - 1
+    held = bool(detail.hold[0])
+    flags = detail.lock_flag[0]
+    metric = detail.lock_metric[0]
+    return {
+        "tlock": int(detail.timing_lock[0]),
+        "clock": int(detail.carrier_lock[0]),
+        "frozen": int(found and bool(detail.frozen[0])),
+        "esn0_class": int(detail.esn0[2][0]),
+        "q_hold": int(params.hold_class(modulation, length)),
+        "last_strobe": strobe,
+        "clock_found": int(held and strobe >= end and bool(flags[max(strobe, 0)])),
+        "lock_metric_found": float(metric[max(strobe, 0)]),
+        "clock_missed": int(held and strobe >= end and bool(flags[end])),
+        "lock_metric_missed": float(metric[end]),
+    }
 
 
 def _gap(drops, first, count, length, peak, symbols):
