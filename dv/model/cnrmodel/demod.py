@@ -740,17 +740,22 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     last = np.minimum(last, last_symbol)
     at_last = lock_flag[np.arange(batch), np.maximum(last, 0)]
     carrier_lock = at_last & hold & (last >= preamble - 1)
+    # a burst that times out ends at the timeout symbol, and the loops run on past it only in the
+    # model, so a lock or handoff after that symbol is never reached
+    def reached(symbol):
+        return np.where(timed_out & (symbol > settings.timing_lock_timeout), -1, symbol)
+    timing_locked = reached(lock_at) >= 0
     result = Result(state, reason, arrival, fine, soft, decisions, slips,
-                    lock_at >= 0, carrier_lock, ever_frozen, clock_at_end)
+                    timing_locked, carrier_lock, ever_frozen, clock_at_end)
     result.esn0 = esn0
     result.hold = hold
     result.last = last
     result.last_strobe = last_symbol
     result.lock_flag = lock_flag
     result.lock_metric = metric_trace
-    result.states = {"timing_lock": np.where(lock_at < preamble, lock_at, -1),
-                     "training_end": training_end,
-                     "carrier_lock": np.where(lock_symbol < preamble, lock_symbol, -1),
+    result.states = {"timing_lock": reached(np.where(lock_at < preamble, lock_at, -1)),
+                     "training_end": reached(training_end),
+                     "carrier_lock": reached(np.where(lock_symbol < preamble, lock_symbol, -1)),
                      "seed_sector": seed_sector}
     if trace:
         taps_trace = np.stack(traces.pop("taps"), axis=1)
