@@ -83,6 +83,15 @@ module cnr_tb_scoreboard #(
     int     echo;
     int     alternative;
     int     clock;
+    int     tlock;
+    int     model_tlock;
+    int     clock_found;
+    int     clock_missed;
+    int     esn0_class;
+    int     q_hold;
+    int     metric_found;
+    int     metric_missed;
+    int     last_strobe;
   } desc_expect_t;
 
   typedef struct {
@@ -260,6 +269,60 @@ module cnr_tb_scoreboard #(
          want.arrival - want.arrival_truth, arrival_tolerance, echo));
   endfunction
 
+  // the model's terms behind a clock flag taken as found (at the last strobe) or as missed at the
+  // last preamble symbol
+  function automatic string lock_terms(desc_expect_t want, bit as_found);
+    if (want.model_tlock < 0) return "the model did not launch the burst";
+    if (as_found)
+      return $sformatf("model class %0d, Q_HOLD %0d, lock metric %0.4f rad^2 at the last strobe %0d",
+                       want.esn0_class, want.q_hold, want.metric_found / 65536.0,
+                       want.last_strobe);
+    return $sformatf("model class %0d, Q_HOLD %0d, lock metric %0.4f rad^2 at the last %s",
+                     want.esn0_class, want.q_hold, want.metric_missed / 65536.0,
+                     "preamble symbol");
+  endfunction
+
+  // An aborted descriptor is held to zero flags by the status check. Where the RTL ends a window
+  // otherwise than expected, its flags are compared with the model's for the RTL's own end, so
+  // that a burst found against the model still shows whether its flags are the model's as found.
+  function automatic void check_locks(desc_expect_t want, string name, int outcome, int reason);
+    int    tlock;
+    int    clock;
+    bit    as_found;
+    string basis;
+    string window;
+    if (outcome == int'(`CNR_OUT_ABORTED)) return;
+    tlock = want.tlock;
+    clock = want.clock;
+    as_found = want.outcome == int'(`CNR_OUT_FOUND);
+    basis = "";
+    if (outcome != want.outcome || reason != want.reason) begin
+      tlock = -1;
+      clock = -1;
+      as_found = outcome == int'(`CNR_OUT_FOUND);
+      if (outcome == int'(`CNR_OUT_FOUND)) begin
+        tlock = want.model_tlock;
+        clock = want.clock_found;
+        basis = ", the model's as found";
+      end else if (reason == int'(`CNR_RSN_NO_PEAK)) begin
+        tlock = 0;
+        clock = 0;
+        basis = " without a peak";
+      end else if (reason >= int'(`CNR_RSN_CARRIER) && reason <= int'(`CNR_RSN_AMBIGUITY)) begin
+        tlock = want.model_tlock;
+        clock = want.clock_missed;
+        basis = ", the model's as missed at the last preamble symbol";
+      end
+    end
+    window = $sformatf("%s tag %0d", name, want.tag);
+    if (tlock >= 0 && int'(desc_tdata[`CNR_DESC_TLOCK]) != tlock)
+      fail_noted("timing lock flag", want.index, -1, window, $sformatf("%0d%s", tlock, basis),
+                 $sformatf("%0d", desc_tdata[`CNR_DESC_TLOCK]));
+    if (clock >= 0 && int'(desc_tdata[`CNR_DESC_CLOCK]) != clock)
+      fail_noted("clock flag", want.index, -1, window, $sformatf("%0d%s (%s)", clock, basis,
+                 lock_terms(want, as_found)), $sformatf("%0d", desc_tdata[`CNR_DESC_CLOCK]));
+  endfunction
+
   function automatic string burst_name(int index, int carrier);
     return $sformatf("command %0d carrier %0d", index, carrier);
   endfunction
@@ -326,7 +389,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -346,9 +409,18 @@ module cnr_tb_scoreboard #(
           d.slips,
           d.echo,
           d.alternative,
-          d.clock
+          d.clock,
+          d.tlock,
+          d.model_tlock,
+          d.clock_found,
+          d.clock_missed,
+          d.esn0_class,
+          d.q_hold,
+          d.metric_found,
+          d.metric_missed,
+          d.last_strobe
       );
-      if (fields != 20 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 29 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -568,9 +640,7 @@ module cnr_tb_scoreboard #(
     if (want.gap >= 0 && int'(desc_tdata[`CNR_DESC_GAP]) != want.gap)
       fail("gap flag", name, $sformatf("%0d", want.gap), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_GAP]));
-    if (want.clock >= 0 && int'(desc_tdata[`CNR_DESC_CLOCK]) != want.clock)
-      fail_noted("clock flag", want.index, -1, name, $sformatf("%0d", want.clock), $sformatf(
-                 "%0d", desc_tdata[`CNR_DESC_CLOCK]));
+    check_locks(want, name, outcome, reason);
     if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
       fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_TRUNC]));
@@ -580,6 +650,11 @@ module cnr_tb_scoreboard #(
       fail("status fields of an aborted window", name, "zero", $sformatf(
            "flags %b slips %0d count %0d erasures %0d", desc_tdata[`CNR_DESC_TRUNC:`CNR_DESC_TLOCK],
            desc_tdata[`CNR_DESC_SLIPS], count, erasure_count));
+    else if (outcome == int'(`CNR_OUT_ABORTED) && (desc_tdata[`CNR_DESC_SLIPS] != '0
+             || desc_tdata[`CNR_DESC_FROZEN:`CNR_DESC_TLOCK] != '0))
+      fail("status fields of an aborted window", name, "tlock, clock, frozen and slips zero",
+           $sformatf("tlock %0d clock %0d frozen %0d slips %0d", desc_tdata[`CNR_DESC_TLOCK],
+           desc_tdata[`CNR_DESC_CLOCK], desc_tdata[`CNR_DESC_FROZEN], desc_tdata[`CNR_DESC_SLIPS]));
 
     if (want.outcome == int'(`CNR_OUT_FOUND) && outcome == int'(`CNR_OUT_FOUND)) begin
       if (distance(arrival, want.arrival) > longint'(arrival_tolerance))

@@ -27,6 +27,15 @@ EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasure
 UNCHECKED = -1
 SLIPS_MAX = 15
 
+OUTCOME_FOUND = 0
+OUTCOME_MISSED = 1
+OUTCOME_ABORTED = 2
+REASON_NO_PEAK = 1
+# reasons of a burst missed at its last preamble symbol after the tracking state
+PREAMBLE_END_REASONS = (4, 5, 6)
+# lock metrics go to the bench in 2^-16 rad^2, the register's scale
+METRIC_SCALE = 1 << 16
+
 
 class VectorError(ValueError):
     pass
@@ -94,15 +103,50 @@ def window_records(source):
     return json.loads(source.read_text())
 
 
+def lock_flags(record, model_outcome, model_reason, outcome, reason):
+    """tlock and clock that a window ending with outcome and reason reports, from the model's
+    record: zero for an aborted window and for one without a peak, the model's own flags where
+    the outcome is the model's, and otherwise the flags the model gives the burst as found (at
+    its last strobe) or as missed at its last preamble symbol. UNCHECKED where the model has no
+    value for that end."""
+    if outcome == OUTCOME_ABORTED or (outcome == OUTCOME_MISSED and reason == REASON_NO_PEAK):
+        return 0, 0
+    if "tlock" not in record:
+        return UNCHECKED, UNCHECKED
+    if (outcome, reason) == (model_outcome, model_reason):
+        return int(record["tlock"]), int(record["clock"])
+    if "clock_found" not in record:
+        return UNCHECKED, UNCHECKED
+    if outcome == OUTCOME_FOUND:
+        return int(record["tlock"]), int(record["clock_found"])
+    if outcome == OUTCOME_MISSED and reason in PREAMBLE_END_REASONS:
+        return int(record["tlock"]), int(record["clock_missed"])
+    return UNCHECKED, UNCHECKED
+
+
+def model_locks(record):
+    """The model's lock terms of a launched burst for the bench's messages and for an RTL outcome
+    other than the expected one: timing lock, the clock flag as found and as missed at the last
+    preamble symbol, class, Q_HOLD, the lock metric at either end and the last strobe."""
+    if "clock_found" not in record:
+        return [UNCHECKED] * 8
+    return [int(record["tlock"]), int(record["clock_found"]), int(record["clock_missed"]),
+            int(record["esn0_class"]), int(record["q_hold"]),
+            round(record["lock_metric_found"] * METRIC_SCALE),
+            round(record["lock_metric_missed"] * METRIC_SCALE), int(record["last_strobe"])]
+
+
 def convert_desc(source, target, expects=(), records=None):
     """One line per window and alternative, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort gap slips echo alternative clock
-    (arrival and truth in 1/256 symbol). Expectations of the test file replace the model's
-    outcome, reason and count, and set the status checks of the window with that tag. The slip
-    count of a window the model finds is the model's, and an expected count must agree with it.
-    echo is 1 for a burst sent with an echo. An expectation 'or' starts another alternative of
-    the window, numbered from 0, and one without fields is the model's outcome."""
+    truncated overflow erasures_min erasures_max abort gap slips echo alternative clock tlock
+    model_tlock clock_found clock_missed class q_hold metric_found metric_missed last_strobe
+    (arrival and truth in 1/256 symbol, metrics in 2^-16 rad^2). Expectations of the test file
+    replace the model's outcome, reason and count, and set the status checks of the window with
+    that tag. The slip count of a window the model finds is the model's, and an expected count
+    must agree with it, as must an expected clock flag with the model's (lock_flags). echo is 1
+    for a burst sent with an echo. An expectation 'or' starts another alternative of the window,
+    numbered from 0, and one without fields is the model's outcome."""
     by_tag = {}
     for tag, field, values in expects:
         alternatives = by_tag.setdefault(tag, [{}])
@@ -130,6 +174,7 @@ def convert_desc(source, target, expects=(), records=None):
         record = records[index] if records is not None and index < len(records) else {}
         model = record.get("slips")
         echo = int(record.get("truth_echo_db") is not None)
+        locks = " ".join(str(value) for value in model_locks(record))
 
         if tag in by_tag:
             used.add(tag)
@@ -145,7 +190,13 @@ def convert_desc(source, target, expects=(), records=None):
                 erasures = erasures * 2
             abort = int(want.get("abort", [UNCHECKED])[0])
             gap = int(want.get("gap", [UNCHECKED])[0])
-            clock = int(want.get("clock", [UNCHECKED])[0])
+            tlock, clock = lock_flags(record, model_outcome, model_reason, outcome, reason)
+            if "clock" in want:
+                wanted = int(want["clock"][0])
+                if clock != UNCHECKED and wanted != clock:
+                    raise VectorError(f"expect: tag {tag} expects clock {wanted}, the model "
+                                      f"gives {clock}")
+                clock = wanted
             # the descriptor's 4-bit slip field saturates
             slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
                 else min(int(model), SLIPS_MAX)
@@ -156,7 +207,7 @@ def convert_desc(source, target, expects=(), records=None):
             lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                          f"{frequency} {int(truth_valid)} {truncated} {overflow} "
                          f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo} "
-                         f"{alternative} {clock}")
+                         f"{alternative} {clock} {tlock} {locks}")
             # the model's soft symbols stay expected where the window is still found, where the
             # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that
             # is not found
