@@ -268,7 +268,7 @@ the thresholds T_i of doc/units.rst (``CLASS_THRESHOLDS``) for which
 64 s >= T_i n. All of it is integer arithmetic, so the class equals the RTL's
 wherever the centre words are equal. The table ``CAPTURE_GUARD`` in
 ``params.py`` holds G of doc/interface.rst by preamble length and class in the
-descriptor's units, none from L = 56 on, and the test takes 2 G / 2^16 off the
+descriptor's units, none from L = 64 on, and the test takes 2 G / 2^16 off the
 limit, so a limit below the guard passes no burst. In fixed point coarse and
 fine frequency lie on the descriptor's grid and the test is exact, a frequency
 word equal to CAPTURE - G included. The result holds s, n and q
@@ -286,8 +286,18 @@ a burst missed in timing before its last preamble symbol, and the last
 preamble symbol of every other missed burst. A burst whose last symbol comes
 before its last preamble symbol has no class and reports the flag clear. The
 flag never changes the outcome. ``Settings.hold_rule`` set to false takes the
-lock alone, for comparison. Flushes are not modelled, and a window whose
-outcome the scenario file sets has no clock flag in the export.
+lock alone, for comparison.
+
+The descriptor's tlock is the timing lock, which latches. A burst that times
+out reports it clear, and every later handoff as not reached, although the
+model's loops run on past the timeout symbol. The model runs the payload of a
+missed burst as well, which gives the clock flag that each launched burst
+would report if found and if missed at its last preamble symbol, and the
+frozen flag of a missed burst is zero. A window rejected at intake, and one to
+which the scenario file gives the aborted outcome, reports tlock, clock,
+frozen and slips as zero, as every aborted window does. Flushes are not
+modelled, so a test states a flushed window's outcome, and the testbench then
+expects the same fields zero.
 
 At the end of each pilot block the phase of the block's sum z p is rounded to
 a multiple of 2 pi / M, with M = 2, 4 and 8 for BPSK, QPSK and 8PSK. A slip is
@@ -453,7 +463,7 @@ replay depth and the equalizer length. ``export`` writes these files.
    * - truth_symbols.txt
      - per burst with a truth, a line ``burst CARRIER TAG COUNT``, then the transmitted data symbols
    * - truth.json
-     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips, gap and the clock flag of a launched burst (``clock``)
+     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips, gap, and the ``tlock``, ``clock`` and ``frozen`` flags. A launched burst adds its class (``esn0_class``), ``q_hold``, its last strobe, and the clock flag and lock metric as found (``clock_found``, ``lock_metric_found``) and as missed at its last preamble symbol (``clock_missed``, ``lock_metric_missed``)
 
 The soft values are unrounded and unsaturated. The testbench applies
 sat8(round()) to them before it compares. Outcome and reason codes are the
@@ -548,8 +558,11 @@ All figures are from the model, measured against the generator's truth. The
 arrival figures use the ``--full`` size and the others the default size of
 each script, given in the conditions. Each script exits non-zero when its
 target is missed. Where a row names a make target, its figures are the output
-of that target. Every row but the soft-symbol bound was run on the model of
-commit 9d58810.
+of that target. The rows of ``make test-model-detect-32``,
+``test-model-capture`` and ``test-model-strong``, the targets that use the
+guard, were run on the models of commits 2f69eb0 and 5308e80 with the same
+output, and every other row but the soft-symbol bound on that of commit
+9d58810.
 
 .. list-table::
    :header-rows: 1
@@ -562,7 +575,7 @@ commit 9d58810.
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0003 to +0.0012
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
-     - L = 128: 99.7 %. L = 64: 99.3 %. L = 32: 88.7 % (missed)
+     - L = 128: 99.7 %. L = 64: 99.3 %. L = 32: 85.3 % (missed)
    * - false detections <= 2 per 10^6 positions
      - ``make test-model-false-alarm``. Noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
@@ -576,8 +589,8 @@ commit 9d58810.
      - ``make test-model-capture``. 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % with the clock flag and all missed by frequency at 2.5 %. 3 dB: all found at +2.0 and -2.0 %, 11.5 and 8.0 % of them decoding as noise (SER above 0.4), none of those and 1.0 and 2.0 % of all with the clock flag, none found and 99.0 and 99.5 % missed by frequency at 2.5 % (the rest in training and at the detector). Frequency error 0.023 to 0.025 % RMS at 10 dB, 0.054 to 0.059 % at 3 dB
    * - capture limit, L = 32
-     - ``make test-model-capture``. 10 and 3 dB, 200 bursts per point, CAPTURE - G of 2.10 to 2.25 % at 10 dB and 1.94 to 2.10 % at 3 dB over the located bursts
-     - 10 dB: 100 and 99.5 % found at 2.0 % (reported), at SER 2.52e-3 and 2.87e-3, 81 % of them with the clock flag, none found and all missed by frequency at 2.5 %. 3 dB: 32.5 and 29.0 % found at 2.0 % (reported), at SER 0.515 and 0.493, 57 and 55 % of them decoding as noise and none with the clock flag, none found at 2.5 %, and 75.0 and 68.0 % missed by frequency (reported, the rest at the detector, in training and in the carrier lock). Frequency error 0.068 to 0.073 % RMS at 10 dB, 0.16 to 0.29 % at 3 dB (the larger with a burst located a segment off)
+     - ``make test-model-capture``. 10 and 3 dB, 200 bursts per point, CAPTURE - G of 2.04 to 2.25 % at 10 dB and 1.86 to 2.04 % at 3 dB over the located bursts
+     - 10 dB: 100 and 98.0 % found at 2.0 % (reported), at SER 2.52e-3 and 2.79e-3, 81 and 83 % of them with the clock flag, none found and all missed by frequency at 2.5 %. 3 dB: 20.5 and 15.0 % found at 2.0 % (reported), at SER 0.663 and 0.700, 80 and 90 % of them decoding as noise and none with the clock flag, none found at 2.5 %, and 75.0 and 68.0 % missed by frequency (reported, the rest at the detector, in training and in the carrier lock). Frequency error 0.068 to 0.073 % RMS at 10 dB, 0.16 to 0.29 % at 3 dB (the larger with a burst located a segment off)
    * - false slips <= SER / 10 per block
      - ``make test-model-slips``. Implementation-loss points, pilots every 16, 5,080 blocks per case
      - QPSK: none (P = 1 and P = 2, SER 6.7e-4 and 8.5e-4). 8PSK: none (P = 1), 3.9e-4 per block (P = 2)
@@ -597,31 +610,32 @@ Capture limit
 The capture check was run at every preamble length from 32 to 64 and at 128,
 with the registers at their reset values, QPSK bursts of 256 data symbols, the
 frequency at exactly +-2.0 and +-2.5 % of the symbol rate, +-100 ppm of clock
-offset, roll-off 0.25 and the preambles of all 32 carriers. ``make
-model-capture-limit`` (outside CI) runs ``capture.py --cases L:dB --spread
---bursts N`` for each row, with 4,000 bursts a point at L = 32 and 40 at 3 dB
-and at L = 32 at 10 dB and 2,000 elsewhere, then the four runs of the further
-bursts and the run at offsets uniform over +-2 % below. The figures were
-measured by those commands on the model of commit 9d58810, each run on its own,
-because the runs at L = 32 to 48 and 3 dB find bursts at 2.5 % (below), exit
-non-zero, and stop make at the first of them. Each pair gives the
-positive and the negative offset. CAPTURE - G is the range of the limit over
-the located bursts of the four offsets, and the frequency error the RMS of
-coarse plus fine against the truth over the same bursts.
+offset, roll-off 0.25 and the preambles of all 32 carriers.
+``make model-capture-limit`` (outside CI) runs
+``capture.py --cases L:dB --spread --bursts N`` for each row, with 4,000
+bursts a point at L = 32 to 56 at 3 dB and at L = 32 at 10 dB and 2,000
+elsewhere, then the four runs of the further bursts and the run at offsets
+uniform over +-2 % below. The figures were measured by those commands on the
+models of commits 2f69eb0 and 5308e80, with the same output, each run on its
+own, because the runs at L = 32, 48 and 56 and 3 dB find bursts at 2.5 %
+(below), exit non-zero, and stop make at the first of them. Each pair gives
+the positive and the negative offset. CAPTURE - G is the range of the limit
+over the located bursts of the four offsets, and the frequency error the RMS
+of coarse plus fine against the truth over the same bursts.
 
 === ===== ============== =============== ================= ========= =============== ================
 L   Es/N0 CAPTURE - G    Found at        SER of found      Found at  Missed by       Frequency error
                          +-2.0 %         at +-2.0 %        +-2.5 %   frequency at    RMS
                                                                      +-2.5 %
 === ===== ============== =============== ================= ========= =============== ================
-32  3 dB  1.94 to 2.15 % 32.35 / 32.62 % 0.531 / 0.537     2 / 5     75.12 / 74.75 % 0.160 to 0.164 %
-40  3 dB  2.10 to 2.25 % 78.55 / 78.47 % 0.315 / 0.315     1 / 0     92.83 / 92.75 % 0.113 to 0.116 %
-48  3 dB  2.19 to 2.25 % 97.70 / 98.05 % 0.300 / 0.296     1 / 2     98.25 / 98.30 % 0.086 to 0.088 %
-56  3 dB  2.25 %         99.70 / 99.60 % 0.261 / 0.262     0 / 0     99.45 / 99.70 % 0.067 to 0.070 %
+32  3 dB  1.86 to 2.09 % 18.17 / 19.30 % 0.686 / 0.685     1 / 0     75.15 / 74.88 % 0.160 to 0.164 %
+40  3 dB  2.04 to 2.21 % 63.65 / 65.02 % 0.326 / 0.329     0 / 0     92.85 / 92.75 % 0.113 to 0.116 %
+48  3 dB  2.15 to 2.25 % 95.07 / 95.30 % 0.285 / 0.283     1 / 0     98.28 / 98.65 % 0.085 to 0.088 %
+56  3 dB  2.22 to 2.25 % 99.55 / 99.25 % 0.261 / 0.261     1 / 0     99.32 / 99.40 % 0.067 to 0.068 %
 64  3 dB  2.25 %         99.60 / 99.30 % 0.234 / 0.230     0 / 0     99.80 / 99.55 % 0.055 to 0.057 %
 128 3 dB  2.25 %         99.55 / 99.70 % 0.183 / 0.183     0 / 0     100 / 100 %     0.019 to 0.020 %
-32  10 dB 2.05 to 2.25 % 99.78 / 99.78 % 3.09e-3 / 2.68e-3 0 / 0     100 / 100 %     0.070 to 0.072 %
-40  10 dB 2.22 to 2.25 % 100 / 100 %     2.32e-3 / 2.37e-3 0 / 0     100 / 100 %     0.050 to 0.051 %
+32  10 dB 1.99 to 2.25 % 98.98 / 99.12 % 3.06e-3 / 2.66e-3 0 / 0     100 / 100 %     0.070 to 0.072 %
+40  10 dB 2.17 to 2.25 % 100 / 100 %     2.32e-3 / 2.37e-3 0 / 0     100 / 100 %     0.050 to 0.051 %
 48  10 dB 2.25 %         100 / 100 %     2.12e-3 / 2.09e-3 0 / 0     100 / 100 %     0.037 to 0.038 %
 56  10 dB 2.25 %         100 / 100 %     2.05e-3 / 2.10e-3 0 / 0     100 / 100 %     0.029 to 0.030 %
 64  10 dB 2.25 %         100 / 100 %     2.03e-3 / 2.05e-3 0 / 0     100 / 100 %     0.024 to 0.025 %
@@ -630,26 +644,29 @@ L   Es/N0 CAPTURE - G    Found at        SER of found      Found at  Missed by  
 40  20 dB 2.25 %         100 / 100 %     0 / 0             0 / 0     100 / 100 %     0.016 %
 === ===== ============== =============== ================= ========= =============== ================
 
-Found counts at +-2.5 % are bursts, out of 4,000 per offset at L = 32 and 40 at
-3 dB and L = 32 at 10 dB and out of 2,000 elsewhere. At L = 32 to 48 and 3 dB
-the guard lets a few bursts at 2.5 % through. Their estimates err towards zero
-by 2.9 to 4.1 times the RMS error at their length, and 9 of the 16 at L = 32
-(this table and the further runs below) have class 0 or 1, and so the largest
-guard. Every one of them decodes as noise (SER 0.74 to 0.81) with the clock
-flag clear. The bursts at +-2.5 % that are not missed by frequency are missed
-before the frequency test, most of them at the detector (899 of 4,000 at each
-offset at L = 32 and 3 dB, 224 and 231 at L = 40). At L = 32 and 3 dB, 62 and
-63 % of the bursts found at 2.0 % decode as noise (SER above 0.4), none with
-the clock flag. At 10 dB, 9 of the 4,000 bursts at each offset at L = 32 are
-missed by frequency, and the clock flag is set on 81 % of the found bursts
-there (Q_HOLD is 7 at L = 32). At 20 dB the guard is zero.
+Found counts at +-2.5 % are bursts, out of 4,000 per offset at L = 32 to 56 at
+3 dB and L = 32 at 10 dB and out of 2,000 elsewhere. At L = 32, 48 and 56 and
+3 dB the guard lets one burst at +2.5 % through at each length. Their
+estimates are 1.983 % (class 3), 2.158 % (class 2) and 2.210 % (class 0), and
+with the one of the further runs below they err towards zero by 3.1 to 4.3
+times the RMS error at their length. Every one of them decodes as noise (SER
+0.74 to 0.88) with the clock flag clear. The bursts at +-2.5 % that are not
+missed by frequency are missed before the frequency test, most of them at the
+detector (899 of 4,000 at each offset at L = 32 and 3 dB, 224 and 231 at
+L = 40). At L = 32 and 3 dB, 87.4 and 86.5 % of the bursts found at 2.0 % decode as
+noise (SER above 0.4), none with the clock flag. At 10 dB, 41 and 35 of the 4,000
+bursts at +2.0 and -2.0 % at L = 32 are missed by frequency, the clock flag is
+set on 81.5 and 81.6 % of the found bursts (Q_HOLD is 7 at L = 32), and 2 of the
+3,959 found at +2.0 % decode as noise with the clock flag set. At 20 dB the
+guard is zero.
 
 A further 20,000 bursts at L = 32 and 3 dB, 10,000 at each of +2.5 and -2.5 %,
 were run in four parts (``--cases 32:3 --offsets 2.5 -2.5 --spread --bursts
-2500`` with ``--seed`` 1001 to 1004). 6 at +2.5 % and 3 at -2.5 % were found,
-with estimates of 1.874 to 2.042 % in magnitude, all decoding as noise with
-the clock flag clear. 14,906 were missed by frequency and the rest before the
-frequency test.
+2500`` with ``--seed`` 1001 to 1004). One burst at +2.5 % (seed 1003) and none
+at -2.5 % was found. Its estimate is 2.003 % at class 4, and it decodes as
+noise (SER 0.742) with the clock flag clear. 14,914 were missed by frequency
+and the rest before the frequency test. With the table's runs, 2 of 28,000
+bursts at +-2.5 % are found at L = 32 and 3 dB, both at +2.5 %.
 
 The last run of ``make model-capture-limit`` (``capture.py --cases 32:3 40:3
 48:3 56:3 64:3 128:3 --uniform 2 --payload 128 --spread --bursts 4000``) draws
@@ -657,25 +674,25 @@ the offset of each burst uniformly over +-2 % and sends 128 data symbols. A
 found burst decodes as noise when its SER against the sent symbols exceeds 0.4.
 The lock alone is the clock flag without the class test (the same command with
 ``--no-hold``), and the last column the found share of ``capture.py --cases
-32:3 40:3 64:3 --uniform 2 --payload 128 --spread --bursts 4000 --no-guard``,
-which draws the same bursts.
+32:3 40:3 48:3 56:3 64:3 --uniform 2 --payload 128 --spread --bursts 4000
+--no-guard``, which draws the same bursts.
 
 === ======== ========= ======== =========== ============ ========== ========== ==========
 L   Found    Missed by SER of   Decoding as Of those,    Clock flag Lock alone Found
              frequency found    noise       clock flag                         without
                                                                                the guard
 === ======== ========= ======== =========== ============ ========== ========== ==========
-32  87.15 %  4.10 %    0.355    32.70 %     0 of 1,140   0          99.80 %    91.10 %
-40  97.18 %  0.50 %    0.295    21.43 %     0 of 833     0          99.95 %    97.68 %
-48  99.38 %  0.03 %    0.255    13.26 %     0 of 527     0.05 %     99.95 %    not run
-56  99.48 %  0         0.227    7.49 %      0 of 298     0.03 %     100 %      not run
+32  84.75 %  6.53 %    0.357    33.01 %     0 of 1,119   0          99.79 %    91.10 %
+40  96.83 %  0.85 %    0.295    21.28 %     0 of 824     0          99.95 %    97.68 %
+48  99.28 %  0.13 %    0.254    13.22 %     0 of 525     0.05 %     99.95 %    99.40 %
+56  99.48 %  0         0.227    7.49 %      0 of 298     0.03 %     100 %      99.48 %
 64  99.52 %  0         0.211    4.67 %      1 of 186     0.45 %     100 %      99.52 %
 128 99.78 %  0         0.185    0.45 %      18 of 18     100 %      100 %      not run
 === ======== ========= ======== =========== ============ ========== ========== ==========
 
 Shares of bursts decoding as noise and with the clock flag are of the found
-bursts. With the lock alone nearly every found burst has the flag (1,139 of
-the 1,140 that decode as noise at L = 32). With the class test the flag is set
+bursts. With the lock alone nearly every found burst has the flag (1,118 of
+the 1,119 that decode as noise at L = 32). With the class test the flag is set
 on no burst at L = 32 and 40 at 3 dB and on fewer than 1 % from L = 48 to 64,
 because Q_HOLD asks for a class estimate of 6 dB and more at L = 48 and 56 and
 5 dB at 64 (doc/interface.rst). At L = 128 it is set on every found burst,
@@ -851,24 +868,27 @@ the -12 dB echo at T/2 counts as noise in it.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 88.7 % of bursts at 3 dB with +-2 % of
-  frequency offset (``make test-model-detect-32``). Of the 34 misses in 300
-  bursts, 12 have no peak, 5 fail the training, 5 the carrier lock and 12 the
-  frequency test. Over 4,000 bursts with 128 data symbols 87.15 % are found,
+- A 32-symbol preamble is found in 85.3 % of bursts at 3 dB with +-2 % of
+  frequency offset (``make test-model-detect-32``). Of the 44 misses in 300
+  bursts, 12 have no peak, 5 fail the training, 5 the carrier lock and 22 the
+  frequency test. Over 4,000 bursts with 128 data symbols 84.75 % are found,
   and 91.10 % without the guard (capture limit, above). A 40-symbol preamble
-  is found in 97.18 % of the same bursts.
+  is found in 96.83 % of the same bursts.
 - CAPTURE - G lies below 2.0 % of the symbol rate (655.36 units) at L = 32 for
-  classes 0 to 2 (635 to 655 units), so at 3 dB about two thirds of the bursts
-  at +-2.0 % are missed at L = 32, and 0.22 % are missed at 10 dB (capture
-  limit, above).
-- At L = 32 to 48 and 3 dB the guard lets a few bursts at +-2.5 % through: 16
-  of 28,000 at L = 32, 1 of 8,000 at L = 40 and 3 of 4,000 at L = 48 (capture
-  limit, above). They decode as noise with the clock flag clear. The 200 bursts
-  per point of ``make test-model-capture`` find none.
+  classes 0 to 3 (609 to 652 units), so at 3 dB about four fifths of the
+  bursts at +-2.0 % are missed at L = 32, and about 1 % are missed at 10 dB
+  (capture limit, above).
+- At L = 32, 48 and 56 and 3 dB the guard lets a few bursts at +2.5 % through:
+  2 of 28,000 at L = 32 and 1 of 8,000 at each of L = 48 and 56, none at
+  -2.5 %, and none of 8,000 at L = 40 (capture limit, above). They decode as
+  noise with the clock flag clear. The 200 bursts per point of ``make
+  test-model-capture`` find none.
 - At 3 dB and L = 32 to 48, more than 1 % of the bursts at +-2.5 % are missed
   at the detector, in timing, in training or in the carrier lock before the
   frequency test, so ``make test-model-capture`` checks the 99 % missed by
   frequency at L = 64 only.
+- At L = 32 and 10 dB, 2 of the 3,959 bursts found at +2.0 % decode as noise
+  with the clock flag set (capture limit, above).
 - Decoding at 3 dB stays above the capture check's SER rule (0.174) at every
   offset, 0.232 to 0.248 at L = 64. The loss budget above bounds it.
 - At 3 dB the class test clears the clock flag of nearly every QPSK burst with
