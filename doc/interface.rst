@@ -200,7 +200,7 @@ preamble's class q is at least Q_HOLD of the burst's modulation and preamble len
 frequency that the preamble's estimate leaves can exceed what the decision-directed loop of the payload holds,
 and such a burst can decode as noise while its lock metric stays low, so its clock flag is cleared whatever
 the lock. Q_HOLD does not change the outcome, and a burst missed at the end of its preamble reports its clock
-flag by the same rule. An aborted window reports its clock flag cleared (Descriptors).
+flag by the same rule. A burst cut by a flush or realignment reports its clock flag cleared (Descriptors).
 
 ========== ===================================================================================
 Modulation Q_HOLD by preamble length L
@@ -350,9 +350,10 @@ a pulse centre before the window's first frame gives an arrival before the start
 slots the fraction is a fraction of the carrier's sample interval after the frame of the sample at or before
 the pulse centre. Fields that were never measured are zero: the arrival, frequency and gain of a window with no peak, and
 the status fields (tlock, clock, frozen, gap, overflow, truncated, slips, count and erasures) of an aborted
-window that was never launched. An aborted window that was launched reports tlock, clock, frozen and slips as
-zero as well, and a burst flushed in its payload reports in count and erasures the data beats sent before its
-abort beat.
+window that was never launched. A window whose burst a flush or realignment cut, in its preamble or its
+payload, reports tlock, clock, frozen and slips as zero as well, and in count and erasures the data beats sent
+before its abort beat. A window whose burst had already ended when the flush or realignment reached it is
+aborted with the status fields of that end.
 
 Registers
 ---------
