@@ -99,7 +99,7 @@ of the output ring) and is not used here. Hold is not timed before layout.
 Results
 -------
 
-The current result is that of ``make synth SYNTH_THREADS=3`` on the RTL of commit 3e55c9c, the last row of
+The current result is that of ``make synth SYNTH_THREADS=3`` on the RTL of commit 722c04a, the last row of
 the fourth table below. The other tables of whole-block runs (``make synth``, units kept in place, 32
 carriers) give earlier runs, each on the RTL that it names.
 
@@ -194,7 +194,7 @@ The reset paths of this run: the latest path to an output is +60.6 ps
 from ``output_rst_n_reg`` to ``m_axis_desc_tvalid``, and no path from a reset register is among the latest paths
 between registers.
 
-Four runs followed on the RTL after release 1.1 (``make synth SYNTH_THREADS=3``):
+Five runs followed on the RTL after release 1.1 (``make synth SYNTH_THREADS=3``):
 
 ======= ======= ========= ========== ======== ================================================================
 RTL     cells   registers area um2   slack    worst path
@@ -210,13 +210,15 @@ ffaff5f 539,617 122,299   166,609.4  -3.3 ps  ``u_acq/u_corr.mask_tag_reg[15]`` 
                                               ``u_timing/u_loop.s13_step_sum_reg[31]``
 3e55c9c 563,478 129,323   169,969.8  +0.4 ps  ``u_eq/u_lms.eb_re_reg[1]`` to ``u_eq/u_lms.gf_rr_reg[2][29]``
                                               (the LMS error times a sample)
+722c04a 562,922 129,380   169,942.2  +2.1 ps  ``u_eq/u_lms.eb_re_reg[1]`` to ``u_eq/u_lms.gf_rr_reg[2][30]``
+                                              (the LMS error times a sample)
 ======= ======= ========= ========== ======== ================================================================
 
 The first run has the fraction differences split over two stages, the second the fine-frequency estimator
 and the flags of the symbol records cleared in reset as well. The third adds the slope and line sums of the
 fine-frequency estimator a stage ahead of the increment and forms the upper half of every add of the
 acquisition sum trees for both carries (Failing paths), and meets the clock. The acquisition path that
-missed on release 1.1 (``diff1_reg``) is not among the worst paths of any of these four runs.
+missed on release 1.1 (``diff1_reg``) is not among the worst paths of any of these five runs.
 
 The fourth run is on the RTL of commit 3e55c9c, which differs from the third only in the carrier unit: the
 Es/N0 class of the preamble with its context of 32 x 59 bits (in flops) and the capture guard by preamble
@@ -227,26 +229,45 @@ cells with the launching register), arriving at 1,635.1 ps against 1,635.5 ps. T
 that the estimate lists. The latest path to an output has +77.1 ps
 (``u_burst_ctrl/u_queue.report_ptr_reg[21][0]`` through the top's gate to ``s_axis_cmd_tready``), and the
 next +113.7 ps (``regs_rst_n_reg`` to ``s_axil_arready``). ``make sim-gate`` and ``make
-sim-gate-reset-x`` pass on this netlist (Netlist simulation), as they did on that of the third run.
+sim-gate-reset-x`` passed on this netlist, as they did on that of the third run.
 
-The timing row of the unit table below comes from ``make synth-unit-cnr_timing`` on the RTL of commit
-ad429e2, whose NCO keeps a pending phase and whose arrival has no clock-offset term (doc/units.rst). The NCO's
-stage 1, two adds of the step to the context phase followed by a select on the pending flag, is not among the
-worst paths of that run. With the Gardner error shift (doc/units.rst), on the RTL of commit 5730c23, the same
-unit run gave 103,759 cells, 30,050 registers and +29 ps, from ``u_loop.s9_sq_i_reg`` to
-``u_loop.u_lock.s1_eb_reg`` (the lock test's energy sum, which the shift does not change). Of the shift's own
-stages only the squares of the block sum at stage 10, a 16x16 multiply like the Gardner products beside it,
-end one of the 200 worst endpoints. The block sum is divided at stage 9 from its register, because with the
-select behind the stage-8 sum the same run missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to
-``s8_sum_reg``). The shift's context of 32 x 8 bits stays in flops.
+The fifth run is on the RTL of commit 722c04a, which differs from the fourth in the carrier unit (the capture
+guard at 4 standard deviations inside 2.5 %, the hold class Q_HOLD and the slope adds of stages 17 and 18) and
+in the first partial sum of the Farrow interpolator. The slope adds and the partial sum are formed in halves
+(Failing paths). It meets the clock with +2.1 ps
+on the same multiply of the LMS update (36 cells with the launching register), arriving at 1,637.0 ps against
+1,639.2 ps. The next paths are +7.3 ps from ``u_carrier/u_fine.term_reg[0]`` to ``slope_wr_reg[44]``, the
+27-bit line sum of stage 18 (24 full adders), +7.4 ps from ``u_eq/state_pipe[2][130]`` to
+``u_eq/u_ffsum.ff_ii_reg[2][31]`` and +8.6 ps from ``u_mf/s4_prod_q_reg[7][0]`` to
+``u_mf/s5_sum_q_reg[3][27]``. The latest path to an output has +108.7 ps (``rst_n`` through the top's gate to
+``s_axil_wready``), then +108.8 ps (``rst_n`` to ``s_axil_awready``) and +113.9 ps (``regs_rst_n_reg`` to
+``s_axil_arready``). ``make sim-gate`` and ``make sim-gate-reset-x`` pass on this netlist (Netlist
+simulation).
+
+The timing row of the unit table below comes from the synthesis step of ``make pnr-unit-cnr_timing`` on the
+RTL of commit 722c04a, whose Farrow interpolator forms its first partial sum in halves (Failing paths). Its
+worst path is a low-byte product of the arrival estimator's differentiator, and the Farrow interpolator's
+latest path, +32 ps, is its coefficient product at stage 3 (``u_farrow.s2_sixth_reg`` to ``s3_t1_reg``).
+``make synth-unit-cnr_timing`` on the RTL of commit ad429e2, whose NCO keeps a pending phase and whose arrival
+has no clock-offset term (doc/units.rst), gave 101,325 cells, 29,572 registers and +9 ps (+554 ps for speed)
+from ``u_farrow.s3_t2_reg`` to ``s4_a_reg``, the first partial sum. The NCO's stage 1, two adds of the step to
+the context phase followed by a select on the pending flag, is not among the worst paths of either run. With
+the Gardner error shift (doc/units.rst), on the RTL of commit 5730c23, the same unit run gave 103,759 cells,
+30,050 registers and +29 ps, from ``u_loop.s9_sq_i_reg`` to ``u_loop.u_lock.s1_eb_reg`` (the lock test's
+energy sum, which the shift does not change). Of the shift's own stages only the squares of the block sum at
+stage 10, a 16x16 multiply like the Gardner products beside it, end one of the 200 worst endpoints. The block
+sum is divided at stage 9 from its register, because with the select behind the stage-8 sum the same run
+missed the clock by 4 ps (``u_estimator.u_diff.s7_sum_reg`` to ``s8_sum_reg``). The shift's context of 32 x 8
+bits stays in flops.
 
 The burst control and output rows come from the synthesis step of ``make pnr-unit-<module>`` on the RTL of
 commit 1911ecf, which adds the marker bits, the closed bit of every queue entry and the tag table. The
 equalizer row comes from that of ``make pnr-unit-cnr_eq`` on the RTL of commit d19bf91, whose carrier unit
 estimates the fine frequency from the equalizer's centre samples (doc/units.rst). The carrier row comes from
-that of ``make pnr-unit-cnr_carrier`` on the RTL of commit 3e55c9c, which adds the Es/N0 class of the preamble
-and the capture guard. Its worst path is the class's signal term, the 32-bit difference of the segment and
-sample energies, and the unit run on d19bf91 gave 40,427 cells, 12,087 registers and +50 ps, from
+that of ``make pnr-unit-cnr_carrier`` on the RTL of commit 722c04a. Its worst path is the signal term of the
+Es/N0 class, the 32-bit difference of the segment and sample energies. The same step on the RTL of commit
+3e55c9c, which adds the class and the capture guard, gave 50,759 cells, 14,770 registers and +39 ps (+615 ps
+for speed) on the same term, and the unit run on d19bf91 gave 40,427 cells, 12,087 registers and +50 ps, from
 ``u_fine.u_segment_ctx.bypass_reg`` to ``u_fine.segment_wr_reg`` (the segment sum). On the
 RTL before d19bf91 (commit 5556028) ``make synth-unit-cnr_eq`` and ``make synth-unit-cnr_carrier`` with
 ``SYNTH_THREADS=3`` gave 83,112 cells, 15,396 registers and +19 ps (equalizer) and 26,470 cells, 7,522
@@ -277,9 +298,10 @@ unit             RTL     cells    registers  slack     speed    worst path
 ================ ======= ======== ========== ========= ======== ==========================================================
 burst_ctrl       1911ecf 68,787   11,410     +26       +446     ``u_queue.u_eval_ram`` row select to
                                                                 ``u_search.p2_launch_diff_reg``
-timing           ad429e2 101,325  29,572     +9        +554     ``u_farrow.s3_t2_reg`` to ``s4_a_reg`` (coefficient sum)
+timing           722c04a 104,665  30,050     +28       +539     ``u_estimator.u_diff.s4_weight_reg[3][2]`` to
+                                                                ``s5_low_reg[6][23]`` (a sample times a low weight byte)
 eq               d19bf91 80,771   15,172     +14       +496     ``u_lms.eb_im_reg`` to ``gf_ir_reg``
-carrier          3e55c9c 50,759   14,770     +39       +615     ``u_fine.coherent_reg[1]`` to ``u_fine.signal_reg[30]``
+carrier          722c04a 50,881   14,827     +60       +612     ``u_fine.energy_reg[0]`` to ``u_fine.signal_reg[29]``
                                                                 (Es/N0 class, segment less sample energy)
 output           1911ecf 26,498   6,539      +3        +860     ``u_arb.beat_hot_reg[1]`` to ``u_arb.upper_reg[30]``
                                                                 (round-robin pick to the next upper mask)
@@ -325,7 +347,7 @@ Failing paths
 
 The paths below missed the clock, or came within a few picoseconds of it, in at least one run, and the RTL
 has since been changed on each. None lies on a per-carrier read-modify-write loop, and none is among the four
-latest paths between registers of the current ``make synth`` run on commit 3e55c9c (see Results).
+latest paths between registers of the current ``make synth`` run on commit 722c04a (see Results).
 
 Differentiator product in timing
   From ``u_timing/u_diff.s4_weight_reg`` to ``s5_prod_reg`` (now ``u_timing/u_estimator.u_diff``). This is the
@@ -372,6 +394,22 @@ Slope sum in the carrier unit's fine frequency
   three-operand add. The slope and line sums are now added at stage 17, beside the term's product, so stage 18
   holds two two-operand adds. The fine word is unchanged (``make test-carrier``, bit-exact against the model),
   and the path is not among the worst of the run on commit 8d1c0bf.
+
+Slope adds of stages 17 and 18 in the carrier unit
+  From ``u_carrier/u_fine.slope_pipe[17][18]`` to ``base_reg[30]``, -42.4 ps in the whole-block run (``make
+  synth``) on the RTL of commit 5720d34. Synthesis built the 31-bit add of the slope and line sums at stage 17
+  as a ripple chain of 31 cells. That add and the slope add of stage 18 now take the low 16 bits with their
+  carry and form the upper 15 bits both with and without a carry in, and the carry picks one. Neither add is
+  among the four latest paths of the run on commit 722c04a, in which the line sum of stage 18, a 27-bit add
+  that is not split, has +7.3 ps (Results).
+
+First partial sum in the Farrow interpolator
+  From ``u_timing/u_farrow.s3_t2_reg[3][1]`` to ``s4_a_reg[3][30]``, -2.3 ps in the whole-block run (``make
+  synth``) on the RTL of commit 844d539. Stage 4 added the first coefficient product to half the second at the
+  34-bit width of the sums, and synthesis built it as a ripple chain. The sum now takes the low 17 bits with
+  their carry and forms the upper 17 bits both with and without a carry in, as the slope adds do. The path is
+  not among the four latest paths of the run on commit 722c04a, nor of the timing unit's synthesis on that
+  RTL.
 
 Sum-tree adds in acquisition
   From ``u_acq/u_est.u_freq.u_sum_im.node_reg[94]`` to ``node_reg[60]``, -9.3 ps in the whole-block run on the
@@ -480,17 +518,18 @@ arrival, or an equivalence that was not proved. ``make pnr`` checks every unit o
 Layout results
 --------------
 
-The carrier unit was laid out on the RTL of commit 3e55c9c with ``make pnr-unit-cnr_carrier
-pnr-eq-cnr_carrier PNR_CORES=3``, alone, and ``pnr/check_layout.py`` passed it. No other unit's RTL or
-constraints changed since commit 8d1c0bf. The acq and eq units were laid out on that RTL (in the tree of
+The carrier and timing units were laid out on the RTL of commit 722c04a with ``make pnr-unit-<module>`` and
+``make pnr-eq-<module>`` with ``PNR_CORES=3``, the two units at the same time, and ``python3
+pnr/check_layout.py --build build/pnr cnr_carrier cnr_timing`` passed both. ``make pnr-check`` needs the
+reports of every unit, and in that tree it fails the other eight on their missing reports. No other unit's RTL
+or constraints changed since commit 8d1c0bf. The acq and eq units were laid out on that RTL (in the tree of
 commit 45d6b18) with the same targets, acq beside an earlier carrier layout and then eq, and
-``pnr/check_layout.py`` passed both. The other seven have the RTL of release 1.1 (commit 98a93d7), on which
+``pnr/check_layout.py`` passed both. The other six have the RTL of release 1.1 (commit 98a93d7), on which
 every unit was laid out with the same targets, two units at a time, and ``make pnr-check`` passed all ten.
-Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks
-are the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival
-at the unit's reference pin and, in parentheses, the clock latency of the tree at the registers and macros,
-at each corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine
-shared with other runs.
+Cells count every placed instance but fill and tap cells, macros included, and the area is theirs. Slacks are
+the worst after routing, with extracted parasitics, in ps. The reference columns give the clock arrival at the
+unit's reference pin and, in parentheses, the clock latency of the tree at the registers and macros, at each
+corner, in ps. Times are wall clock, layout plus equivalence check, in s, on a machine shared with other runs.
 
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 unit       cells   area   setup  hold  setup  hold  DRC unrouted equivalence time s  reference WC        reference BC        check
@@ -502,21 +541,25 @@ mf         13,474  3,220  +132.7 +51.1 +910.8 +21.0 0   0        equivalent  43+
 acq        179,673 40,163 +119.2 +41.5 +806.8 +19.6 0   0        equivalent  192+54  470.5 (227.6-473.0) 269.8 (141.3-284.0) PASS
 burst_ctrl 85,403  25,101 +132.4 +47.9 +664.9 +20.3 0   0        equivalent  166+36  420.5 (176.7-447.4) 225.8 (95.3-256.5)  PASS
 replay     17,184  56,604 +189.5 +8.6  +892.2 +6.6  0   0        equivalent  72+13   485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
-timing     110,566 18,574 +97.8  +39.1 +847.9 +16.8 0   0        equivalent  563+102 239.3 (205.7-246.1) 149.0 (122.2-158.4) PASS
+timing     112,209 18,698 +122.7 +38.9 +851.1 +14.8 0   0        equivalent  230+83  243.3 (211.1-248.8) 141.5 (120.7-147.2) PASS
 eq         87,382  14,261 +77.5  +43.4 +723.1 +20.2 0   0        equivalent  111+76  351.3 (136.3-361.5) 193.6 (83.2-202.5)  PASS
-carrier    54,075  8,636  +45.7  +44.7 +711.3 +17.5 0   0        equivalent  96+74   189.5 (165.2-197.0) 115.4 (98.0-121.6)  PASS
+carrier    53,983  8,646  +91.4  +43.1 +724.0 +16.3 0   0        equivalent  71+161  193.3 (165.9-197.1) 117.3 (97.5-122.2)  PASS
 output     30,888  7,301  +256.8 +39.9 +737.6 +16.5 0   0        equivalent  95+7    222.5 (55.0-233.3)  131.5 (42.0-140.5)  PASS
 ========== ======= ====== ====== ===== ====== ===== === ======== =========== ======= =================== =================== =====
 
-Each unit's ``rst_n`` port meets setup and hold at both corners, the least being +22.1 ps of hold at BC in
-timing. At BC the worst hold path from an input port has +6.6 ps in replay (``rpl_gain[14]`` to
-``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst hold path to an
-output port has +27.6 ps (mf) or more.
+Each unit's ``rst_n`` port meets setup and hold at both corners. In the carrier and timing layouts the least
+is +31.3 ps of hold at BC in timing. At BC the worst hold path from an input port has +6.6 ps in replay
+(``rpl_gain[14]`` to ``u_derotator.e1_gain_reg[14]``) and +16.5 ps or more in the other units, and the worst
+hold path to an output port has +27.6 ps (mf) or more.
 
-The carrier unit's worst setup path at WC starts at the input ``cfg_cr_kp_trk[1]`` and ends at
-``u_loop.kp_err_reg[32]``, the tracking gain selected by the gear and multiplied by the phase error. It
-arrives at 1,791.0 ps against 1,837.0 ps, counted from the port's 333.3 ps after the clock at the reference
-pin. The Es/N0 class and the capture guard are not on that path.
+The carrier unit's worst setup path at WC starts at the input ``cfg_cr_kp_acq[4]`` and ends at
+``u_loop.kp_err_reg[32]``, the acquisition gain selected by the gear and multiplied by the phase error. It
+arrives at 1,730.0 ps against 1,821.0 ps, counted from the port's 333.3 ps after the clock at the reference
+pin. The Es/N0 class, the capture guard and the slope sums are not on that path. Its worst hold path at BC,
++16.3 ps, runs from ``loop_wr_reg[41]`` to the data pin of the loop context macro. The timing unit's worst
+setup path at WC is the Farrow interpolator's cube product (``u_farrow.s1_sixth_reg[0][1]`` to
+``s2_cube_reg[0][14]``, 1,754.0 ps against 1,876.0 ps), and its worst hold path at BC, +14.8 ps, runs between
+two stages of the record pipeline (``rec_pipe[16][42]`` to ``rec_pipe[17][42]``).
 
 ``make pnr BUILD=build/full PNR_CORES=8`` on the RTL of commit bf74dbc laid out and proved all ten units one
 after another in 33.5 minutes.
@@ -543,10 +586,10 @@ last reset cycle or in the first cycle after ``rst_n`` rises (doc/interface.rst,
 ============================= ======= ========================= ==================================================
 run                           RTL     start                     result
 ============================= ======= ========================= ==================================================
-``make sim-gate``             3e55c9c unknown values, four      PASS: 1 descriptor and 256 soft beats against the
+``make sim-gate``             722c04a unknown values, four      PASS: 1 descriptor and 256 soft beats against the
 (``one_qpsk_burst``)                  states                    model, worst soft error 1 LSB, 0 failures
-                                                                (2.8 minutes on the shared machine)
-``make sim-gate-reset-x``     3e55c9c unknown values, four      PASS: every control output known from the last
+                                                                (2.6 minutes on the shared machine)
+``make sim-gate-reset-x``     722c04a unknown values, four      PASS: every control output known from the last
                                       states                    reset cycle to 64 cycles after, and low in the last
                                                                 reset cycle and the first after it
 ``cnr_reset_x_tb`` on the RTL 9f5c8ca unknown values, four      PASS
@@ -557,9 +600,9 @@ With ``rst_n`` left unknown, the same bench reported 195 unknown control samples
 eddac5e, so the check
 can fail.
 
-The netlist of the two netlist runs came from ``make synth SYNTH_THREADS=3`` on the RTL of commit 3e55c9c (see
-Results), with the reset registers of the top. The netlists of release 1.1 (commit 98a93d7) and of commit
-8d1c0bf passed both runs as well, and earlier netlists (commits eddac5e, bf74dbc and b9b4439) passed both
-without the check of the quiet cycles. The RTL run was made on commit 9f5c8ca, where the bench passes, and
-on the RTL before it (504b069), where it fails because ``s_axis_cmd_tready`` is high in the first cycle
-after ``rst_n`` rises.
+The netlist of the two netlist runs came from ``make synth SYNTH_THREADS=3`` on the RTL of commit 722c04a (see
+Results), with the reset registers of the top. The netlists of release 1.1 (commit 98a93d7) and of commits
+8d1c0bf and 3e55c9c passed both runs as well, and earlier netlists (commits eddac5e, bf74dbc and b9b4439)
+passed both without the check of the quiet cycles. The RTL run was made on commit 9f5c8ca, where the bench
+passes, and on the RTL before it (504b069), where it fails because ``s_axis_cmd_tready`` is high in the first
+cycle after ``rst_n`` rises.
