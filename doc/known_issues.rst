@@ -303,6 +303,16 @@ Failing tests
    * - ``test-model-detect-32``
      - The model finds 85.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
+   * - ``test-top-flush_tail_top``, ``test-top-realign_meeting_top``
+     - The bench now compares tlock and clock with the model on every window. Three windows of the first test
+       and one of the second sent every data symbol before the flush or realignment reached their
+       descriptors, and the RTL reports them aborted with the tlock and clock of that end, as doc/interface.rst
+       (Descriptors) states. The model's export still gives every aborted window zero flags, so the model is
+       the side to mend.
+   * - ``test-top-hold_mix_top``
+     - Burst 901 (QPSK, L = 64, 5 dB) has its Es/N0 class at a threshold (A class decision at its threshold,
+       below): the model takes class 3, which reaches Q_HOLD, and the RTL reports its clock flag clear with the
+       same lock. The bench has no explained difference for a class at its threshold yet.
    * - ``test-model-bound``
      - One 8PSK burst at 14 dB with the echo differs by up to 2.33 soft LSB between the float and the rounded
        model, over the 1.0 LSB bound, and not every burst of that case takes the same decisions in both
