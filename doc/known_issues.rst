@@ -431,11 +431,12 @@ Missing features and weaknesses
        core) and the decoder bank's proofs (26). No check was taken out to shorten the run. The window proof
        reached only step 53 of its 56 within 1,800 s in two earlier runs on a loaded machine, so ``make
        signoff`` allows 3,600 s a target; it took 1,910 s in this run.
-   * - Coverage of the capture guard table
-     - ``make coverage`` on commits 898e9f5 and 67fa83a reaches 247 of the 377 entries of the generated guard table
-       (``rtl/cnr_carrier_guard_table.vh``), which lowers line coverage from 99.4 to 96.7 %. The entries not
-       reached are pairs of preamble length and Es/N0 class that no test sends: 107 of the 130 at lengths
-       past 128 symbols, where every entry is zero, and 23 at lengths of 128 symbols or less.
+   * - Coverage of the capture guard and hold tables
+     - The generated guard table (``rtl/cnr_carrier_guard_table.vh``) now holds 23 entries, at L = 32 to 56,
+       and the hold table (``rtl/cnr_carrier_hold_table.vh``) 37, of which the 8PSK entries above L = 128 are
+       reached by no test at the default MAX_PREAMBLE of 128. ``make coverage`` was last reported on commit
+       67fa83a (96.7 % lines, 98.8 % branches), before these tables, and was not run again on the present RTL
+       outside CI.
    * - Clock flag and the preamble's class
      - Q_HOLD and the guard are tabulated for the reset values of CR_KP_TRK, CR_KI_TRK and CAPTURE and do not
        follow values written by software (doc/units.rst). The class is formed from the equalizer's centre
