@@ -2,6 +2,7 @@ import functools
 from dataclasses import dataclass, field
 
 import numpy as np
+from scipy.special import ndtr
 
 from . import params
 from .generator import KIND_DATA, KIND_PILOT, KIND_PREAMBLE, ORDER, constellation
@@ -99,6 +100,8 @@ class Result:
     # each after the symbol's update
     lock_flag: np.ndarray = None
     lock_metric: np.ndarray = None
+    error_shifts: np.ndarray = None    # (B, updates) the Gardner error shift after each update
+    centre: np.ndarray = None          # (B, L) centre samples of the preamble symbols
 
 
 REASON_TIMING = 2
@@ -109,6 +112,15 @@ REASON_AMBIGUITY = 6
 
 
 TAP_FRAC = 14
+# fraction bits of the derotator's weight, rounded twice per component
+WEIGHT_FRAC = 11
+# the timing loop on sample words places its preamble strobes apart from the float loop's by up to
+# 3.4e-4 sample RMS (at the largest gain word), and a signal of roll-off 0.35 has an RMS slope of
+# 0.94 rad per sample
+STROBE_SPREAD = 4e-4
+SLOPE_RMS = 0.94
+# probability on either side outside the bounds of the class margin in the RTL's sample words
+CLASS_TAIL = 1e-6
 
 # range of a sample word, to which the Gardner difference and error saturate
 SAMPLE_MAX = (2 ** 15 - 1) / params.UNIT
@@ -375,6 +387,116 @@ def esn0_class(centre, known, segment=params.FINE_SEGMENT):
     return signal, noise, classes
 
 
+def class_margin(signal, noise, hold):
+    """Margin in dB of the class test q >= hold, 10 log10(64 s / (T n)) with T the threshold
+    that a class of hold passes. nan where hold is 0 or 13, which set no threshold, or where s
+    or n is not positive."""
+    signal = np.asarray(signal, dtype=float)
+    noise = np.asarray(noise, dtype=float)
+    if not 1 <= hold <= len(params.CLASS_THRESHOLDS):
+        return np.full(signal.shape, np.nan)
+    threshold = params.CLASS_THRESHOLDS[hold - 1]
+    valid = (signal > 0) & (noise > 0)
+    ratio = np.where(valid, 64 * signal / (threshold * np.where(valid, noise, 1.0)), 1.0)
+    return np.where(valid, 10 * np.log10(ratio), np.nan)
+
+
+def _steps(value, base, sigma):
+    """Changes of floor((value + d) / 2^CLASS_SHIFT)^2 from base^2 for a step of -1, 0 and +1 bin
+    and their probabilities for a normal d of standard deviation sigma, stacked on a last axis.
+    Steps of two bins are left out."""
+    width = 1 << params.CLASS_SHIFT
+    lower = np.floor(value / width)
+    up = ndtr((value - width * (lower + 1)) / sigma)
+    down = ndtr((width * lower - value) / sigma)
+    changes = np.stack([(lower + step) ** 2 - base ** 2 for step in (-1, 0, 1)], axis=-1)
+    shares = np.stack([down, 1 - down - up, up], axis=-1)
+    return changes, shares
+
+
+def _chernoff_quantiles(changes, shares, tail):
+    """Bounds on the tail quantiles of a sum of independent terms, each taking changes[..., j]
+    with probability shares[..., j], summed over the second-last axis: the sum lies below the
+    lower bound, and above the upper one, each with probability under tail."""
+    mean = np.sum(changes * shares, axis=-1)
+    deviation = np.sqrt(np.sum(np.sum(changes ** 2 * shares, axis=-1) - mean ** 2, axis=-1))
+    deviation = np.maximum(deviation, 1e-30)
+    with np.errstate(divide="ignore"):
+        logs = np.log(shares)
+    cost = np.log(1 / tail)
+    lower = np.full(deviation.shape, -np.inf)
+    upper = np.full(deviation.shape, np.inf)
+    for factor in np.logspace(-2, 2, 400):
+        theta = factor / deviation
+        for sign in (1, -1):
+            exponent = sign * theta[:, None, None] * changes + logs
+            cumulant = np.sum(np.logaddexp.reduce(exponent, axis=-1), axis=-1)
+            bound = (cumulant + cost) / theta
+            if sign > 0:
+                upper = np.minimum(upper, bound)
+            else:
+                lower = np.maximum(lower, -bound)
+    return lower, upper
+
+
+def class_rounding(centre, known, hold, gain, segment=params.FINE_SEGMENT):
+    """Bounds on the change of the class test's value 64 s - T n at the threshold of hold, from
+    the model's sample words to the RTL's, which the change passes below the lower and above the
+    upper bound each with a probability under CLASS_TAIL. They are formed from the model's centre
+    samples (B, L) before they are rounded to words and the roundings that separate the two
+    (doc/model.rst, class margin). gain is the Q4.12 gain word. nan where hold sets no
+    threshold."""
+    batch, length = centre.shape
+    segments = length // segment
+    if not 1 <= hold <= len(params.CLASS_THRESHOLDS):
+        return np.full(batch, np.nan), np.full(batch, np.nan)
+    threshold = params.CLASS_THRESHOLDS[hold - 1]
+    unrounded = centre[:, :segments * segment] * params.UNIT
+    word = (np.clip(unrounded.real, -2 ** 15, 2 ** 15 - 1)
+            + 1j * np.clip(unrounded.imag, -2 ** 15, 2 ** 15 - 1))
+    real, imag, sums_re, sums_im = preamble_rails(centre, known, segment)
+    sign = np.where(np.real(known[:, :segments * segment]) < 0, -1, 1)
+
+    # per-rail difference of the RTL's word: matched-filter word, derotator output and weights
+    # through the interpolator, the interpolator's output and the strobe position
+    scale = np.asarray(gain, dtype=float) / (1 << params.GAIN_FRAC)
+    power = np.mean(np.abs(word) ** 2, axis=-1)
+    variance = ((scale ** 2 + 1 + power / scale ** 2 * 2.0 ** -(2 * WEIGHT_FRAC - 1)) / 12 + 1 / 12
+                + (STROBE_SPREAD * SLOPE_RMS) ** 2 * power / 2)
+    sigma = np.sqrt(variance)[:, None]
+
+    # the test is (64 + T) C - (64 + 8 T) E >= 0
+    shift = params.CLASS_SHIFT
+    sums = [(part * sign).reshape(batch, segments, segment).sum(axis=-1)
+            for part in (word.real, word.imag)]
+    terms = [_steps(word.real, real >> shift, sigma), _steps(word.imag, imag >> shift, sigma),
+             _steps(sums[0], sums_re >> shift, np.sqrt(segment) * sigma),
+             _steps(sums[1], sums_im >> shift, np.sqrt(segment) * sigma)]
+    weights = (-(64 + segment * threshold),) * 2 + (64 + threshold,) * 2
+    changes = np.concatenate([weight * change for weight, (change, _) in zip(weights, terms)],
+                             axis=1)
+    shares = np.concatenate([share for _, share in terms], axis=1)
+    return _chernoff_quantiles(changes, shares, CLASS_TAIL)
+
+
+def class_window(signal, noise, hold, lower, upper):
+    """The margin in dB that the class test takes with its value 64 s - T n moved by lower and by
+    upper, taken as a change of 64 s. Its sign is that of the moved test, and near the threshold
+    it is the margin. -inf where the moved 64 s is not positive, nan where the margin is."""
+    margin = class_margin(signal, noise, hold)
+    valid = ~np.isnan(margin)
+    threshold = params.CLASS_THRESHOLDS[hold - 1] if valid.any() else 1
+    bounds = []
+    for change in (lower, upper):
+        moved = 64 * np.asarray(signal, dtype=float) + change
+        base = threshold * np.where(valid, noise, 1.0)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            value = np.where(moved > 0, 10 * np.log10(np.where(moved > 0, moved, 1.0) / base),
+                             -np.inf)
+        bounds.append(np.where(valid, value, np.nan))
+    return tuple(bounds)
+
+
 def fine_word(total, segments):
     """The fine-frequency word, in cycles per sample * 2^16, of a weighted sum of J = segments increments."""
     shift, mantissa = fine_scale(segments)
@@ -431,6 +553,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     lock_at = np.full(batch, -1)
     shift = np.zeros(batch)
     span = settings.timing_lock_span
+    shift_trace = []
     for i in range(count):
         if i == 0:
             position[:, 0] = start - pre * params.SPS / 2
@@ -479,6 +602,7 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
             block_sum = np.sum(known[:, k - within:k + 1] * values[:, index], axis=-1) * params.UNIT
             measured = error_shift(block_sum, within + 1)
             shift = np.where(lock_at < 0, measured, shift)
+            shift_trace.append(shift.copy())
         if k < preamble and k % span == span - 1:
             index = pre + 2 * np.arange(k - span + 1, k + 1)
             block = known[:, k - span + 1:k + 1]
@@ -753,6 +877,9 @@ def demodulate(y, start, frame, settings, coarse=None, trace=False, ideal=None, 
     result.last_strobe = last_symbol
     result.lock_flag = lock_flag
     result.lock_metric = metric_trace
+    result.centre = centre_history
+    result.error_shifts = (np.stack(shift_trace, axis=1) if shift_trace
+                           else np.zeros((batch, 0), dtype=np.int64))
     result.states = {"timing_lock": reached(np.where(lock_at < preamble, lock_at, -1)),
                      "training_end": reached(training_end),
                      "carrier_lock": reached(np.where(lock_symbol < preamble, lock_symbol, -1)),

@@ -308,7 +308,7 @@ def _validate(command, scenario, last_end):
     return 0
 
 
-# an aborted window reports these status fields as zero, launched or not
+# a window rejected at intake or given the aborted outcome by the scenario is never launched
 ABORTED_STATUS = {"tlock": 0, "clock": 0, "frozen": 0, "slips": 0}
 
 
@@ -424,7 +424,8 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
                                                                len(samples.frame) - 1)])
         expected.states = {name: int(value[0]) for name, value in result.detail.states.items()}
         expected.detail.update(_lock_status(result.detail, modulation, length,
-                                            expected.outcome == receiver.OUTCOME_FOUND))
+                                            expected.outcome == receiver.OUTCOME_FOUND,
+                                            expected.detail["gain_word"], known))
         # decisions as positions k of the angle k pi / 4, as the slicer numbers them
         points = generator.constellation(modulation)[result.detail.decisions[0]]
         expected.states["decisions"] = np.round(np.angle(points) / (np.pi / 4)).astype(int) % 8
@@ -444,27 +445,46 @@ def _receive_window(command, scenario, fronts, truths, preambles, cut=None):
     return expected
 
 
-def _lock_status(detail, modulation, length, found):
+def _lock_status(detail, modulation, length, found, gain, known):
     """Lock flags of a launched burst. Besides its own clock flag, the flag that the burst
     would report if found (taken at its last strobe) and if missed at its last preamble
-    symbol, for a test that expects another outcome than the model's. The model runs the
-    payload of a missed burst too, so its frozen flag is kept only when found."""
+    symbol, for a test that expects another outcome than the model's, and at each end the
+    lock without the class test. The model runs the payload of a missed burst too, so its
+    frozen flag is kept only when found, and its slip count as found is given apart. The
+    class test's margin, and the bounds within which the margin lies in the RTL's sample words,
+    are in dB, None where the test has no threshold."""
     strobe = int(detail.last_strobe[0])
     end = length - 1
+    last = int(detail.last[0])
     held = bool(detail.hold[0])
     flags = detail.lock_flag[0]
     metric = detail.lock_metric[0]
+    hold = int(params.hold_class(modulation, length))
+    signal, noise = detail.esn0[0][:1], detail.esn0[1][:1]
+    margin = float(demod.class_margin(signal, noise, hold)[0])
+    lower, upper = demod.class_rounding(detail.centre[:1], known[:1, :length], hold,
+                                        np.atleast_1d(gain))
+    low, high = (float(value[0]) for value in demod.class_window(signal, noise, hold, lower,
+                                                                 upper))
+    defined = not (np.isnan(margin) or np.isnan(low) or np.isnan(high))
     return {
         "tlock": int(detail.timing_lock[0]),
         "clock": int(detail.carrier_lock[0]),
         "frozen": int(found and bool(detail.frozen[0])),
         "esn0_class": int(detail.esn0[2][0]),
-        "q_hold": int(params.hold_class(modulation, length)),
+        "q_hold": hold,
         "last_strobe": strobe,
         "clock_found": int(held and strobe >= end and bool(flags[max(strobe, 0)])),
         "lock_metric_found": float(metric[max(strobe, 0)]),
         "clock_missed": int(held and strobe >= end and bool(flags[end])),
         "lock_metric_missed": float(metric[end]),
+        "lock": int(last >= end and bool(flags[max(last, 0)])),
+        "lock_found": int(strobe >= end and bool(flags[max(strobe, 0)])),
+        "lock_missed": int(strobe >= end and bool(flags[end])),
+        "slips_found": int(detail.slips[0]),
+        "hold_margin": margin if defined else None,
+        "hold_low": max(low, -99.0) if defined else None,
+        "hold_high": max(high, -99.0) if defined else None,
     }
 
 
