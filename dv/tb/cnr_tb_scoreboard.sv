@@ -84,6 +84,7 @@ module cnr_tb_scoreboard #(
     int     alternative;
     int     clock;
     int     tlock;
+    int     lock;
     int     model_tlock;
     int     clock_found;
     int     clock_missed;
@@ -92,6 +93,11 @@ module cnr_tb_scoreboard #(
     int     metric_found;
     int     metric_missed;
     int     last_strobe;
+    int     lock_found;
+    int     lock_missed;
+    int     margin;
+    int     margin_low;
+    int     margin_high;
   } desc_expect_t;
 
   typedef struct {
@@ -272,37 +278,68 @@ module cnr_tb_scoreboard #(
   // the model's terms behind a clock flag taken as found (at the last strobe) or as missed at the
   // last preamble symbol
   function automatic string lock_terms(desc_expect_t want, bit as_found);
+    string margin;
     if (want.model_tlock < 0) return "the model did not launch the burst";
+    margin = "";
+    if (want.margin_low <= want.margin_high)
+      margin = $sformatf(", class margin %0.4f dB, %0.4f to %0.4f dB in the RTL's words",
+                         want.margin / 10000.0, want.margin_low / 10000.0,
+                         want.margin_high / 10000.0);
     if (as_found)
-      return $sformatf("model class %0d, Q_HOLD %0d, lock metric %0.4f rad^2 at the last strobe %0d",
-                       want.esn0_class, want.q_hold, want.metric_found / 65536.0,
+      return $sformatf("model class %0d, Q_HOLD %0d%s, lock metric %0.4f rad^2 at the last strobe %0d",
+                       want.esn0_class, want.q_hold, margin, want.metric_found / 65536.0,
                        want.last_strobe);
-    return $sformatf("model class %0d, Q_HOLD %0d, lock metric %0.4f rad^2 at the last %s",
-                     want.esn0_class, want.q_hold, want.metric_missed / 65536.0,
+    return $sformatf("model class %0d, Q_HOLD %0d%s, lock metric %0.4f rad^2 at the last %s",
+                     want.esn0_class, want.q_hold, margin, want.metric_missed / 65536.0,
                      "preamble symbol");
   endfunction
 
-  // An aborted descriptor is held to zero flags by the status check. Where the RTL ends a window
-  // otherwise than expected, its flags are compared with the model's for the RTL's own end, so
-  // that a burst found against the model still shows whether its flags are the model's as found.
-  function automatic void check_locks(desc_expect_t want, string name, int outcome, int reason);
+  int explained_clocks = 0;
+
+  // Where the model's lock holds and the margin of the RTL's words can lie on either side of the
+  // Q_HOLD threshold, the RTL's class can differ from the model's, so a differing clock flag is
+  // explained rather than failed.
+  function automatic bit clock_explained(desc_expect_t want, int lock, string window, int clock,
+                                         string terms);
+    string text;
+    if (lock != 1 || want.margin_low > 0 || want.margin_high < 0) return 1'b0;
+    explained_clocks++;
+    text = $sformatf("%s: clock flag RTL %0d, model %0d, class margin within the rounding (%s)",
+                     window, desc_tdata[`CNR_DESC_CLOCK], clock, terms);
+    $display("EXPLAINED %s", text);
+    $fdisplay(report_fd, "EXPLAINED %s", text);
+    return 1'b1;
+  endfunction
+
+  // An aborted descriptor whose burst sent every soft symbol and tlast first (ended) carries the
+  // model's flags as found, and every other aborted descriptor is held to zero flags by the status
+  // check. Where the RTL ends a window otherwise than expected, its flags are compared with the
+  // model's for the RTL's own end, so that a burst found against the model still shows whether its
+  // flags are the model's as found.
+  function automatic void check_locks(desc_expect_t want, string name, int outcome, int reason,
+                                      bit ended);
     int    tlock;
     int    clock;
+    int    lock;
     bit    as_found;
     string basis;
     string window;
-    if (outcome == int'(`CNR_OUT_ABORTED)) return;
+    string terms;
+    if (outcome == int'(`CNR_OUT_ABORTED) && !(ended && want.outcome == outcome)) return;
     tlock = want.tlock;
     clock = want.clock;
-    as_found = want.outcome == int'(`CNR_OUT_FOUND);
+    lock = want.lock;
+    as_found = want.outcome == int'(`CNR_OUT_FOUND) || want.outcome == int'(`CNR_OUT_ABORTED);
     basis = "";
     if (outcome != want.outcome || reason != want.reason) begin
       tlock = -1;
       clock = -1;
+      lock = -1;
       as_found = outcome == int'(`CNR_OUT_FOUND);
       if (outcome == int'(`CNR_OUT_FOUND)) begin
         tlock = want.model_tlock;
         clock = want.clock_found;
+        lock = want.lock_found;
         basis = ", the model's as found";
       end else if (reason == int'(`CNR_RSN_NO_PEAK)) begin
         tlock = 0;
@@ -311,16 +348,22 @@ module cnr_tb_scoreboard #(
       end else if (reason >= int'(`CNR_RSN_CARRIER) && reason <= int'(`CNR_RSN_AMBIGUITY)) begin
         tlock = want.model_tlock;
         clock = want.clock_missed;
+        lock = want.lock_missed;
         basis = ", the model's as missed at the last preamble symbol";
       end
+    end else if (outcome == int'(`CNR_OUT_ABORTED)) begin
+      basis = ", the model's as found, sent in full before the abort";
     end
     window = $sformatf("%s tag %0d", name, want.tag);
     if (tlock >= 0 && int'(desc_tdata[`CNR_DESC_TLOCK]) != tlock)
       fail_noted("timing lock flag", want.index, -1, window, $sformatf("%0d%s", tlock, basis),
                  $sformatf("%0d", desc_tdata[`CNR_DESC_TLOCK]));
-    if (clock >= 0 && int'(desc_tdata[`CNR_DESC_CLOCK]) != clock)
-      fail_noted("clock flag", want.index, -1, window, $sformatf("%0d%s (%s)", clock, basis,
-                 lock_terms(want, as_found)), $sformatf("%0d", desc_tdata[`CNR_DESC_CLOCK]));
+    if (clock >= 0 && int'(desc_tdata[`CNR_DESC_CLOCK]) != clock) begin
+      terms = lock_terms(want, as_found);
+      if (!clock_explained(want, lock, window, clock, terms))
+        fail_noted("clock flag", want.index, -1, window, $sformatf("%0d%s (%s)", clock, basis,
+                   terms), $sformatf("%0d", desc_tdata[`CNR_DESC_CLOCK]));
+    end
   endfunction
 
   function automatic string burst_name(int index, int carrier);
@@ -389,7 +432,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -411,6 +454,7 @@ module cnr_tb_scoreboard #(
           d.alternative,
           d.clock,
           d.tlock,
+          d.lock,
           d.model_tlock,
           d.clock_found,
           d.clock_missed,
@@ -418,9 +462,14 @@ module cnr_tb_scoreboard #(
           d.q_hold,
           d.metric_found,
           d.metric_missed,
-          d.last_strobe
+          d.last_strobe,
+          d.lock_found,
+          d.lock_missed,
+          d.margin,
+          d.margin_low,
+          d.margin_high
       );
-      if (fields != 29 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 35 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -585,6 +634,8 @@ module cnr_tb_scoreboard #(
     int count;
     int frequency;
     int erasure_count;
+    bit sent;
+    bit cut;
     bit flushed;
     longint arrival;
     string name;
@@ -631,16 +682,17 @@ module cnr_tb_scoreboard #(
       fail_noted("descriptor outcome", want.index, -1, name, $sformatf(
                  "outcome %0d reason %0d", want.outcome, want.reason), $sformatf(
                  "outcome %0d reason %0d", outcome, reason));
-    // a burst flushed in its payload reports the beats sent before its abort beat, and one sent
-    // in full ahead of an aborted descriptor reports all of them
-    flushed = burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index
-        && (burst_seen[carrier][0].aborted || want.abort == 0);
+    // a burst cut in its payload reports the beats sent before its abort beat, and one sent in
+    // full ahead of an aborted descriptor reports all of them with the status of its end
+    sent = burst_seen[carrier].size() != 0 && burst_seen[carrier][0].index == want.index;
+    cut = sent && burst_seen[carrier][0].aborted;
+    flushed = cut || (sent && want.abort == 0);
     if (want.count >= 0 && count != want.count)
       fail("descriptor symbol count", name, $sformatf("%0d", want.count), $sformatf("%0d", count));
     if (want.gap >= 0 && int'(desc_tdata[`CNR_DESC_GAP]) != want.gap)
       fail("gap flag", name, $sformatf("%0d", want.gap), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_GAP]));
-    check_locks(want, name, outcome, reason);
+    check_locks(want, name, outcome, reason, sent && !cut && want.abort == 0);
     if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
       fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_TRUNC]));
@@ -650,11 +702,15 @@ module cnr_tb_scoreboard #(
       fail("status fields of an aborted window", name, "zero", $sformatf(
            "flags %b slips %0d count %0d erasures %0d", desc_tdata[`CNR_DESC_TRUNC:`CNR_DESC_TLOCK],
            desc_tdata[`CNR_DESC_SLIPS], count, erasure_count));
-    else if (outcome == int'(`CNR_OUT_ABORTED) && (desc_tdata[`CNR_DESC_SLIPS] != '0
+    else if (outcome == int'(`CNR_OUT_ABORTED) && cut && (desc_tdata[`CNR_DESC_SLIPS] != '0
              || desc_tdata[`CNR_DESC_FROZEN:`CNR_DESC_TLOCK] != '0))
       fail("status fields of an aborted window", name, "tlock, clock, frozen and slips zero",
            $sformatf("tlock %0d clock %0d frozen %0d slips %0d", desc_tdata[`CNR_DESC_TLOCK],
            desc_tdata[`CNR_DESC_CLOCK], desc_tdata[`CNR_DESC_FROZEN], desc_tdata[`CNR_DESC_SLIPS]));
+    else if (outcome == int'(`CNR_OUT_ABORTED) && flushed && !cut && want.slips >= 0
+             && int'(desc_tdata[`CNR_DESC_SLIPS]) != want.slips)
+      fail_noted("slip count", want.index, -1, name, $sformatf("%0d, the model's as found", want.slips),
+                 $sformatf("%0d", desc_tdata[`CNR_DESC_SLIPS]));
 
     if (want.outcome == int'(`CNR_OUT_FOUND) && outcome == int'(`CNR_OUT_FOUND)) begin
       if (distance(arrival, want.arrival) > longint'(arrival_tolerance))
@@ -781,6 +837,8 @@ module cnr_tb_scoreboard #(
               explained, unexplained, "no differing decision explains");
     $fdisplay(report_fd, "%0d differing decisions explained by the model's margin",
               explained_differences);
+    $fdisplay(report_fd, "%0d differing clock flags explained by the class margin",
+              explained_clocks);
     $fdisplay(report_fd, "%0d descriptors, %0d soft beats, %0d failures", descriptors, beats,
               failure_count);
   endtask

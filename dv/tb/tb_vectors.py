@@ -35,6 +35,8 @@ REASON_NO_PEAK = 1
 PREAMBLE_END_REASONS = (4, 5, 6)
 # lock metrics go to the bench in 2^-16 rad^2, the register's scale
 METRIC_SCALE = 1 << 16
+# class margins go to the bench in 10^-4 dB
+MARGIN_SCALE = 10000
 
 
 class VectorError(ValueError):
@@ -103,48 +105,66 @@ def window_records(source):
     return json.loads(source.read_text())
 
 
-def lock_flags(record, model_outcome, model_reason, outcome, reason):
-    """tlock and clock that a window ending with outcome and reason reports, from the model's
-    record: zero for an aborted window and for one without a peak, the model's own flags where
-    the outcome is the model's, and otherwise the flags the model gives the burst as found (at
-    its last strobe) or as missed at its last preamble symbol. UNCHECKED where the model has no
-    value for that end."""
+def lock_flags(record, model_outcome, model_reason, outcome, reason, abort):
+    """tlock, clock and the lock without the class test that a window ending with outcome and
+    reason reports, from the model's record. A window whose burst sent every soft symbol and
+    tlast before an aborted descriptor (abort 0) keeps the flags of the burst as found. Every
+    other aborted window was cut or never launched, and it and a window without a peak report
+    zero. Otherwise they are the model's own flags where the outcome is the model's, and the
+    flags the model gives the burst as found (at its last strobe) or as missed at its last
+    preamble symbol. UNCHECKED where the model has no value for that end, and the lock is
+    UNCHECKED wherever the flag is zero by rule."""
+    if outcome == OUTCOME_ABORTED and abort == 0:
+        if "clock_found" not in record:
+            return UNCHECKED, UNCHECKED, UNCHECKED
+        return int(record["tlock"]), int(record["clock_found"]), int(record["lock_found"])
     if outcome == OUTCOME_ABORTED or (outcome == OUTCOME_MISSED and reason == REASON_NO_PEAK):
-        return 0, 0
+        return 0, 0, UNCHECKED
     if "tlock" not in record:
-        return UNCHECKED, UNCHECKED
+        return UNCHECKED, UNCHECKED, UNCHECKED
     if (outcome, reason) == (model_outcome, model_reason):
-        return int(record["tlock"]), int(record["clock"])
+        return int(record["tlock"]), int(record["clock"]), int(record.get("lock", UNCHECKED))
     if "clock_found" not in record:
-        return UNCHECKED, UNCHECKED
+        return UNCHECKED, UNCHECKED, UNCHECKED
     if outcome == OUTCOME_FOUND:
-        return int(record["tlock"]), int(record["clock_found"])
+        return int(record["tlock"]), int(record["clock_found"]), int(record["lock_found"])
     if outcome == OUTCOME_MISSED and reason in PREAMBLE_END_REASONS:
-        return int(record["tlock"]), int(record["clock_missed"])
-    return UNCHECKED, UNCHECKED
+        return int(record["tlock"]), int(record["clock_missed"]), int(record["lock_missed"])
+    return UNCHECKED, UNCHECKED, UNCHECKED
 
 
 def model_locks(record):
     """The model's lock terms of a launched burst for the bench's messages and for an RTL outcome
     other than the expected one: timing lock, the clock flag as found and as missed at the last
-    preamble symbol, class, Q_HOLD, the lock metric at either end and the last strobe."""
+    preamble symbol, class, Q_HOLD, the lock metric at either end, the last strobe, the lock
+    without the class test as found and as missed, and the class margin with the bounds within
+    which the model puts the margin of the RTL's sample words (doc/model.rst, class margin), an
+    empty window of 1 to -1 where the class test has no threshold."""
     if "clock_found" not in record:
-        return [UNCHECKED] * 8
+        return [UNCHECKED] * 13
+    if record.get("hold_margin") is None:
+        margins = [0, 1, -1]
+    else:
+        margins = [round(record[name] * MARGIN_SCALE)
+                   for name in ("hold_margin", "hold_low", "hold_high")]
     return [int(record["tlock"]), int(record["clock_found"]), int(record["clock_missed"]),
             int(record["esn0_class"]), int(record["q_hold"]),
             round(record["lock_metric_found"] * METRIC_SCALE),
-            round(record["lock_metric_missed"] * METRIC_SCALE), int(record["last_strobe"])]
+            round(record["lock_metric_missed"] * METRIC_SCALE), int(record["last_strobe"]),
+            int(record["lock_found"]), int(record["lock_missed"])] + margins
 
 
 def convert_desc(source, target, expects=(), records=None):
     """One line per window and alternative, in command order:
     index carrier tag outcome reason count arrival truth frequency truth_valid
-    truncated overflow erasures_min erasures_max abort gap slips echo alternative clock tlock
+    truncated overflow erasures_min erasures_max abort gap slips echo alternative clock tlock lock
     model_tlock clock_found clock_missed class q_hold metric_found metric_missed last_strobe
-    (arrival and truth in 1/256 symbol, metrics in 2^-16 rad^2). Expectations of the test file
-    replace the model's outcome, reason and count, and set the status checks of the window with
-    that tag. The slip count of a window the model finds is the model's, and an expected count
-    must agree with it, as must an expected clock flag with the model's (lock_flags). echo is 1
+    lock_found lock_missed margin margin_low margin_high (arrival and truth in 1/256
+    symbol, metrics in 2^-16 rad^2, margins in 10^-4 dB). Expectations of the test file replace
+    the model's outcome, reason and count, and set the status checks of the window with that
+    tag. The slip count of a window the model finds is the model's, as is that of a burst sent
+    in full ahead of an aborted descriptor, and an expected count must agree with it, as must an
+    expected clock flag with the model's (lock_flags). echo is 1
     for a burst sent with an echo. An expectation 'or' starts another alternative of the window,
     numbered from 0, and one without fields is the model's outcome."""
     by_tag = {}
@@ -190,7 +210,8 @@ def convert_desc(source, target, expects=(), records=None):
                 erasures = erasures * 2
             abort = int(want.get("abort", [UNCHECKED])[0])
             gap = int(want.get("gap", [UNCHECKED])[0])
-            tlock, clock = lock_flags(record, model_outcome, model_reason, outcome, reason)
+            tlock, clock, lock = lock_flags(record, model_outcome, model_reason, outcome, reason,
+                                            abort)
             if "clock" in want:
                 wanted = int(want["clock"][0])
                 if clock != UNCHECKED and wanted != clock:
@@ -198,8 +219,11 @@ def convert_desc(source, target, expects=(), records=None):
                                       f"gives {clock}")
                 clock = wanted
             # the descriptor's 4-bit slip field saturates
-            slip_count = UNCHECKED if model is None or not model_found or outcome != 0 \
-                else min(int(model), SLIPS_MAX)
+            slip_count = UNCHECKED
+            if outcome == OUTCOME_FOUND and model_found and model is not None:
+                slip_count = min(int(model), SLIPS_MAX)
+            elif outcome == OUTCOME_ABORTED and abort == 0 and "slips_found" in record:
+                slip_count = min(int(record["slips_found"]), SLIPS_MAX)
             if "slips" in want and int(want["slips"][0]) != slip_count:
                 raise VectorError(f"expect: tag {tag} expects {want['slips'][0]} slips, the model "
                                   f"counts {'none' if model is None else model}")
@@ -207,7 +231,7 @@ def convert_desc(source, target, expects=(), records=None):
             lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                          f"{frequency} {int(truth_valid)} {truncated} {overflow} "
                          f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo} "
-                         f"{alternative} {clock} {tlock} {locks}")
+                         f"{alternative} {clock} {tlock} {lock} {locks}")
             # the model's soft symbols stay expected where the window is still found, where the
             # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that
             # is not found
