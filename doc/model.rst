@@ -291,13 +291,15 @@ lock alone, for comparison.
 The descriptor's tlock is the timing lock, which latches. A burst that times
 out reports it clear, and every later handoff as not reached, although the
 model's loops run on past the timeout symbol. The model runs the payload of a
-missed burst as well, which gives the clock flag that each launched burst
-would report if found and if missed at its last preamble symbol, and the
-frozen flag of a missed burst is zero. A window rejected at intake, and one to
-which the scenario file gives the aborted outcome, reports tlock, clock,
-frozen and slips as zero, as every aborted window does. Flushes are not
-modelled, so a test states a flushed window's outcome, and the testbench then
-expects the same fields zero.
+missed burst as well, which gives the clock flag and the slip count that each
+launched burst would report if found and if missed at its last preamble
+symbol, and the frozen flag of a missed burst is zero. A window rejected at
+intake, and one to which the scenario file gives the aborted outcome, is never
+launched and reports tlock, clock, frozen and slips as zero. Flushes are not
+modelled, so a test states a flushed window's outcome and whether its burst
+was cut or had ended first. The testbench expects those fields zero for a cut
+burst and takes them from the burst as found for one that had sent all its
+symbols and ``tlast`` before the flush.
 
 At the end of each pilot block the phase of the block's sum z p is rounded to
 a multiple of 2 pi / M, with M = 2, 4 and 8 for BPSK, QPSK and 8PSK. A slip is
@@ -463,7 +465,7 @@ replay depth and the equalizer length. ``export`` writes these files.
    * - truth_symbols.txt
      - per burst with a truth, a line ``burst CARRIER TAG COUNT``, then the transmitted data symbols
    * - truth.json
-     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips, gap, and the ``tlock``, ``clock`` and ``frozen`` flags. A launched burst adds its class (``esn0_class``), ``q_hold``, its last strobe, and the clock flag and lock metric as found (``clock_found``, ``lock_metric_found``) and as missed at its last preamble symbol (``clock_missed``, ``lock_metric_missed``)
+     - per window: model and truth values (arrival, frequency, phase, amplitude, ppm, echo level or null), peak, runner-up and threshold, the acquisition words (coarse frequency, fraction, start phase, gain word), slips, gap, and the ``tlock``, ``clock`` and ``frozen`` flags. A launched burst adds its class (``esn0_class``), ``q_hold``, its last strobe, the clock flag and lock metric as found (``clock_found``, ``lock_metric_found``) and as missed at its last preamble symbol (``clock_missed``, ``lock_metric_missed``), the lock without the class test at its own end and at both others (``lock``, ``lock_found``, ``lock_missed``), the slip count as found (``slips_found``), and the class margin with the bounds of the RTL's margin in dB (``hold_margin``, ``hold_low``, ``hold_high``, null where Q_HOLD sets no threshold)
 
 The soft values are unrounded and unsaturated. The testbench applies
 sat8(round()) to them before it compares. Outcome and reason codes are the
@@ -550,6 +552,114 @@ training, carrier lock, seed sector and slicer decisions with the values in
 tolerance fails, a differing decision farther from its boundary or a differing
 lock included, and its message names the differing decision or states that no
 differing decision explains it.
+
+Class margin
+------------
+
+The clock flag takes the class test q >= Q_HOLD of the last preamble symbol,
+which is the test 64 s >= T n with T the threshold that a class of Q_HOLD
+passes (T_(Q_HOLD + 2) of doc/units.rst). The model exports its margin,
+10 log10(64 s / (T n)) in dB, for every launched burst whose Q_HOLD lies
+between 1 and 12 and whose s and n are positive. The class is formed in integers from the centre sample
+words, but the model rounds its own float samples to those words, and the
+RTL's words differ from them by the roundings of the datapath. A class close
+to the threshold can therefore differ by one between the RTL and the model
+while every decision agrees, and the clock flag with it.
+
+On each rail the RTL's word differs from the model's unrounded sample by the
+terms below, taken together as a normal difference (g is the gain word over
+4096 and P the mean power of the burst's centre words in LSB^2). The
+matched-filter word and the derotator pass the interpolator, whose squared
+coefficients sum to at most 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - variance (word LSB^2)
+   * - matched-filter word rounding
+     - g^2 / 12
+   * - derotator output rounding
+     - 1 / 12
+   * - derotator weights, Q4.11 and rounded twice per component
+     - P 2^-21 / (12 g^2)
+   * - interpolator output rounding
+     - 1 / 12
+   * - strobe position
+     - (4e-4 x 0.94)^2 P / 2
+
+The strobe term is not a rounding of the sample itself. The timing loop on
+sample words places its preamble strobes apart from those of the float loop by 0.9 to 1.8 x 10^-4 sample RMS at the default level and by
+3.4 x 10^-4 at the largest gain word (run below), and 4 x 10^-4 is taken. A
+signal of roll-off 0.35 has an RMS slope of 0.94 rad per sample.
+
+The class takes every rail of x_k and S_j shifted right by 6 bits, so a
+difference of a few LSB moves a rail x'_k or S'_j by one step where the word
+crosses a multiple of 64 and leaves it unchanged otherwise. The model knows
+how far each of its unrounded rails lies from those steps, so each rail
+changes abs(x'_k)^2 or abs(S'_j)^2 by one of three values with known
+probabilities, with sqrt(8) times the deviation for the segment sums. The
+test value 64 s - T n = (64 + T) C - (64 + 8 T) E changes by the sum of these
+terms, taken as independent. A normal approximation of that sum fails in its
+tail, because at L = 32 a few steps of S'_j, each of about one standard
+deviation, make up most of it. With the sum's own mean and deviation, and the
+strobe term at 2 x 10^-4, one of 47,918 bursts of the run below lay 6.2
+standard deviations out. A Chernoff bound, minimized over 400 exponents,
+gives instead the change below which and the change above which the sum
+falls, each with a probability under 10^-6 (``CLASS_TAIL``).
+``hold_low`` and ``hold_high`` are the margins with the test value moved by
+these bounds, taken as a change of 64 s. Their signs are those of the moved
+test, and near the threshold they bound the margin of the RTL's words.
+
+``make model-hold-margin`` (``measure/hold_margin.py``, outside CI) checks
+the bounds against the model on the RTL's sample words
+(``Settings.fixed_point``), which forms the matched-filter, derotator and
+interpolator words and runs the timing loop on them, on the same bursts. It
+runs each modulation and preamble length of ``HOLD_CLASS`` whose Q_HOLD sets a
+threshold, at the Es/N0 of that threshold (Q_HOLD + 2 dB), 3,000 bursts a
+point with the frequency uniform over +-2 %, +-100 ppm, roll-off 0.25 and the
+preambles of all 32 carriers, and QPSK with L = 64 at radii of 64 and 1,000
+input LSB besides. The rounded model does not round the derotator weights, so
+the check covers that term only as part of the bound. The script fails when
+a change lies outside its bounds. Changes and bounds are given over 64 s in
+dB, the change of the margin near the threshold. The strobe column is the RMS
+difference of the preamble strobes in samples, and the bound is the mean
+half-width of the bounds. None of the 47,918 bursts lies outside its bounds.
+
+========== ===== ====== ======= ========= ========= ========= =========
+Modulation L     Es/N0  Radius  Strobe    Change    Change    Bound
+                                RMS       RMS       max       mean
+========== ===== ====== ======= ========= ========= ========= =========
+BPSK       32    4 dB   default 1.52e-4   0.0160    0.0566    0.0759
+QPSK       32    9 dB   default 9.21e-5   0.0346    0.1545    0.1751
+QPSK       40    7 dB   default 1.01e-4   0.0215    0.0848    0.1057
+QPSK       48    6 dB   default 1.24e-4   0.0168    0.0704    0.0831
+QPSK       64    5 dB   default 1.46e-4   0.0127    0.0565    0.0627
+QPSK       72    4 dB   default 1.75e-4   0.0109    0.0417    0.0521
+8PSK       40    13 dB  default 9.44e-5   0.0770    0.3731    0.3737
+8PSK       56    12 dB  default 9.90e-5   0.0509    0.2407    0.2574
+8PSK       64    11 dB  default 1.03e-4   0.0391    0.1745    0.1945
+8PSK       72    10 dB  default 1.02e-4   0.0294    0.1081    0.1495
+8PSK       88    9 dB   default 1.08e-4   0.0215    0.0931    0.1098
+8PSK       112   8 dB   default 1.11e-4   0.0158    0.0586    0.0801
+8PSK       120   7 dB   default 1.15e-4   0.0124    0.0516    0.0635
+8PSK       128   6 dB   default 1.29e-4   0.0102    0.0393    0.0523
+QPSK       64    5 dB   64      3.36e-4   0.0202    0.0712    0.0971
+QPSK       64    5 dB   1000    3.90e-5   0.0064    0.0359    0.0514
+========== ===== ====== ======= ========= ========= ========= =========
+
+A burst whose two timing loops take another Gardner error shift or lock
+symbol is left out, because that is a decision rather than a rounding. Two
+such bursts at BPSK, L = 32 and 4 dB, had strobes 0.045 and 0.056 sample
+apart and class margins 0.08 and 0.22 dB apart. 51 of the 47,969 launched
+bursts of the run took other timing decisions, and 44 in a run with
+``--seed 997``, which also left none of its 47,918 other bursts outside their
+bounds. The testbench does not probe the error shift, so a differing clock
+flag of such a burst fails as one that no decision explains.
+
+The testbench takes a differing clock flag as explained where the model's
+lock without the class test holds at the end in question and the bounds of
+the RTL's margin include zero (dv/tb/README.rst).
 
 Measured results
 ----------------
