@@ -303,16 +303,6 @@ Failing tests
    * - ``test-model-detect-32``
      - The model finds 85.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
-   * - ``test-top-flush_tail_top``, ``test-top-realign_meeting_top``
-     - The bench now compares tlock and clock with the model on every window. Three windows of the first test
-       and one of the second sent every data symbol before the flush or realignment reached their
-       descriptors, and the RTL reports them aborted with the tlock and clock of that end, as doc/interface.rst
-       (Descriptors) states. The model's export still gives every aborted window zero flags, so the model is
-       the side to mend.
-   * - ``test-top-hold_mix_top``
-     - Burst 901 (QPSK, L = 64, 5 dB) has its Es/N0 class at a threshold (A class decision at its threshold,
-       below): the model takes class 3, which reaches Q_HOLD, and the RTL reports its clock flag clear with the
-       same lock. The bench has no explained difference for a class at its threshold yet.
    * - ``test-model-bound``
      - One 8PSK burst at 14 dB with the echo differs by up to 2.33 soft LSB between the float and the rounded
        model, over the 1.0 LSB bound, and not every burst of that case takes the same decisions in both
@@ -449,8 +439,10 @@ Missing features and weaknesses
    * - A class decision at its threshold
      - The Es/N0 class is compared with its thresholds on words that differ from the model's floating-point
        samples by their rounding, so a burst whose class lies at a threshold can take another class, and with
-       it another clock flag, in the RTL than in the model (burst 901 of ``test-top-hold_mix_top``, whose
-       64 s / n is 202.69 in the model against the threshold 202).
+       it another clock flag, in the RTL than in the model (burst 901 of ``test-top-hold_mix_top``). The bench
+       counts such a clock flag as an explained difference only within the rounding bounds that the model
+       exports (doc/model.rst, Class margin), and a burst whose timing loop takes another error shift or lock
+       symbol than the model's falls outside them.
    * - Late-lock coarse test in the carrier bench
      - The carrier bench's vector generator does not model the coarse test after a late carrier lock
        (doc/units.rst, End-of-preamble checks). Every case keeps the magnitude of its coarse word within
