@@ -117,6 +117,7 @@ def main():
     realign_at = slip_at + 3 * NUM + 9
     # a second realignment while the stream keeps its alignment
     realign_kept_at = lead + 120 * NUM + 11
+    realign_idle = 16
     shift_changes = (lead + 150 * NUM, lead + 190 * NUM)
     source_slot = 5
     rows = []
@@ -126,6 +127,9 @@ def main():
         present = t >= lead and t != slip_at and rng.random() < rate[slot_src]
         # the shift changes only while no beats are presented
         if any(abs(t - change) <= 12 for change in shift_changes):
+            present = False
+        # no beat in the request cycle of the first realignment or for a while after it
+        if realign_at <= t < realign_at + realign_idle:
             present = False
         sample = dc_offset[slot_src] + rng.normal(0.0, 500.0, size=2)
         di, dq = (int(v) for v in np.clip(np.round(sample), -IN_MAX - 1, IN_MAX))

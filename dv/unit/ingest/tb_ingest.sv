@@ -77,6 +77,74 @@ module tb_ingest;
     if (errors <= 10) $display("mismatch at record %0d: %s", records, what);
   endtask
 
+  // expected aligned output
+  typedef enum {
+    ALIGN_LOW,
+    ALIGN_HIGH,
+    ALIGN_EITHER,
+    ALIGN_UNDECIDED
+  } align_expect_t;
+
+  align_expect_t align_expect;
+  bit align_after_request;
+  int align_cycle;
+  int align_quiet_until;
+  int out_of_reset_cycles;
+  int low_checks_reset;
+  int low_checks_request;
+  int high_checks;
+
+  // The documents do not give the cycle at which aligned changes, so the two clocks after every
+  // request and every aligning beat go unchecked. Inputs are read as sampled at the last edge.
+  initial begin
+    align_expect = ALIGN_LOW;
+    align_after_request = 1'b0;
+    align_cycle = 0;
+    align_quiet_until = 0;
+    out_of_reset_cycles = 0;
+    low_checks_reset = 0;
+    low_checks_request = 0;
+    high_checks = 0;
+    forever begin
+      @(negedge clk);
+      align_cycle++;
+      if (!rst_n) begin
+        align_expect = ALIGN_LOW;
+        align_after_request = 1'b0;
+        out_of_reset_cycles = 0;
+      end else begin
+        out_of_reset_cycles++;
+        if (realign_req) begin
+          // a beat in the request cycle may be the aligning one or not, the next beat settles it
+          if (!s_axis_sample_tvalid) align_expect = ALIGN_LOW;
+          else if (int'(s_axis_sample_tuser) < NUM_CARRIERS) align_expect = ALIGN_EITHER;
+          else align_expect = ALIGN_UNDECIDED;
+          align_after_request = 1'b1;
+          align_quiet_until   = align_cycle + 1;
+        end else if (align_expect inside {ALIGN_LOW, ALIGN_EITHER} && s_axis_sample_tvalid) begin
+          // a first beat outside the slot range or in the first cycle out of reset decides nothing
+          if (int'(s_axis_sample_tuser) >= NUM_CARRIERS || out_of_reset_cycles == 1)
+            align_expect = ALIGN_UNDECIDED;
+          else align_expect = ALIGN_HIGH;
+          align_quiet_until = align_cycle + 1;
+        end
+      end
+
+      if (align_cycle > align_quiet_until) begin
+        if (align_expect == ALIGN_LOW) begin
+          if (aligned)
+            fail($sformatf("aligned high at cycle %0d before the aligning beat", align_cycle));
+          if (align_after_request) low_checks_request++;
+          else low_checks_reset++;
+        end else if (align_expect == ALIGN_HIGH) begin
+          if (!aligned)
+            fail($sformatf("aligned low at cycle %0d after the aligning beat", align_cycle));
+          high_checks++;
+        end
+      end
+    end
+  end
+
   // compare every record with the next expected one
   initial
     forever begin
@@ -212,9 +280,13 @@ module tb_ingest;
       fail($sformatf("%0d realign events, expected %0d", events, expect_events));
     if (!aligned) fail("not aligned at the end");
     if (!realign_seen) fail("stimulus has no realign request");
+    if (low_checks_reset == 0) fail("aligned never checked low after reset");
+    if (low_checks_request == 0) fail("aligned never checked low after a realign request");
+    if (high_checks == 0) fail("aligned never checked high");
 
     if (errors == 0) begin
-      $display("PASS ingest: %0d records, %0d drops, %0d realignment", records, drops, events);
+      $display("PASS ingest: %0d records, %0d drops, %0d realignment, aligned low %0d+%0d high %0d",
+               records, drops, events, low_checks_reset, low_checks_request, high_checks);
       $finish(0);
     end else begin
       $display("FAIL ingest: %0d mismatches", errors);
