@@ -53,6 +53,8 @@ SETTING_DEFAULTS = {
     "truth_tolerance": 16,
     # 2^-16 cycle per sample against the model
     "frequency_tolerance": 8,
+    # 1 builds the RAM wrappers onto the macro models of rtl/macros
+    "ram_macros": 0,
 }
 
 RUN_TIMEOUT_S = 3600
@@ -102,6 +104,8 @@ def parse_test(name):
             raise TestError(f"{path.name}:{number}: unknown key {key}")
     if "case" not in test:
         raise TestError(f"{path.name}: no case")
+    if test["ram_macros"] not in (0, 1):
+        raise TestError(f"{path.name}: ram_macros must be 0 or 1")
     test["events"].sort(key=lambda event: event[0])
     return test
 
@@ -114,8 +118,9 @@ def reference_of(name):
     return reference[0] if reference else None
 
 
-def build_name(params):
-    return f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
+def build_name(params, ram_macros=0):
+    name = f"c{params['NUM_CARRIERS']}_p{params['MAX_PREAMBLE']}_f{params['FF_TAPS']}"
+    return name + "_macros" if ram_macros else name
 
 
 def cores():
@@ -185,7 +190,15 @@ def file_list(test, dut, outdir):
         rtl = ["-F", str(flist)]
         # the file lists carry no checkers, and the bench runs with every bound checker
         rtl += [str(path) for path in sorted((rtl_dir / "sva").glob("*.sv"))]
+        if test["ram_macros"]:
+            models = sorted((rtl_dir / "macros").glob("*.v"))
+            if not models:
+                raise TestError(f"no macro models {rtl_dir}/macros/*.v")
+            rtl += [str(path) for path in models]
     lines = ["--timescale", "1ns/1ps", "+incdir+" + str(rtl_dir), "+incdir+" + str(TB_DIR)]
+    # a stand-in's own file list names the macro models it needs
+    if test["ram_macros"]:
+        lines.append("+define+CNR_RAM_MACROS=1")
     lines += [f"-G{key}={value}" for key, value in params.items()]
     lines += rtl
     lines += [str(TB_DIR / source) for source in TB_SOURCES]
@@ -216,7 +229,7 @@ def plusargs(test, files, outdir):
 
 
 def build_verilator(test, dut, build_root, built, extra_flags=(), jobs=None):
-    tag = build_name(test["params"])
+    tag = build_name(test["params"], test["ram_macros"])
     if dut and pathlib.Path(dut).is_dir():
         tag += "_rtl_" + hashlib.sha1(str(pathlib.Path(dut).resolve()).encode()).hexdigest()[:8]
     elif dut:
