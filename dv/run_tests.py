@@ -101,7 +101,8 @@ class Job:
 
 def build_of(test):
     try:
-        return run_top.build_name(run_top.parse_test(test)["params"])
+        test = run_top.parse_test(test)
+        return run_top.build_name(test["params"], test["ram_macros"])
     except run_top.TestError:
         return None
 
