@@ -8,6 +8,8 @@ module cnr_tb #(
 
   localparam logic [15:0] AddrId = 16'h0000;
   localparam logic [15:0] AddrParams = 16'h0004;
+  localparam logic [15:0] AddrStatus = 16'h0008;
+  localparam logic [15:0] AddrControl = 16'h000C;
   localparam logic [15:0] AddrCountLo = 16'h0010;
   localparam logic [15:0] AddrCountHi = 16'h0014;
   localparam logic [15:0] AddrLoadLo = 16'h0018;
@@ -201,6 +203,63 @@ module cnr_tb #(
       if (load_frame >= 0 && frame_now >= load_frame) begin
         count_offset <= load_value - load_frame;
         load_frame   <= -1;
+      end
+    end
+  end
+
+  // what STATUS[0] must read. A clear is a reset cycle or the apply cycle of a realign request
+  // with an OKAY response, and the bit is set by the first valid beat after the clear. The request
+  // is held open until its response, because SLVERR leaves the alignment alone
+  longint align_clear_cycle;
+  longint align_beat_cycle;
+  logic   align_beat_slot_high;
+  longint realign_apply_cycle;
+  longint realign_beat_cycle;
+  logic   realign_beat_slot_high;
+
+  initial begin
+    align_clear_cycle   = 0;
+    align_beat_cycle    = -1;
+    realign_apply_cycle = -1;
+    realign_beat_cycle  = -1;
+  end
+
+  always @(posedge clk) begin
+    longint beat_cycle;
+    logic   beat_slot_high;
+    if (in_reset) begin
+      align_clear_cycle   <= cycle;
+      align_beat_cycle    <= -1;
+      realign_apply_cycle <= -1;
+      realign_beat_cycle  <= -1;
+    end else begin
+      if (align_beat_cycle < 0 && s_axis_sample_tvalid) begin
+        align_beat_cycle     <= cycle;
+        align_beat_slot_high <= longint'(s_axis_sample_tuser) >= longint'(NUM_CARRIERS);
+      end
+
+      beat_cycle = realign_beat_cycle;
+      beat_slot_high = realign_beat_slot_high;
+      if (realign_apply_cycle >= 0 && cycle > realign_apply_cycle && beat_cycle < 0
+          && s_axis_sample_tvalid) begin
+        beat_cycle = cycle;
+        beat_slot_high = longint'(s_axis_sample_tuser) >= longint'(NUM_CARRIERS);
+      end
+      realign_beat_cycle <= beat_cycle;
+      realign_beat_slot_high <= beat_slot_high;
+
+      if (s_axil_bvalid && s_axil_bready && realign_apply_cycle >= 0) begin
+        if (s_axil_bresp == RespOkay) begin
+          align_clear_cycle    <= realign_apply_cycle;
+          align_beat_cycle     <= beat_cycle;
+          align_beat_slot_high <= beat_slot_high;
+        end
+        realign_apply_cycle <= -1;
+      end
+
+      if (s_axil_awvalid && s_axil_awready && s_axil_awaddr == AddrControl && s_axil_wdata[0]) begin
+        realign_apply_cycle <= cycle + 1;
+        realign_beat_cycle  <= -1;
       end
     end
   end
@@ -510,6 +569,46 @@ module cnr_tb #(
     if (count < earliest - 1 || count > latest + 1)
       bench_fail("sample counter", "read COUNT_LO then COUNT_HI", $sformatf(
                  "%0d..%0d", earliest - 1, latest + 1), $sformatf("%0d", count));
+  endtask
+
+  // the interface does not fix the cycle at which the bit changes, so a read that comes within
+  // StatusMargin clocks of a clear or of the aligning beat cannot be decided and fails. The check
+  // waits out the margin after the response to see a beat that follows the read
+  localparam longint StatusMargin = 4;
+
+  task automatic check_status(input string when);
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint first;
+    longint last;
+    logic expected;
+    string undecided;
+    first = cycle;
+    axil_read(AddrStatus, data, resp);
+    last = cycle + 1;
+    repeat (int'(StatusMargin) + 1) @(posedge clk);
+    undecided = "";
+    if (realign_apply_cycle >= 0)
+      undecided = $sformatf("realign request applied in cycle %0d has no response yet",
+                            realign_apply_cycle);
+    else if (align_clear_cycle >= first - StatusMargin)
+      undecided = $sformatf("clear in cycle %0d", align_clear_cycle);
+    else if (align_beat_cycle >= first - StatusMargin && align_beat_cycle <= last + StatusMargin)
+      undecided = $sformatf("aligning beat in cycle %0d", align_beat_cycle);
+    else if (align_beat_cycle >= 0 && align_beat_cycle < first && align_beat_slot_high)
+      undecided = $sformatf("first beat after the clear, in cycle %0d, has a slot of %0d or more",
+                            align_beat_cycle, NUM_CARRIERS);
+    expected = align_beat_cycle >= 0 && align_beat_cycle < first;
+    $display("STATUS read %s: %h, cycles %0d to %0d, clear %0d, aligning beat %0d", when, data,
+             first, last, align_clear_cycle, align_beat_cycle);
+    if (undecided != "")
+      bench_fail("STATUS read undecided", $sformatf("read STATUS %s, cycles %0d to %0d", when,
+                 first, last), $sformatf("read more than %0d clocks from a clear or aligning beat",
+                 StatusMargin), undecided);
+    else if (resp != RespOkay || data != {31'h0, expected})
+      bench_fail("STATUS", $sformatf("read STATUS %s, cycles %0d to %0d, clear in cycle %0d",
+                 when, first, last, align_clear_cycle), $sformatf("%h, response 0",
+                 {31'h0, expected}), $sformatf("%h, response %0d", data, resp));
   endtask
 
   task automatic write_read(input logic [15:0] addr, input logic [31:0] data,
@@ -904,6 +1003,7 @@ module cnr_tb #(
           wait_cmd_blocked(value);
         end
         "count": check_count();
+        "status": check_status($sformatf("at stream line %0d", at));
         "load": begin
           if ($sscanf(line, "%d %s %d", at, word, value) != 3)
             $fatal(1, "bench: load needs a value: %s", line);
@@ -1008,6 +1108,7 @@ module cnr_tb #(
     if (!$value$plusargs("soft_ready=%d", soft_ready_percent)) soft_ready_percent = 100;
     if (!$value$plusargs("desc_ready=%d", desc_ready_percent)) desc_ready_percent = 100;
     check_identity();
+    check_status("before the stream");
     load_registers(regs_path);
     run <= 1'b1;
     run_events(events_path);
@@ -1015,6 +1116,7 @@ module cnr_tb #(
     wait (source_done && commands_done && scoreboard_idle && stream_idle);
     repeat (drain_cycles) @(posedge clk);
     check_statistics();
+    check_status("after the drain");
     finish_test("");
   end
 
