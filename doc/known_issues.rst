@@ -509,3 +509,9 @@ Missing features and weaknesses
        ETA table in the script's process. They were not repeated over all carriers. On the current model the
        same 2,000 bursts at the reset eta_4 give 93.90 % with halfway candidates and 89.60 % on the sample
        grid. The false-alarm rate of halfway candidates at that table was not measured.
+   * - Alignment to a beat outside the slot range
+     - The interface does not say whether a valid beat whose ``tuser`` is NUM_CARRIERS or more can be the beat
+       that the block aligns to after reset or a realignment, nor the clock in which STATUS[0] changes. No
+       top-level test sends such a beat first. The top-level bench fails a STATUS read that would depend on either (an
+       undecided read), and the ingest bench leaves the flag unchecked until the next request after such a
+       beat and for two clocks after each request and aligning beat.
