@@ -512,6 +512,6 @@ Missing features and weaknesses
    * - Alignment to a beat outside the slot range
      - The interface does not say whether a valid beat whose ``tuser`` is NUM_CARRIERS or more can be the beat
        that the block aligns to after reset or a realignment, nor the clock in which STATUS[0] changes. No
-       top-level test sends such a beat first. The top-level bench fails a STATUS read that would depend on either (an
-       undecided read), and the ingest bench leaves the flag unchecked until the next request after such a
-       beat and for two clocks after each request and aligning beat.
+       top-level test sends such a beat first. The top-level bench fails a STATUS read that would depend on
+       either (an undecided read), and the ingest bench leaves the flag unchecked until the next request after
+       such a beat and for two clocks after each request and aligning beat.
