@@ -18,7 +18,7 @@ of W(J). Entries below J = 4 are zero.
 cnr_carrier_guard_table.vh: the guard G that the frequency test takes off
 CAPTURE, indexed by {j, q} with j = J - 1 for L = 8 J and q the Es/N0 class,
 in cycles per sample * 2^16:
-  G = max(0, ceil(4 s_L(e_q) - (819.2 - 737))),  e_q = max(3, q + 2) dB,
+  G = max(0, ceil(4 s_L(e_q) - (819.2 - 737))),
   s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) * 32768,
 where s_L(e) is the Cramer-Rao bound of a frequency estimate over L known
 symbols at Es/N0 e in cycles per symbol, widened by the fixed-point estimate's
@@ -26,14 +26,27 @@ measured spread of 1.05 and taken to cycles per sample * 2^16, 819.2 is 2.5 %
 of the symbol rate and 737 the reset CAPTURE. Only non-zero entries are
 written, and the case default gives zero.
 
+e_q is the Es/N0 in dB that a burst of class q is taken at: 3 dB for q = 0,
+and for q >= 1 the larger of 3 dB and the Es/N0 at which a burst reaches
+class q with probability 1e-4. On ideal samples the class test of threshold
+T_q reads 7 X >= Y (1 + T_q / 8), where X = sum |S_j|^2 / (4 N0) is noncentral
+chi-square with 2 J degrees of freedom and noncentrality 16 J Es/N0, and
+Y = W / (N0 / 2), W the scatter of the samples about their segment means, is
+chi-square with 14 J degrees of freedom, so
+  P(class >= q) = ncf.sf((8 + T_q) / 8, 2 J, 14 J, 16 J 10^(e / 10))
+with scipy.stats.ncf, the noncentral F distribution. G takes e_q unrounded.
+
 cnr_carrier_hold_table.vh: the hold class Q_HOLD, indexed by {M, j} with M the
-modulation code, the lowest q for which H_M(e_q) >= 2.5 s_L(e_q), or 13 when
-no class up to 12 passes. Only non-zero entries are written.
+modulation code, the lowest q for which H_M(e) >= 2.5 s_L(e) at
+e = min(14, floor(e_q)), or 13 when no class up to 12 passes. H_M is measured
+at whole dB from 3 to 14 and rises with e. Only non-zero entries are written.
 """
 
 import math
 import os
 import sys
+
+from scipy import optimize, stats
 
 UNIT = 4096
 ANGLE_W = 18
@@ -42,7 +55,9 @@ SEGMENTS_MIN = 4
 SEGMENTS_MAX = 32
 POST_SHIFT = 22
 ESN0_MIN_DB = 3
-CLASS_OFFSET_DB = 2
+CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
+CLASS_FALSE_RATE = 1e-4
+CLASS_BRACKET_DB = (-20.0, 40.0)
 SPREAD = 1.05
 GUARD_SIGMAS = 4.0
 GUARD_EDGE = 0.025 * 32768
@@ -107,18 +122,29 @@ def spread(length, esn0_db):
     return SPREAD * bound * 32768
 
 
-def class_esn0(esn0_class):
-    return max(ESN0_MIN_DB, esn0_class + CLASS_OFFSET_DB)
+def class_rate(esn0_db, segments, esn0_class):
+    snr = 10.0 ** (esn0_db / 10)
+    ratio = (8 + CLASS_THRESHOLDS[esn0_class - 1]) / 8
+    return stats.ncf.sf(ratio, 2 * segments, 14 * segments, 16 * segments * snr)
+
+
+def class_esn0(segments, esn0_class):
+    if esn0_class == 0:
+        return ESN0_MIN_DB
+    target = math.log(CLASS_FALSE_RATE)
+    lowest = optimize.brentq(lambda esn0_db: math.log(class_rate(esn0_db, segments, esn0_class)) - target,
+                             *CLASS_BRACKET_DB, xtol=1e-9)
+    return max(ESN0_MIN_DB, lowest)
 
 
 def guard_entry(segments, esn0_class):
-    limit = GUARD_SIGMAS * spread(8 * segments, class_esn0(esn0_class)) - (GUARD_EDGE - CAPTURE_RESET)
+    limit = GUARD_SIGMAS * spread(8 * segments, class_esn0(segments, esn0_class)) - (GUARD_EDGE - CAPTURE_RESET)
     return max(0, math.ceil(limit))
 
 
 def hold_entry(modulation, segments):
     for esn0_class in range(CLASSES + 1):
-        esn0_db = class_esn0(esn0_class)
+        esn0_db = min(HOLD_ESN0_DB[-1], math.floor(class_esn0(segments, esn0_class)))
         residual = HOLD_RESIDUAL[modulation][HOLD_ESN0_DB.index(esn0_db)]
         if residual >= HOLD_SIGMAS * spread(8 * segments, esn0_db):
             return esn0_class
@@ -127,18 +153,17 @@ def hold_entry(modulation, segments):
 
 # the guard table of doc/interface.rst, by preamble length and class 0 to 12, zero from L = 64 on
 GUARD_ROWS = {
-    32: [128, 128, 105, 85, 67, 51, 36, 24, 12, 2, 0, 0, 0],
-    40: [68, 68, 52, 38, 25, 13, 3, 0, 0, 0, 0, 0, 0],
-    48: [33, 33, 20, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0],
-    56: [9, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0],
+    32: [128, 128, 128, 128, 128, 128, 112, 88, 67, 50, 34, 21, 9],
+    40: [68, 68, 68, 68, 68, 67, 48, 33, 19, 7, 0, 0, 0],
+    48: [33, 33, 33, 33, 33, 26, 13, 2, 0, 0, 0, 0, 0],
+    56: [9, 9, 9, 9, 9, 1, 0, 0, 0, 0, 0, 0, 0],
 }
 
 # the Q_HOLD table of doc/interface.rst, as runs of (first preamble length, class) up to L = 256
 HOLD_RUNS = {
-    "BPSK": [(32, 2), (40, 0)],
-    "QPSK": [(32, 7), (40, 5), (48, 4), (64, 3), (72, 2), (96, 0)],
-    "8PSK": [(32, 13), (40, 11), (56, 10), (64, 9), (72, 8), (88, 7), (112, 6), (120, 5), (128, 4), (160, 3),
-             (168, 2)],
+    "BPSK": [(32, 7), (40, 0)],
+    "QPSK": [(32, 11), (40, 9), (48, 8), (56, 7), (64, 6), (72, 5), (96, 0)],
+    "8PSK": [(32, 13), (64, 12), (72, 11), (88, 10), (104, 9), (112, 8), (120, 7), (128, 6), (160, 5), (168, 4)],
 }
 
 
