@@ -85,21 +85,21 @@ FINE_POST_SHIFT = 22             # final shift of the scaled slope
 CAPTURE_LIMIT = 2 * 737 / 2 ** 16   # |coarse + fine| limit, fraction of symbol rate (2.25 %)
 
 # guard G taken off the capture limit, cycles per sample * 2^16, by preamble length and Es/N0
-# class q = 0 .. 12 (classes 0 and 1 share one value), and none from L = 64 on
+# class q = 0 .. 12, and none from L = 64 on
 CAPTURE_GUARD = {
-    32: (128, 128, 105, 85, 67, 51, 36, 24, 12, 2, 0, 0, 0),
-    40: (68, 68, 52, 38, 25, 13, 3, 0, 0, 0, 0, 0, 0),
-    48: (33, 33, 20, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0),
-    56: (9, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    32: (128, 128, 128, 128, 128, 128, 112, 88, 67, 50, 34, 21, 9),
+    40: (68, 68, 68, 68, 68, 67, 48, 33, 19, 7, 0, 0, 0),
+    48: (33, 33, 33, 33, 33, 26, 13, 2, 0, 0, 0, 0, 0),
+    56: (9, 9, 9, 9, 9, 1, 0, 0, 0, 0, 0, 0, 0),
 }
 
 # lowest class Q_HOLD at which the descriptor's clock flag may be set, by modulation, as
 # (first preamble length, class) steps that hold up to the next step; 13 is never set
 HOLD_CLASS = {
-    "bpsk": ((32, 2), (40, 0)),
-    "qpsk": ((32, 7), (40, 5), (48, 4), (64, 3), (72, 2), (96, 0)),
-    "8psk": ((32, 13), (40, 11), (56, 10), (64, 9), (72, 8), (88, 7), (112, 6), (120, 5), (128, 4),
-             (160, 3), (168, 2)),
+    "bpsk": ((32, 7), (40, 0)),
+    "qpsk": ((32, 11), (40, 9), (48, 8), (56, 7), (64, 6), (72, 5), (96, 0)),
+    "8psk": ((32, 13), (64, 12), (72, 11), (88, 10), (104, 9), (112, 8), (120, 7), (128, 6), (160, 5),
+             (168, 4)),
 }
 
 # Es/N0 class: rails taken to their top bits by this shift, and the thresholds on 64 s / n,

@@ -25,17 +25,17 @@ from cnrmodel import demod  # noqa: E402
 CAPTURE_LIMIT = 737
 # G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 64 on
 CAPTURE_GUARD = {
-    32: (128, 128, 105, 85, 67, 51, 36, 24, 12, 2, 0, 0, 0),
-    40: (68, 68, 52, 38, 25, 13, 3, 0, 0, 0, 0, 0, 0),
-    48: (33, 33, 20, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0),
-    56: (9, 9, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0),
+    32: (128, 128, 128, 128, 128, 128, 112, 88, 67, 50, 34, 21, 9),
+    40: (68, 68, 68, 68, 68, 67, 48, 33, 19, 7, 0, 0, 0),
+    48: (33, 33, 33, 33, 33, 26, 13, 2, 0, 0, 0, 0, 0),
+    56: (9, 9, 9, 9, 9, 1, 0, 0, 0, 0, 0, 0, 0),
 }
 # Q_HOLD of doc/interface.rst by modulation, as (first preamble length, class) steps
 HOLD_CLASS = {
-    eqv.MOD_BPSK: ((32, 2), (40, 0)),
-    eqv.MOD_QPSK: ((32, 7), (40, 5), (48, 4), (64, 3), (72, 2), (96, 0)),
-    eqv.MOD_8PSK: ((32, 13), (40, 11), (56, 10), (64, 9), (72, 8), (88, 7), (112, 6), (120, 5), (128, 4),
-                   (160, 3), (168, 2)),
+    eqv.MOD_BPSK: ((32, 7), (40, 0)),
+    eqv.MOD_QPSK: ((32, 11), (40, 9), (48, 8), (56, 7), (64, 6), (72, 5), (96, 0)),
+    eqv.MOD_8PSK: ((32, 13), (64, 12), (72, 11), (88, 10), (104, 9), (112, 8), (120, 7), (128, 6), (160, 5),
+                   (168, 4)),
 }
 # class thresholds round(64 x 10^(i / 10)), i = 3 to 14, on rails shifted right by CLASS_SHIFT
 CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
@@ -64,11 +64,11 @@ NOISY_ESN0_DB = 3.0
 NOISY_TARGET = 733
 NOISY_CASES = ((64, 43), (128, 49))
 LOW_CAPTURE_SEED = 72
-ZERO_CLASS = 9
-ZERO_ESN0_DB = 11.5
-ZERO_SEED = 213
+ZERO_CLASS = 12
+ZERO_ESN0_DB = 20.0
+ZERO_SEED = 16
 # clock flag cases: name, modulation, preamble length, Es/N0, seed and the threshold index of a placed class
-HOLD_EDGE_CASES = (("clock32", eqv.MOD_QPSK, 32, 9.0, 72, 6), ("clock48", eqv.MOD_QPSK, 48, 6.0, 54, 3))
+HOLD_EDGE_CASES = (("clock32", eqv.MOD_QPSK, 32, 13.0, 72, 10), ("clock48", eqv.MOD_QPSK, 48, 10.0, 54, 7))
 HOLD_CASES = (("clock8psk32", eqv.MOD_8PSK, 32, 20.0, 43), ("clockbpsk32", eqv.MOD_BPSK, 32, 3.0, 72),
               ("clockbpsk40", eqv.MOD_BPSK, 40, 3.0, 58), ("clock88", eqv.MOD_QPSK, 88, 3.0, 42),
               ("clock96", eqv.MOD_QPSK, 96, 3.0, 42))
@@ -402,7 +402,8 @@ def main():
     assert esn0_class(burst, preamble) <= 1 and capture_limit(preamble, 0) == CAPTURE_LIMIT
 
     # 30 dB, class 12: beyond the limit of class 0 where the length has a guard, and within the limit of the
-    # preamble's class, which is CAPTURE. The estimate's error is a few units here
+    # preamble's class, which is CAPTURE less 9 at L = 32 and CAPTURE from 40 on. The estimate's error is a
+    # few units here
     for preamble, sign, seed, target in HIGH_CLASS_CASES:
         name = f"guard{preamble}high" if preamble < 64 else f"guard{preamble}in"
         burst, estimate = guard_case(out_dir, name, preamble, sign * target, seed, 30.0)
@@ -452,15 +453,15 @@ def main():
                       payload=64, seed=LOW_CAPTURE_SEED, decisions=False, capture=0)
     assert CAPTURE_GUARD[32][esn0_class(burst, 32)] > 0
 
-    # no coarse frequency or residual and a fine word of 0 at L = 32 and the highest class with a guard,
-    # with CAPTURE one below G (missed) and equal to it, a limit of 0 (found). The coarse word is kept at 0
-    # so that the coarse test after a late lock passes at either CAPTURE
+    # no coarse frequency or residual and a fine word of 0 at L = 32 and class 12, whose guard is the
+    # smallest of that length and not zero, with CAPTURE one below G (missed) and equal to it, a limit of 0
+    # (found). The coarse word is kept at 0 so that the coarse test after a late lock passes at either CAPTURE
     guard = CAPTURE_GUARD[32][ZERO_CLASS]
     for name, capture in (("guardbelow", guard - 1), ("guardequal", guard)):
         burst = make_case(out_dir, name, eqv.MOD_QPSK, 0, 0.0, esn0_db=ZERO_ESN0_DB, preamble=32, payload=64,
                           seed=ZERO_SEED, decisions=False, capture=capture)
         assert model_fine(burst, 32) == 0 and esn0_class(burst, 32) == ZERO_CLASS
-    assert guard > 0 and CAPTURE_GUARD[32][ZERO_CLASS + 1] == 0
+    assert guard > 0 and ZERO_CLASS == len(CLASS_THRESHOLDS)
 
     # 3 dB from L = 64 on, a class of 1 or less, and the estimate inside CAPTURE but outside it less the
     # guard of L = 56 at that class
@@ -483,8 +484,8 @@ def main():
         assert GUARD_RESIDUAL + FINE_TOLERANCE <= capture_limit(preamble, index)
 
     # Q_HOLD by modulation and length: 8PSK at L = 32 never holds, BPSK from 40 and QPSK from 96 hold at
-    # every class, BPSK at 32 and QPSK at 88 from class 2. Each is found, and the 3 dB cases lie below
-    # class 2
+    # every class, BPSK at 32 from class 7 and QPSK at 88 from class 5. Each is found, and the 3 dB cases lie
+    # below class 2
     for name, mod, preamble, esn0_db, seed in HOLD_CASES:
         burst = make_case(out_dir, name, mod, 0, GUARD_RESIDUAL / 32768, esn0_db=esn0_db, preamble=preamble,
                           payload=64, seed=seed, decisions=esn0_db >= 20)

@@ -617,10 +617,10 @@ module tb_carrier;
     end
     // a CAPTURE below the guard of the preamble's class
     if (test == "guardlow") cfg_capture_limit = 16'd0;
-    // one below and equal to the guard of a 32-symbol preamble at class 9
-    if (test == "guardbelow") cfg_capture_limit = 16'd1;
-    if (test == "guardequal") cfg_capture_limit = 16'd2;
-    // the cases at 3 to 10 dB run the equalizer and carrier registers at their reset values
+    // one below and equal to the guard of a 32-symbol preamble at class 12
+    if (test == "guardbelow") cfg_capture_limit = 16'd8;
+    if (test == "guardequal") cfg_capture_limit = 16'd9;
+    // these cases run the equalizer and carrier registers at their reset values
     if (reset_registers(test)) begin
       cfg_lms_mu_train  = 4'd7;
       cfg_lms_mu_dd     = 4'd9;
