@@ -181,15 +181,15 @@ so that a burst at 2.5 % of the symbol rate stays outside it. It is taken from t
 Es/N0 class q (0 to 12) that the carrier unit forms from the preamble (doc/units.rst, Fine frequency), in the
 descriptor's frequency units:
 
-======= ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-L       q 0-1 2     3     4     5     6     7     8     9     10    11-12
-======= ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-32      128   105   85    67    51    36    24    12    2     0     0
-40      68    52    38    25    13    3     0     0     0     0     0
-48      33    20    9     0     0     0     0     0     0     0     0
-56      9     0     0     0     0     0     0     0     0     0     0
-64 on   0     0     0     0     0     0     0     0     0     0     0
-======= ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+======= ===== ===== ===== ===== ===== ===== ===== ===== =====
+L       q 0-4 5     6     7     8     9     10    11    12
+======= ===== ===== ===== ===== ===== ===== ===== ===== =====
+32      128   128   112   88    67    50    34    21    9
+40      68    67    48    33    19    7     0     0     0
+48      33    26    13    2     0     0     0     0     0
+56      9     1     0     0     0     0     0     0     0
+64 on   0     0     0     0     0     0     0     0     0
+======= ===== ===== ===== ===== ===== ===== ===== ===== =====
 
 A CAPTURE below G passes no burst. When the carrier lock first asserted in the second half of the preamble
 (fewer than L / 2 preamble symbols from that symbol to the last, both counted), the coarse frequency from
@@ -205,10 +205,10 @@ flag by the same rule. A burst cut by a flush or realignment reports its clock f
 ========== ===================================================================================
 Modulation Q_HOLD by preamble length L
 ========== ===================================================================================
-BPSK       2 at L = 32, 0 from 40 on
-QPSK       7 at 32, 5 at 40, 4 at 48 and 56, 3 at 64, 2 at 72 to 88, 0 from 96 on
-8PSK       13 at 32 (never set), 11 at 40 and 48, 10 at 56, 9 at 64, 8 at 72 and 80, 7 at 88 to
-           104, 6 at 112, 5 at 120, 4 at 128 to 152, 3 at 160, 2 from 168 on
+BPSK       7 at L = 32, 0 from 40 on
+QPSK       11 at 32, 9 at 40, 8 at 48, 7 at 56, 6 at 64, 5 at 72 to 88, 0 from 96 on
+8PSK       13 at 32 to 56 (never set), 12 at 64, 11 at 72 and 80, 10 at 88 and 96, 9 at 104, 8 at
+           112, 7 at 120, 6 at 128 to 152, 5 at 160, 4 from 168 on
 ========== ===================================================================================
 
 A burst that fails before its payload ends missed and sends no data symbols, so its window closes with a

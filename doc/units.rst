@@ -315,8 +315,25 @@ symbol, both taken before a launch on the same record clears the context. The cl
 context from the last preamble symbol on and is clear before it.
 
 The guard G and the hold class Q_HOLD of doc/interface.rst are tabulated for J = 4 to 32 by
-``rtl/gen_carrier_tables.py``. Both take a burst of class q at the lowest Es/N0 of the class's estimates,
-e_q = max(3, q + 2) dB, and never below 3 dB, the lowest Es/N0 at which the requirements set a target::
+``rtl/gen_carrier_tables.py``. Both take a burst of class q at e_q, a lower bound of its Es/N0 given the
+class. The class is an estimate over the preamble and spreads widely at short preambles, so the lowest
+estimate of a class, q + 2 dB, can lie well above the burst's Es/N0. By the distribution below, a burst at
+10 dB and L = 32 reaches class 10, 2 dB above its Es/N0, with probability 0.02 and class 11 with probability
+0.0012.
+
+On ideal samples (x_k a_k = A plus complex white noise of variance N0, with no frequency residual or timing
+error, both of which only lower the class) the test of threshold T_q reads 7/8 sum |S_j|^2 >= W (1 + T_q / 8),
+with W = E - C / 8 the scatter of the samples about their segment means. sum |S_j|^2 / (4 N0) is noncentral
+chi-square with 2 J degrees of freedom and noncentrality 16 J Es/N0, and W / (N0 / 2) is chi-square with
+14 J degrees of freedom and independent of it, so a burst at Es/N0 e reaches class q or above with the
+probability::
+
+   P_L(q, e) = Pr(F >= (8 + T_q) / 8),  F noncentral F with 2 J and 14 J degrees of freedom
+                                          and noncentrality 16 J 10^(e / 10)
+
+e_q for q >= 1 is the Es/N0 at which P_L(q, e) = 10^-4, and never below 3 dB, the lowest Es/N0 at which the
+requirements set a target. e_0 is 3 dB. At class 12 e_q lies 3.7 dB below the class's threshold at L = 32,
+2.5 dB at L = 64 and 1.7 dB at L = 128. G takes e_q as it is::
 
    G = max(0, ceil(4 s_L(e_q) - (819.2 - 737)))
    s_L(e) = 1.05 sqrt(6 / ((2 pi)^2 10^(e / 10) L (L^2 - 1))) x 32768
@@ -327,8 +344,8 @@ descriptor's units. 819.2 is 2.5 % of the symbol rate in those units and 737 the
 CAPTURE a burst at 2.5 % lies at least 4 standard deviations of its estimate outside the limit at every
 length and class, taken at e_q. Fewer than 3.5 would let through about one burst in 2,000 at L = 32 and 3 dB,
 because the estimate's tail is heavier than a normal one there and a class can lie above the burst's Es/N0.
-The guard does not follow a CAPTURE written by software. From L = 64 on, and at high Es/N0 at every length, it
-is zero. The unit registers CAPTURE - G ahead of the compare, and the subtraction's
+The guard does not follow a CAPTURE written by software. It is zero from L = 64 on and in the high classes of
+L = 40 to 56, and 9 or more at L = 32. The unit registers CAPTURE - G ahead of the compare, and the subtraction's
 borrow, set when CAPTURE is below G, blocks the pass.
 
 At L = 32 the preamble carries too little to separate 2.0 % from 2.5 % of the symbol rate at low Es/N0: at
@@ -339,10 +356,11 @@ missed and takes the loss at 2.0 % (doc/known_issues.rst).
 Q_HOLD(M, L) is the lowest class q at which the decision-directed loop is expected to hold the residual that
 the estimate leaves::
 
-   H_M(e_q) >= 2.5 s_L(e_q)
+   H_M(e) >= 2.5 s_L(e),  e = min(14, floor(e_q))
 
 H_M(e) is the residual frequency, in the descriptor's units, at which 2 % of the payloads of modulation M at
-Es/N0 e lose the phase, measured with ``make model-hold`` (doc/model.rst) at the reset loop gains:
+Es/N0 e lose the phase, measured with ``make model-hold`` (doc/model.rst) at the reset loop gains. It is
+given at whole dB and does not fall as e grows, so e_q is taken down to the whole dB below it:
 
 ========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
 e (dB)     3     4     5     6     7     8     9     10    11    12    13    14
