@@ -98,6 +98,7 @@ module cnr_tb_scoreboard #(
     int     margin;
     int     margin_low;
     int     margin_high;
+    int     noise;
   } desc_expect_t;
 
   typedef struct {
@@ -432,7 +433,7 @@ module cnr_tb_scoreboard #(
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           d.index,
           d.carrier,
           d.tag,
@@ -467,9 +468,10 @@ module cnr_tb_scoreboard #(
           d.lock_missed,
           d.margin,
           d.margin_low,
-          d.margin_high
+          d.margin_high,
+          d.noise
       );
-      if (fields != 35 || d.carrier < 0 || d.carrier >= CarrierSlots)
+      if (fields != 36 || d.carrier < 0 || d.carrier >= CarrierSlots)
         $fatal(1, "scoreboard: unreadable descriptor line %s", line);
       desc_expect[d.carrier].push_back(d);
     end
@@ -693,6 +695,10 @@ module cnr_tb_scoreboard #(
       fail("gap flag", name, $sformatf("%0d", want.gap), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_GAP]));
     check_locks(want, name, outcome, reason, sent && !cut && want.abort == 0);
+    if (want.noise == 1 && outcome == int'(`CNR_OUT_FOUND) && desc_tdata[`CNR_DESC_TLOCK]
+        && desc_tdata[`CNR_DESC_CLOCK])
+      fail("both locks on data that decode as noise", name, "tlock and clock not both set",
+           "tlock 1 clock 1");
     if (int'(desc_tdata[`CNR_DESC_TRUNC]) != want.truncated)
       fail("truncated flag", name, $sformatf("%0d", want.truncated), $sformatf(
            "%0d", desc_tdata[`CNR_DESC_TRUNC]));

@@ -23,7 +23,7 @@ OUTCOMES = {"found": 0, "missed": 1, "aborted": 2}
 
 # descriptor expectations a test file may set per tag, with the bench's value for "no check"
 EXPECT_FIELDS = ("outcome", "reason", "count", "truncated", "overflow", "erasures", "abort", "gap", "slips",
-                 "clock")
+                 "clock", "noise")
 UNCHECKED = -1
 SLIPS_MAX = 15
 
@@ -159,8 +159,9 @@ def convert_desc(source, target, expects=(), records=None):
     index carrier tag outcome reason count arrival truth frequency truth_valid
     truncated overflow erasures_min erasures_max abort gap slips echo alternative clock tlock lock
     model_tlock clock_found clock_missed class q_hold metric_found metric_missed last_strobe
-    lock_found lock_missed margin margin_low margin_high (arrival and truth in 1/256
-    symbol, metrics in 2^-16 rad^2, margins in 10^-4 dB). Expectations of the test file replace
+    lock_found lock_missed margin margin_low margin_high noise (arrival and truth in 1/256
+    symbol, metrics in 2^-16 rad^2, margins in 10^-4 dB, noise 1 where a found descriptor must
+    not have both tlock and clock set). Expectations of the test file replace
     the model's outcome, reason and count, and set the status checks of the window with that
     tag. The slip count of a window the model finds is the model's, as is that of a burst sent
     in full ahead of an aborted descriptor, and an expected count must agree with it, as must an
@@ -210,6 +211,9 @@ def convert_desc(source, target, expects=(), records=None):
                 erasures = erasures * 2
             abort = int(want.get("abort", [UNCHECKED])[0])
             gap = int(want.get("gap", [UNCHECKED])[0])
+            noise = int(want.get("noise", [0])[0])
+            if noise not in (0, 1):
+                raise VectorError(f"expect: tag {tag} noise must be 0 or 1")
             tlock, clock, lock = lock_flags(record, model_outcome, model_reason, outcome, reason,
                                             abort)
             if "clock" in want:
@@ -231,7 +235,7 @@ def convert_desc(source, target, expects=(), records=None):
             lines.append(f"{index} {carrier} {tag} {outcome} {reason} {count} {arrival} {truth} "
                          f"{frequency} {int(truth_valid)} {truncated} {overflow} "
                          f"{int(erasures[0])} {int(erasures[1])} {abort} {gap} {slip_count} {echo} "
-                         f"{alternative} {clock} {tlock} {lock} {locks}")
+                         f"{alternative} {clock} {tlock} {lock} {locks} {noise}")
             # the model's soft symbols stay expected where the window is still found, where the
             # burst ends in an abort beat, or where it is sent in full ahead of a descriptor that
             # is not found
