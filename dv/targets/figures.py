@@ -178,8 +178,8 @@ def plan_capture(per_point, seed):
     return plan
 
 
-# Es/N0 of a screen and its noise per rail, which put the constellation at 128 and 107 LSB
-SCREEN_LEVELS = {3: (3.0, 64.0), 10: (10.0, 24.0)}
+# Es/N0 of a screen and its noise per rail, which put the constellation at 128, 161, 76 and 107 LSB
+SCREEN_LEVELS = {3: (3.0, 64.0), 5: (5.0, 64.0), 7: (7.0, 24.0), 10: (10.0, 24.0)}
 SCREEN_LENGTHS = tuple(range(32, params.MAX_PREAMBLE + 1, params.SEGMENT))
 SCREEN_PAYLOAD = 128
 SCREEN_WINDOW = 8

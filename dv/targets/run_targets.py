@@ -126,8 +126,8 @@ def add_screen_options(parser):
                         f"{figures.SCREEN_LENGTHS[0]} to {figures.SCREEN_LENGTHS[-1]} (default "
                         f"{defaults})")
     parser.add_argument("--level", type=int, choices=sorted(figures.SCREEN_LEVELS),
-                        help="Es/N0 of a screen in dB, 3 on 64 LSB of noise per rail or 10 on 24 LSB "
-                        "(default 3)")
+                        help="Es/N0 of a screen in dB, 3 or 5 on 64 LSB of noise per rail, 7 or 10 on "
+                        "24 LSB (default 3)")
 
 
 def screen_options(parser, args):

@@ -23,7 +23,7 @@ $(addprefix targets-,$(TARGETS_FIGURES)): targets-%:
 
 # long screens of the capture check in the simulator, outside CI and make targets, in parts that run
 # TARGETS_PROCESSES at a time, on the RTL of this tree or of the rtl/ folder in TARGETS_DUT. SCREEN_PREAMBLE
-# is a length or mixed, SCREEN_LEVEL the Es/N0 (3 or 10 dB) and SCREEN_SIZE the bursts per sign, each
+# is a length or mixed, SCREEN_LEVEL the Es/N0 (3, 5, 7 or 10 dB) and SCREEN_SIZE the bursts per sign, each
 # the screen's own default when empty
 $(addprefix targets-,$(TARGETS_SCREENS)): targets-%:
 	$(TARGETS_RUN) --build $(BUILD)/tb-sim --tool sim --sim-cmd '$(SIM_TOP_CMD)' \
