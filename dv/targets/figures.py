@@ -579,6 +579,11 @@ def evaluate_capture_screen(windows, model_soft, full, share=0.99, lengths=None)
                 rule += f", and at L = 64 at least {share:.0%} found near the truth"
             lines.append(f"at the capture limit at Es/N0 {esn0:.0f} dB {rule}. The found share at other "
                          "lengths is reported only")
+    if beyond:
+        found = sum(window.found for window in windows)
+        low, high = results.clopper_pearson(found, len(windows))
+        lines.append(f"found beyond the capture range: {found} of {len(windows)} bursts, "
+                     f"{results.CONFIDENCE:.0%} Clopper-Pearson interval {low:.2e} to {high:.2e}")
     checks.append((judged == len(windows), "capture screen windows judged",
                    f"{judged} of {len(windows)} windows in a length and sign of the run"))
     return all(ok for ok, _, _ in checks), lines + found_lines + check_lines(checks)
@@ -604,10 +609,17 @@ def band_names():
     return names + [f">={DECODE_ERROR_BANDS[-1]}"]
 
 
-def evaluate_capture_decode(windows, model_soft, full, lengths=None, noise_ser=0.4):
+# level of the specification's detection figure, at which the decoding screen of a full run holds the found
+# share at every length
+DETECT_LEVEL_DB = 3.0
+
+
+def evaluate_capture_decode(windows, model_soft, full, lengths=None, noise_ser=0.4, share=0.99):
     """Decoding of found bursts with offsets inside the capture range: a found burst with both lock
-    flags set must not decode at an SER above noise_ser against the sent symbols."""
+    flags set must not decode at an SER above noise_ser against the sent symbols. A full run at the
+    detection figure's level must also find share of the bursts of every length near the truth."""
     esn0 = windows[0].info["esn0_db"]
+    detection = full and esn0 == DETECT_LEVEL_DB
     lines = [f"   L  bursts  found  near truth (Wilson interval)     both locks of found (Wilson)      "
              f"SER both locks  SER > {noise_ser}: clock 1 (tlock 1)  clock 0  missed by reason"]
     checks, detail = [], []
@@ -665,9 +677,17 @@ def evaluate_capture_decode(windows, model_soft, full, lengths=None, noise_ser=0
         checks.append((not noisy_locked, f"{label} decoded with both locks",
                        f"{len(noisy_locked)} of {len(locked)} found bursts with tlock and clock set "
                        f"decode at an SER above {noise_ser}, target none"))
-    lines.append(f"offsets uniform over +-{100 * CAPTURE_FOUND:.0f} % at Es/N0 {esn0:.0f} dB: at every "
-                 f"length no found burst with tlock and clock set above SER {noise_ser}, none aborted and "
-                 "every found burst whole. The found shares are reported only")
+        if detection:
+            checks.append((located / len(part) >= share, f"{label} detection",
+                           f"{located} of {len(part)} found near the truth "
+                           f"({results.percent(located / len(part))}), target {share:.0%}"))
+    rule = (f"offsets uniform over +-{100 * CAPTURE_FOUND:.0f} % at Es/N0 {esn0:.0f} dB: at every length no "
+            f"found burst with tlock and clock set above SER {noise_ser}, none aborted and every found "
+            "burst whole")
+    if detection:
+        lines.append(f"{rule}, and at least {share:.0%} found near the truth")
+    else:
+        lines.append(f"{rule}. The found shares are reported only")
     checks.append((judged == len(windows), "decode screen windows judged",
                    f"{judged} of {len(windows)} windows in a length of the run"))
     return all(ok for ok, _, _ in checks), lines + detail + check_lines(checks)
