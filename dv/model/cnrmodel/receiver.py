@@ -53,20 +53,23 @@ class WindowResult:
 
 
 def receive(y, hist, first, count, frame, settings, acq_shift=params.ACQ_SHIFT,
-            trace=False, ideal=None, cut=None):
+            trace=False, ideal=None, cut=None, search=None):
     """Search windows and demodulate what is found, for a batch of carrier streams.
 
     y and hist are (B, n). Candidates are the matched-filter output samples
     first .. first + count - 1 of each row (first may be an array). cut, where
     given, is (launch, sample) of the next burst on each row's carrier: its
     launch sample index in y and that sample as the next burst's derotator gives
-    it. The burst then ends at that launch.
+    it. The burst then ends at that launch. search, where given, is the result of an
+    earlier call on the same y and hist, and the window search is skipped.
     """
     batch = y.shape[0]
     first = np.broadcast_to(np.asarray(first), (batch,))
     preamble_bits = ((1.0 - frame.known[:, :frame.preamble].real) / 2.0).round()
 
-    if np.all(first == first[0]) and np.all(preamble_bits == preamble_bits[0]):
+    if search is not None:
+        searches = [search]
+    elif np.all(first == first[0]) and np.all(preamble_bits == preamble_bits[0]):
         searches = [acquisition.search(hist, preamble_bits[0], int(first[0]), count,
                                        settings.alpha,
                                        halfway_candidates=settings.halfway_candidates)]

@@ -18,7 +18,7 @@ from cnrmodel.generator import ORDER, BurstSpec  # noqa: E402
 
 MODULATIONS = ("bpsk", "qpsk", "8psk")
 ESN0 = tuple(range(3, 15))
-LOSS_SHARE = 0.02
+LOSS_SHARE = 0.02                # share of doc/units.rst
 STEP = 5                         # cycles per sample * 2^16
 LARGEST = 2000                   # no point runs beyond this residual
 DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "units.rst"
@@ -68,16 +68,17 @@ def doc_table():
     return table
 
 
-def crossing(residuals, shares):
-    """Residual of the first crossing of LOSS_SHARE, linear between grid points."""
-    if shares[0] > LOSS_SHARE:
-        raise Undecided(f"{100 * shares[0]:.1f} % lose the phase at the true frequency")
+def crossing(residuals, shares, share):
+    """Residual of the first crossing of share, linear between grid points, or None when the
+    true frequency already loses more."""
+    if shares[0] > share:
+        return None
     for index in range(1, len(shares)):
-        if shares[index] > LOSS_SHARE:
+        if shares[index] > share:
             low, high = shares[index - 1], shares[index]
             step = residuals[index] - residuals[index - 1]
-            return residuals[index - 1] + (LOSS_SHARE - low) / (high - low) * step
-    raise Undecided(f"no crossing of {100 * LOSS_SHARE:g} % up to {residuals[-1]} units")
+            return residuals[index - 1] + (share - low) / (high - low) * step
+    raise Undecided(f"no crossing of {100 * share:g} % up to {residuals[-1]} units")
 
 
 def measure(point):
@@ -98,7 +99,7 @@ def measure(point):
     order = ORDER[modulation]
     limit = (theory_ser(modulation, esn0) + (1 - 1 / order)) / 2
 
-    residuals, shares, found_count = [], [], None
+    residuals, shares, failed, found_count, search = [], [], [], None, None
     residual = 0
     while residual <= LARGEST:
         # descriptor units to radians per symbol
@@ -106,8 +107,10 @@ def measure(point):
 
         def loaded(launch, coarse):
             return {"freq": ideal(launch, coarse)["freq"] + offset}
+        # the window search does not depend on the loaded frequency, so the first one is kept
         result = receiver.receive(y, hist, batch.first, batch.count, batch.frame, settings,
-                                  ideal=loaded)
+                                  ideal=loaded, search=search)
+        search = result.search
         found = result.outcome == 0
         if found_count is None:
             found_count = int(found.sum())
@@ -117,22 +120,24 @@ def measure(point):
             raise Undecided(f"{modulation} {esn0} dB: {int(found.sum())} found at {residual} units, "
                             f"{found_count} at 0")
         ser = np.mean(result.detail.decisions != sent, axis=-1)
-        shares.append(float(np.mean(ser[found] > limit)))
+        failed.append(int(np.sum(ser[found] > limit)))
+        shares.append(failed[-1] / found_count)
         residuals.append(residual)
-        if shares[-1] > 0.5:
+        # no H when the true frequency already loses more than the share
+        if shares[-1] > args.stop or shares[0] > args.loss_share:
             break
         residual += STEP
     try:
-        value = crossing(residuals, shares)
+        value = crossing(residuals, shares, args.loss_share)
     except Undecided as error:
         raise Undecided(f"{modulation} {esn0} dB: {error}") from None
     return dict(modulation=modulation, esn0=esn0, found=found_count, limit=limit, residuals=residuals,
-                shares=shares, hold=value, seconds=time.time() - start)
+                shares=shares, failed=failed, hold=value, seconds=time.time() - start)
 
 
 def main():
-    parser = argparse.ArgumentParser(description="residual frequency H at which 2 % of payloads "
-                                                 "lose the phase, against doc/units.rst")
+    parser = argparse.ArgumentParser(description="residual frequency H at which a share of the "
+                                                 "payloads lose the phase, against doc/units.rst")
     parser.add_argument("--bursts", type=int, default=600, help="bursts per point")
     parser.add_argument("--modulation", nargs="*", default=list(MODULATIONS), choices=MODULATIONS)
     parser.add_argument("--esn0", type=int, nargs="*", default=list(ESN0), help="Es/N0 in dB")
@@ -145,20 +150,29 @@ def main():
                         help="one carrier's preamble instead of all 32")
     parser.add_argument("--seed", type=int, default=71)
     parser.add_argument("--jobs", type=int, default=min(8, os.cpu_count() or 1))
-    parser.add_argument("--verbose", action="store_true", help="every grid point's share")
+    parser.add_argument("--loss-share", type=float, default=LOSS_SHARE,
+                        help="share of found bursts that defines H")
+    parser.add_argument("--stop", type=float, default=0.5,
+                        help="a point's grid ends once more than this share is lost")
+    parser.add_argument("--verbose", action="store_true", help="lost bursts at every grid point")
     args = parser.parse_args()
+    if not 0 < args.loss_share < args.stop < 1:
+        parser.error("need 0 < --loss-share < --stop < 1")
+    compare = args.loss_share == LOSS_SHARE
 
-    try:
-        documented = doc_table()
-    except (OSError, ValueError, Undecided) as error:
-        print(f"doc table: {error}")
-        print("H against doc/units.rst: FAIL")
-        return 1
-    missing = [(m, e) for m in args.modulation for e in args.esn0 if e not in documented[m]]
-    if missing:
-        print(f"no documented H for {missing}")
-        print("H against doc/units.rst: FAIL")
-        return 1
+    documented = None
+    if compare:
+        try:
+            documented = doc_table()
+        except (OSError, ValueError, Undecided) as error:
+            print(f"doc table: {error}")
+            print("H against doc/units.rst: FAIL")
+            return 1
+        missing = [(m, e) for m in args.modulation for e in args.esn0 if e not in documented[m]]
+        if missing:
+            print(f"no documented H for {missing}")
+            print("H against doc/units.rst: FAIL")
+            return 1
 
     print(f"L = {args.preamble}, {args.payload} data symbols, {args.bursts} bursts per point, frequency "
           f"uniform over +-{args.freq} %, +-{args.ppm} ppm, roll-off {args.rolloff}, "
@@ -166,7 +180,8 @@ def main():
     print(f"the first payload symbol takes the true residual plus or minus Delta (steps of {STEP} "
           f"units, cycles per sample x 2^16), and a found burst loses the phase above SER "
           f"(p + 1 - 1/M) / 2")
-    print(f"H is the residual at which {100 * LOSS_SHARE:g} % of found bursts lose the phase")
+    print(f"H is the residual at which {100 * args.loss_share:g} % of found bursts lose the phase, "
+          f"none where more are lost at Delta = 0")
     points = [(m, e, args, args.seed + 1000 * index + e)
               for index, m in enumerate(args.modulation) for e in args.esn0]
     failures = []
@@ -179,32 +194,45 @@ def main():
                 print(f"undecided: {outcome}", flush=True)
                 continue
             measured[(outcome["modulation"], outcome["esn0"])] = outcome
-            grid = outcome["shares"]
-            bracket = next(i for i, share in enumerate(grid) if share > LOSS_SHARE)
-            print(f"{outcome['modulation']:5s} {outcome['esn0']:3d} dB  found {outcome['found']:4d}, "
-                  f"loss above SER {outcome['limit']:.3f}, {100 * grid[bracket - 1]:.1f} % at "
-                  f"{outcome['residuals'][bracket - 1]} and {100 * grid[bracket]:.1f} % at "
-                  f"{outcome['residuals'][bracket]} units, H {outcome['hold']:.1f}, half lost by "
-                  f"{outcome['residuals'][-1]} ({outcome['seconds']:.0f} s)", flush=True)
+            residuals, failed = outcome["residuals"], outcome["failed"]
+            head = (f"{outcome['modulation']:5s} {outcome['esn0']:3d} dB  found {outcome['found']:5d}, "
+                    f"loss above SER {outcome['limit']:.3f}, ")
+            if outcome["hold"] is None:
+                print(head + f"{failed[0]} lost at Delta = 0, H none ({outcome['seconds']:.0f} s)",
+                      flush=True)
+            else:
+                bracket = next(i for i, share in enumerate(outcome["shares"])
+                               if share > args.loss_share)
+                print(head + f"{failed[bracket - 1]} lost at {residuals[bracket - 1]} and "
+                      f"{failed[bracket]} at {residuals[bracket]} units, H {outcome['hold']:.1f}, "
+                      f"{failed[-1]} lost at {residuals[-1]} ({outcome['seconds']:.0f} s)", flush=True)
             if args.verbose:
-                print("      " + " ".join(f"{r}:{100 * s:.1f}" for r, s in
-                                          zip(outcome["residuals"], grid)))
+                print("      " + " ".join(f"{r}:{n}" for r, n in zip(residuals, failed)))
 
     print()
-    print("H in cycles per sample x 2^16, model / doc/units.rst (difference)")
+    if compare:
+        print("H in cycles per sample x 2^16, model / doc/units.rst (difference)")
+    else:
+        print(f"H in cycles per sample x 2^16 at {100 * args.loss_share:g} %, not compared with "
+              f"doc/units.rst, whose H is at {100 * LOSS_SHARE:g} %")
     print("e (dB)  " + "  ".join(f"{m.upper():>20s}" for m in args.modulation))
     differences = []
     for esn0 in args.esn0:
         cells = []
         for modulation in args.modulation:
             outcome = measured.get((modulation, esn0))
+            value = "-" if outcome is None else "none" if outcome["hold"] is None else \
+                f"{outcome['hold']:.1f}"
+            if not compare:
+                cells.append(value)
+                continue
             doc = documented[modulation][esn0]
-            if outcome is None:
-                cells.append(f"{'-':>7s} / {doc:4.0f} {'':7s}")
+            if outcome is None or outcome["hold"] is None:
+                cells.append(f"{value:>7s} / {doc:4.0f} {'':7s}")
                 continue
             difference = outcome["hold"] - doc
             differences.append((abs(difference), abs(difference) / doc, modulation, esn0, difference))
-            cells.append(f"{outcome['hold']:7.1f} / {doc:4.0f} ({difference:+5.1f})")
+            cells.append(f"{value:>7s} / {doc:4.0f} ({difference:+5.1f})")
         print(f"{esn0:6d}  " + "  ".join(f"{cell:>20s}" for cell in cells))
     if differences:
         worst = max(differences)
@@ -213,11 +241,15 @@ def main():
         print(f"largest difference {worst[4]:+.1f} units ({worst[2]} at {worst[3]} dB), largest "
               f"relative {100 * relative[1]:.0f} % ({relative[2]} at {relative[3]} dB, "
               f"{relative[4]:+.1f}), RMS {rms:.1f} units over {len(differences)} points")
+    without = [key for key, outcome in measured.items() if outcome["hold"] is None]
+    if without:
+        print(f"{len(without)} points without H: " + ", ".join(f"{m} {e} dB" for m, e in without))
+    verdict = "H against doc/units.rst" if compare else "H"
     if failures:
         print(f"{len(failures)} undecided points")
-        print("H against doc/units.rst: FAIL")
+        print(f"{verdict}: FAIL")
         return 1
-    print("H against doc/units.rst: measured")
+    print(f"{verdict}: measured")
     return 0
 
 
