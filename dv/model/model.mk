@@ -4,7 +4,7 @@ MODEL_MEASURE := dv/model/measure
   test-model-false-alarm test-model-capture test-model-loss-qpsk test-model-loss-8psk \
   test-model-slips test-model-bias test-model-bound test-model-strong model-full model-fine-freq \
   model-capture-limit model-handoff model-loss-budget model-detect-bound model-handoff-split \
-  model-hold model-hold-margin
+  model-hold model-hold-tight model-hold-margin
 
 test-model-arrival:
 	$(PYTHON) $(MODEL_MEASURE)/arrival_time.py
@@ -73,5 +73,8 @@ model-handoff-split:
 	$(PYTHON) $(MODEL_MEASURE)/handoff_split.py
 model-hold:
 	$(PYTHON) $(MODEL_MEASURE)/hold.py
+model-hold-tight:
+	$(PYTHON) $(MODEL_MEASURE)/hold.py --loss-share 0.002 --stop 0.02 --bursts 5000 \
+	  --modulation qpsk 8psk bpsk --jobs 3 --verbose
 model-hold-margin:
 	$(PYTHON) $(MODEL_MEASURE)/hold_margin.py --bursts 3000
