@@ -932,15 +932,18 @@ estimate. Delta runs from 0 in steps of 5 units (cycles per sample x 2^16)
 until more than half of the found bursts fail. A found burst fails when its
 data SER against the sent symbols exceeds (p + 1 - 1/M) / 2, with p the SER
 of M-PSK at e (exact for BPSK and QPSK, 2 Q(sqrt(2 Es/N0) sin(pi/8)) for
-8PSK). H is the linear interpolation of the 2 % crossing between grid points.
-The script prints its table beside that of doc/units.rst and fails when a
-point has no crossing within its grid or the table cannot be read, but not on
-a difference. ``--bursts``, ``--modulation`` and ``--esn0`` shorten a run, and
-the points run in ``--jobs`` processes (8 by default, about 2 minutes for the
-full run).
+8PSK). H is the linear interpolation of the first 2 % crossing between grid
+points. A point that already loses more than the share at Delta = 0 has no H.
+It is printed as none and listed after the table. The script prints its table
+beside that of doc/units.rst and fails when a point has no crossing within its
+grid or the table cannot be read, but not on a difference or a point without
+H. ``--bursts``, ``--modulation`` and ``--esn0`` shorten a run, and the points
+run in ``--jobs`` processes (8 by default). The window search of a point is
+made once and kept for every Delta, since it does not depend on the loaded
+frequency. The full run took about 3 minutes with ``--jobs 3``.
 
-On the model of commit 9d58810 it gives, in units, with the difference from
-doc/units.rst in parentheses:
+On the models of commits 9d58810 and 02f4ed4 it gives the same figures, in
+units, with the difference from doc/units.rst in parentheses:
 
 ====== ============== ============= =============
 e (dB) BPSK           QPSK          8PSK
@@ -965,6 +968,38 @@ crossing moves by a few units from one set of bursts to another, and the 8PSK
 column, whose grid steps are as wide as H itself, is not monotonic. The model
 takes Q_HOLD from the table of doc/interface.rst and does not derive it from
 these figures.
+
+``make model-hold-tight`` (outside CI) runs the same measurement at a loss
+share of 0.2 % (``--loss-share 0.002``) with 5,000 bursts a point, so that
+the crossing rests on about 10 lost bursts. Each point's grid ends once more
+than 2 % are lost (``--stop 0.02``), and the three modulations run in three
+processes. Because doc/units.rst gives H at 2 %, the script makes no
+comparison at this share. The full run took about 20 minutes on a shared
+machine. On the model of commit 02f4ed4 it gives, in units:
+
+====== ======= ======= =======
+e (dB) BPSK    QPSK    8PSK
+====== ======= ======= =======
+3      112.3   13.3    none
+4      126.4   21.0    none
+5      140.2   33.1    none
+6      151.5   38.2    none
+7      165.4   49.5    0.6
+8      176.0   56.7    4.3
+9      186.1   65.7    9.4
+10     193.8   72.9    11.6
+11     200.4   80.8    15.6
+12     206.2   88.6    20.9
+13     211.0   93.3    25.3
+14     215.9   100.8   30.3
+====== ======= ======= =======
+
+Between 4,969 and 5,000 bursts a point were found. At 3 to 6 dB, 8PSK loses
+55, 32, 23 and 20 of its found bursts (1.11 % to 0.40 %) with Delta = 0, so
+these points have no H. At 7 and 8 dB it loses 9 and 4 bursts at Delta = 0
+and 17 and 11 at 5 units, so H lies inside the first grid step. At every
+other point the grid point below the crossing loses 0 to 9 bursts and the one
+above 11 to 82.
 
 The clock flag at the implementation-loss points was counted with 256 data
 symbols and 2,000 bursts per point, the conditions of ``make
