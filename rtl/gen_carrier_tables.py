@@ -37,9 +37,12 @@ chi-square with 14 J degrees of freedom, so
 with scipy.stats.ncf, the noncentral F distribution. G takes e_q unrounded.
 
 cnr_carrier_hold_table.vh: the hold class Q_HOLD, indexed by {M, j} with M the
-modulation code, the lowest q for which H_M(e) >= 2.5 s_L(e) at
-e = min(14, floor(e_q)), or 13 when no class up to 12 passes. H_M is measured
-at whole dB from 3 to 14 and rises with e. Only non-zero entries are written.
+modulation code, the lowest q for which H'_M(e) >= 3 s_L(e) at
+e = min(14, floor(e_q)), or 13 when no class up to 12 passes. H'_M is the
+residual at which 0.2 % of the payloads lose the phase, measured at whole dB
+from 3 to 14. It rises with e, and an Es/N0 at which more than 0.2 % are lost
+at zero residual has none, so no class taken there passes. Only non-zero
+entries are written.
 """
 
 import math
@@ -65,17 +68,18 @@ CAPTURE_RESET = 737
 GUARD_W = 8
 CLASS_W = 4
 CLASSES = 12
-HOLD_SIGMAS = 2.5
+HOLD_SIGMAS = 3.0
 MOD_W = 2
 MODULATIONS = {"BPSK": 0, "QPSK": 1, "8PSK": 2}
 
-# residual frequency in cycles per sample * 2^16 at which 2 % of the payloads lose the phase, at the reset
-# CR_KP_TRK and CR_KI_TRK, by Es/N0 from 3 to 14 dB, as measured by make model-hold (doc/model.rst)
+# residual frequency in cycles per sample * 2^16 at which 0.2 % of the payloads lose the phase, at the
+# reset CR_KP_TRK and CR_KI_TRK, by Es/N0 from 3 to 14 dB, as measured by make model-hold-tight
+# (doc/model.rst); None where more than 0.2 % are lost at zero residual
 HOLD_ESN0_DB = list(range(3, 15))
 HOLD_RESIDUAL = {
-    "BPSK": [127, 140, 152, 165, 175, 185, 192, 201, 208, 212, 218, 222],
-    "QPSK": [28, 35, 42, 52, 60, 68, 75, 82, 90, 96, 102, 108],
-    "8PSK": [5, 10, 10, 12, 12, 12, 15, 18, 22, 25, 31, 35],
+    "BPSK": [112.3, 126.4, 140.2, 151.5, 165.4, 176.0, 186.1, 193.8, 200.4, 206.2, 211.0, 215.9],
+    "QPSK": [13.3, 21.0, 33.1, 38.2, 49.5, 56.7, 65.7, 72.9, 80.8, 88.6, 93.3, 100.8],
+    "8PSK": [None, None, None, None, 0.6, 4.3, 9.4, 11.6, 15.6, 20.9, 25.3, 30.3],
 }
 
 
@@ -146,7 +150,7 @@ def hold_entry(modulation, segments):
     for esn0_class in range(CLASSES + 1):
         esn0_db = min(HOLD_ESN0_DB[-1], math.floor(class_esn0(segments, esn0_class)))
         residual = HOLD_RESIDUAL[modulation][HOLD_ESN0_DB.index(esn0_db)]
-        if residual >= HOLD_SIGMAS * spread(8 * segments, esn0_db):
+        if residual is not None and residual >= HOLD_SIGMAS * spread(8 * segments, esn0_db):
             return esn0_class
     return CLASSES + 1
 
@@ -161,9 +165,9 @@ GUARD_ROWS = {
 
 # the Q_HOLD table of doc/interface.rst, as runs of (first preamble length, class) up to L = 256
 HOLD_RUNS = {
-    "BPSK": [(32, 7), (40, 0)],
-    "QPSK": [(32, 11), (40, 9), (48, 8), (56, 7), (64, 6), (72, 5), (96, 0)],
-    "8PSK": [(32, 13), (64, 12), (72, 11), (88, 10), (104, 9), (112, 8), (120, 7), (128, 6), (160, 5), (168, 4)],
+    "BPSK": [(32, 8), (40, 6), (48, 0)],
+    "QPSK": [(32, 12), (40, 11), (48, 10), (56, 8), (72, 7), (80, 6), (120, 5), (144, 4), (168, 0)],
+    "8PSK": [(32, 13), (88, 12), (104, 11), (112, 10), (136, 9), (248, 8)],
 }
 
 
