@@ -96,10 +96,9 @@ CAPTURE_GUARD = {
 # lowest class Q_HOLD at which the descriptor's clock flag may be set, by modulation, as
 # (first preamble length, class) steps that hold up to the next step; 13 is never set
 HOLD_CLASS = {
-    "bpsk": ((32, 7), (40, 0)),
-    "qpsk": ((32, 11), (40, 9), (48, 8), (56, 7), (64, 6), (72, 5), (96, 0)),
-    "8psk": ((32, 13), (64, 12), (72, 11), (88, 10), (104, 9), (112, 8), (120, 7), (128, 6), (160, 5),
-             (168, 4)),
+    "bpsk": ((32, 8), (40, 6), (48, 0)),
+    "qpsk": ((32, 12), (40, 11), (48, 10), (56, 8), (72, 7), (80, 6), (120, 5), (144, 4), (168, 0)),
+    "8psk": ((32, 13), (88, 12), (104, 11), (112, 10), (136, 9), (248, 8)),
 }
 
 # Es/N0 class: rails taken to their top bits by this shift, and the thresholds on 64 s / n,

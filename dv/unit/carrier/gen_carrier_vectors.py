@@ -32,10 +32,9 @@ CAPTURE_GUARD = {
 }
 # Q_HOLD of doc/interface.rst by modulation, as (first preamble length, class) steps
 HOLD_CLASS = {
-    eqv.MOD_BPSK: ((32, 7), (40, 0)),
-    eqv.MOD_QPSK: ((32, 11), (40, 9), (48, 8), (56, 7), (64, 6), (72, 5), (96, 0)),
-    eqv.MOD_8PSK: ((32, 13), (64, 12), (72, 11), (88, 10), (104, 9), (112, 8), (120, 7), (128, 6), (160, 5),
-                   (168, 4)),
+    eqv.MOD_BPSK: ((32, 8), (40, 6), (48, 0)),
+    eqv.MOD_QPSK: ((32, 12), (40, 11), (48, 10), (56, 8), (72, 7), (80, 6), (120, 5), (144, 4), (168, 0)),
+    eqv.MOD_8PSK: ((32, 13), (88, 12), (104, 11), (112, 10), (136, 9), (248, 8)),
 }
 # class thresholds round(64 x 10^(i / 10)), i = 3 to 14, on rails shifted right by CLASS_SHIFT
 CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
@@ -67,11 +66,12 @@ LOW_CAPTURE_SEED = 72
 ZERO_CLASS = 12
 ZERO_ESN0_DB = 20.0
 ZERO_SEED = 16
-# clock flag cases: name, modulation, preamble length, Es/N0, seed and the threshold index of a placed class
-HOLD_EDGE_CASES = (("clock32", eqv.MOD_QPSK, 32, 13.0, 72, 10), ("clock48", eqv.MOD_QPSK, 48, 10.0, 54, 7))
-HOLD_CASES = (("clock8psk32", eqv.MOD_8PSK, 32, 20.0, 43), ("clockbpsk32", eqv.MOD_BPSK, 32, 3.0, 72),
-              ("clockbpsk40", eqv.MOD_BPSK, 40, 3.0, 58), ("clock88", eqv.MOD_QPSK, 88, 3.0, 42),
-              ("clock96", eqv.MOD_QPSK, 96, 3.0, 42))
+# clock flag cases: name, modulation, preamble length, Es/N0, seed and the threshold index of a placed class,
+# and name, modulation, preamble length, Es/N0, seed and the expected flag
+HOLD_EDGE_CASES = (("clock32", eqv.MOD_QPSK, 32, 14.0, 72, 11), ("clock48", eqv.MOD_QPSK, 48, 12.0, 54, 9))
+HOLD_CASES = (("clock8psk32", eqv.MOD_8PSK, 32, 20.0, 43, 0), ("clockbpsk40", eqv.MOD_BPSK, 40, 3.0, 58, 0),
+              ("clockbpsk48", eqv.MOD_BPSK, 48, 3.0, 54, 1), ("clock160", eqv.MOD_QPSK, 160, 3.0, 42, 0),
+              ("clock168", eqv.MOD_QPSK, 168, 3.0, 42, 1))
 PILOT_PATTERN = 0b0110
 CARE, OFF_BY_ONE, IGNORE = 0, 1, 2
 
@@ -483,16 +483,17 @@ def main():
             assert abs(model_fine(burst, preamble) - GUARD_RESIDUAL) <= FINE_TOLERANCE
         assert GUARD_RESIDUAL + FINE_TOLERANCE <= capture_limit(preamble, index)
 
-    # Q_HOLD by modulation and length: 8PSK at L = 32 never holds, BPSK from 40 and QPSK from 96 hold at
-    # every class, BPSK at 32 from class 7 and QPSK at 88 from class 5. Each is found, and the 3 dB cases lie
+    # Q_HOLD by modulation and length: 8PSK at L = 32 never holds, BPSK from 48 and QPSK from 168 hold at
+    # every class, BPSK at 40 from class 6 and QPSK at 160 from class 4. Each is found, and the 3 dB cases lie
     # below class 2
-    for name, mod, preamble, esn0_db, seed in HOLD_CASES:
+    for name, mod, preamble, esn0_db, seed, clock in HOLD_CASES:
         burst = make_case(out_dir, name, mod, 0, GUARD_RESIDUAL / 32768, esn0_db=esn0_db, preamble=preamble,
                           payload=64, seed=seed, decisions=esn0_db >= 20)
         esn0 = esn0_class(burst, preamble)
         assert abs(model_fine(burst, preamble) - GUARD_RESIDUAL) <= FINE_TOLERANCE
         assert GUARD_RESIDUAL + FINE_TOLERANCE <= capture_limit(preamble, esn0)
         assert esn0_db >= 20 or esn0 < 2, f"{name}: class {esn0}"
+        assert expected_clock(burst, preamble) == clock, f"{name}: Q_HOLD {hold_class(mod, preamble)}"
 
     # a launch on the end record of a burst of the other side of Q_HOLD, so the earlier flag must be
     # taken before the launch clears the class test, and from the earlier burst's modulation and length

@@ -597,7 +597,7 @@ module tb_carrier;
       "guard32in", "guard32out", "guard40in", "guard40out", "guard48in", "guard48out", "guard56in", "guard56out",
           "guard64out", "guardedgeout", "guardedgein", "guardloud", "guardloudin", "guardloudout", "guardlow",
           "guardbelow", "guardequal", "guard64noisy", "guard128noisy", "clock32below", "clock32at", "clock48below",
-          "clock48at", "clockbpsk32", "clockbpsk40", "clock88", "clock96":
+          "clock48at", "clockbpsk40", "clockbpsk48", "clock160", "clock168":
       reset_registers = 1'b1;
       default: reset_registers = 1'b0;
     endcase

@@ -10,7 +10,7 @@ CARRIER_TESTS := plus2 minus2 over slip2 slip1 clean qturn1 qturn2 qslip2 qslip1
 	guard32in guard32out guard40in guard40out guard48in guard48out guard56in guard56out guard64in guard64out guardlow \
 	guard32high guard40high guard48high guard56high guardedgeout guardedgein guardloud \
 	guardloudin guardloudout guardbelow guardequal guard64noisy guard128noisy \
-	clock32below clock32at clock48below clock48at clock8psk32 clockbpsk32 clockbpsk40 clock88 clock96 \
+	clock32below clock32at clock48below clock48at clock8psk32 clockbpsk40 clockbpsk48 clock160 clock168 \
 	sharedhigh sharedlow
 
 .PHONY: test-carrier
