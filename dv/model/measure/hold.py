@@ -18,7 +18,8 @@ from cnrmodel.generator import ORDER, BurstSpec  # noqa: E402
 
 MODULATIONS = ("bpsk", "qpsk", "8psk")
 ESN0 = tuple(range(3, 15))
-LOSS_SHARE = 0.02                # share of doc/units.rst
+LOSS_SHARE = 0.02
+DOC_SHARE = 0.002                # share of doc/units.rst
 STEP = 5                         # cycles per sample * 2^16
 LARGEST = 2000                   # no point runs beyond this residual
 DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "units.rst"
@@ -62,7 +63,8 @@ def doc_table():
             continue
         if words[0] not in DOC_NAMES or len(words) != len(esn0) + 1:
             raise Undecided(f"{DOC.name}: unparsed row of the H table: {line!r}")
-        table[DOC_NAMES[words[0]]] = dict(zip(esn0, (float(word) for word in words[1:])))
+        table[DOC_NAMES[words[0]]] = dict(zip(esn0, (None if word == "none" else float(word)
+                                                     for word in words[1:])))
     if set(table) != set(MODULATIONS):
         raise Undecided(f"{DOC.name}: the H table has rows {sorted(table)}")
     return table
@@ -158,7 +160,7 @@ def main():
     args = parser.parse_args()
     if not 0 < args.loss_share < args.stop < 1:
         parser.error("need 0 < --loss-share < --stop < 1")
-    compare = args.loss_share == LOSS_SHARE
+    compare = args.loss_share == DOC_SHARE
 
     documented = None
     if compare:
@@ -214,7 +216,7 @@ def main():
         print("H in cycles per sample x 2^16, model / doc/units.rst (difference)")
     else:
         print(f"H in cycles per sample x 2^16 at {100 * args.loss_share:g} %, not compared with "
-              f"doc/units.rst, whose H is at {100 * LOSS_SHARE:g} %")
+              f"doc/units.rst, whose H is at {100 * DOC_SHARE:g} %")
     print("e (dB)  " + "  ".join(f"{m.upper():>20s}" for m in args.modulation))
     differences = []
     for esn0 in args.esn0:
@@ -227,12 +229,13 @@ def main():
                 cells.append(value)
                 continue
             doc = documented[modulation][esn0]
-            if outcome is None or outcome["hold"] is None:
-                cells.append(f"{value:>7s} / {doc:4.0f} {'':7s}")
+            if outcome is None or outcome["hold"] is None or doc is None:
+                listed = "none" if doc is None else f"{doc:.1f}"
+                cells.append(f"{value:>7s} / {listed:>5s} {'':7s}")
                 continue
             difference = outcome["hold"] - doc
             differences.append((abs(difference), abs(difference) / doc, modulation, esn0, difference))
-            cells.append(f"{value:>7s} / {doc:4.0f} ({difference:+5.1f})")
+            cells.append(f"{value:>7s} / {doc:5.1f} ({difference:+5.1f})")
         print(f"{esn0:6d}  " + "  ".join(f"{cell:>20s}" for cell in cells))
     if differences:
         worst = max(differences)
