@@ -196,19 +196,24 @@ A CAPTURE below G passes no burst. When the carrier lock first asserted in the s
 acquisition must also lie within CAPTURE, without the guard.
 
 The descriptor's clock flag is set when the carrier loop is locked at the burst's last symbol and the
-preamble's class q is at least Q_HOLD of the burst's modulation and preamble length. Below Q_HOLD the residual
-frequency that the preamble's estimate leaves can exceed what the decision-directed loop of the payload holds,
-and such a burst can decode as noise while its lock metric stays low, so its clock flag is cleared whatever
-the lock. Q_HOLD does not change the outcome, and a burst missed at the end of its preamble reports its clock
-flag by the same rule. A burst cut by a flush or realignment reports its clock flag cleared (Descriptors).
+preamble's class q is at least Q_HOLD of the burst's modulation and preamble length. Q_HOLD is the lowest class
+at which, at the lowest Es/N0 that the class admits, three standard deviations of the preamble's frequency
+estimate lie within the residual at which 0.2 % of payloads lose the phase (doc/units.rst). A found burst
+with tlock and clock set is expected to keep the carrier phase over its payload, at the reset CR_KP_TRK and
+CR_KI_TRK, and so to decode at the error rate that the noise gives. Below Q_HOLD the residual can exceed what the decision-directed loop of the
+payload holds, and such a burst can decode as noise while its lock metric stays low, so its clock flag is
+cleared whatever the lock. Q_HOLD does not change the outcome, and a burst missed at the end of its preamble
+reports its clock flag by the same rule. A burst cut by a flush or realignment reports its clock flag cleared
+(Descriptors).
 
 ========== ===================================================================================
 Modulation Q_HOLD by preamble length L
 ========== ===================================================================================
-BPSK       7 at L = 32, 0 from 40 on
-QPSK       11 at 32, 9 at 40, 8 at 48, 7 at 56, 6 at 64, 5 at 72 to 88, 0 from 96 on
-8PSK       13 at 32 to 56 (never set), 12 at 64, 11 at 72 and 80, 10 at 88 and 96, 9 at 104, 8 at
-           112, 7 at 120, 6 at 128 to 152, 5 at 160, 4 from 168 on
+BPSK       8 at L = 32, 6 at 40, 0 from 48 on
+QPSK       12 at 32, 11 at 40, 10 at 48, 8 at 56 and 64, 7 at 72, 6 at 80 to 112,
+           5 at 120 to 136, 4 at 144 to 160, 0 from 168 on
+8PSK       13 at 32 to 80 (never set), 12 at 88 and 96, 11 at 104, 10 at 112 to 128,
+           9 at 136 to 240, 8 from 248 on
 ========== ===================================================================================
 
 A burst that fails before its payload ends missed and sends no data symbols, so its window closes with a

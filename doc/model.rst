@@ -672,7 +672,8 @@ of that target. The rows of ``make test-model-detect-32``,
 ``test-model-capture`` and ``test-model-strong``, the targets that use the
 guard, were run on the models of commits 2f69eb0 and 5308e80 with the same
 output, and every other row but the soft-symbol bound on that of commit
-9d58810.
+9d58810. The clock flag counts of the implementation-loss rows are from the
+model of commit 8f32918, whose SER figures are the same.
 
 .. list-table::
    :header-rows: 1
@@ -691,10 +692,10 @@ output, and every other row but the soft-symbol bound on that of commit
      - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
    * - implementation loss <= 0.5 dB, QPSK SER 1e-3
      - ``make test-model-loss-qpsk``. 2,048 symbols, +-2 %, +-100 ppm, -12 dB echo at T/2, roll-off 0.25, 40 bursts per point, without pilots and with 1 pilot every 16 symbols
-     - at theory + 0.5 dB (10.85 dB): SER 7.08e-4 without pilots, 7.69e-4 with pilots, no false slip, clock flag on every burst
+     - at theory + 0.5 dB (10.85 dB): SER 7.08e-4 without pilots, 7.69e-4 with pilots, no false slip, clock flag on 12 and 10 of the 40 bursts (payload hold, below)
    * - implementation loss <= 0.5 dB, 8PSK SER 1e-2
      - ``make test-model-loss-8psk``, conditions as for QPSK
-     - at theory + 0.5 dB (14.05 dB): SER 9.17e-3 without pilots, 9.14e-3 with pilots, no false slip, clock flag on 28 and 31 of the 40 bursts (payload hold, below)
+     - at theory + 0.5 dB (14.05 dB): SER 9.17e-3 without pilots, 9.14e-3 with pilots, no false slip, clock flag on none of the bursts (Q_HOLD is 13 at L = 64)
    * - capture limit, L = 64
      - ``make test-model-capture``. 10 and 3 dB, +-2.0 % and +-2.5 %, 200 bursts per point
      - 10 dB: all found at 2.0 % with the clock flag and all missed by frequency at 2.5 %. 3 dB: all found at +2.0 and -2.0 %, 11.5 and 8.0 % of them decoding as noise (SER above 0.4), none of those and 1.0 and 2.0 % of all with the clock flag, none found and 99.0 and 99.5 % missed by frequency at 2.5 % (the rest in training and at the detector). Frequency error 0.023 to 0.025 % RMS at 10 dB, 0.054 to 0.059 % at 3 dB
@@ -766,8 +767,9 @@ detector (899 of 4,000 at each offset at L = 32 and 3 dB, 224 and 231 at
 L = 40). At L = 32 and 3 dB, 87.4 and 86.5 % of the bursts found at 2.0 % decode as
 noise (SER above 0.4), none with the clock flag. At 10 dB, 41 and 35 of the 4,000
 bursts at +2.0 and -2.0 % at L = 32 are missed by frequency, the clock flag is
-set on 81.5 and 81.6 % of the found bursts (Q_HOLD is 7 at L = 32), and 2 of the
-3,959 found at +2.0 % decode as noise with the clock flag set. At 20 dB the
+set on 81.5 and 81.6 % of the found bursts (Q_HOLD 7 at L = 32 in the table of
+those models), and 2 of the 3,959 found at +2.0 % decode as noise with the
+clock flag set. At 20 dB the
 guard is zero.
 
 A further 20,000 bursts at L = 32 and 3 dB, 10,000 at each of +2.5 and -2.5 %,
@@ -804,8 +806,8 @@ Shares of bursts decoding as noise and with the clock flag are of the found
 bursts. With the lock alone nearly every found burst has the flag (1,118 of
 the 1,119 that decode as noise at L = 32). With the class test the flag is set
 on no burst at L = 32 and 40 at 3 dB and on fewer than 1 % from L = 48 to 64,
-because Q_HOLD asks for a class estimate of 6 dB and more at L = 48 and 56 and
-5 dB at 64 (doc/interface.rst). At L = 128 it is set on every found burst,
+because the Q_HOLD table of those models asks for a class estimate of 6 dB and
+more at L = 48 and 56 and 5 dB at 64. At L = 128 it is set on every found burst,
 including the 18 that decode as noise. Those have slipped with a good
 frequency estimate, which the hold rule does not cover.
 
@@ -921,9 +923,9 @@ therefore stays above the rule.
 Payload hold
 ~~~~~~~~~~~~
 
-``make model-hold`` (``measure/hold.py``, outside CI) measures H_M(e) of
-doc/units.rst, the residual frequency at which 2 % of the payloads of
-modulation M at Es/N0 e lose the phase, at the reset loop gains. Each point
+``make model-hold`` (``measure/hold.py``, outside CI) measures H_M(e), the
+residual frequency at which 2 % of the payloads of modulation M at Es/N0 e
+lose the phase, at the reset loop gains. Each point
 runs 600 bursts with L = 64, 128 data symbols, the frequency uniform over
 +-2 %, +-100 ppm, roll-off 0.25 and the preambles of all 32 carriers. The
 frequency loaded at the first payload symbol is the true residual (as in the
@@ -934,47 +936,46 @@ data SER against the sent symbols exceeds (p + 1 - 1/M) / 2, with p the SER
 of M-PSK at e (exact for BPSK and QPSK, 2 Q(sqrt(2 Es/N0) sin(pi/8)) for
 8PSK). H is the linear interpolation of the first 2 % crossing between grid
 points. A point that already loses more than the share at Delta = 0 has no H.
-It is printed as none and listed after the table. The script prints its table
-beside that of doc/units.rst and fails when a point has no crossing within its
-grid or the table cannot be read, but not on a difference or a point without
-H. ``--bursts``, ``--modulation`` and ``--esn0`` shorten a run, and the points
+It is printed as none and listed after the table. At a loss share of 0.2 %,
+that of H' in doc/units.rst, the script prints its table beside that of
+doc/units.rst. It fails when a point has no crossing within its grid or, at
+that share, when the table of doc/units.rst cannot be read, but not on a
+difference or a point without H. ``--bursts``, ``--modulation`` and ``--esn0`` shorten a run, and the points
 run in ``--jobs`` processes (8 by default). The window search of a point is
 made once and kept for every Delta, since it does not depend on the loaded
 frequency. The full run took about 3 minutes with ``--jobs 3``.
 
 On the models of commits 9d58810 and 02f4ed4 it gives the same figures, in
-units, with the difference from doc/units.rst in parentheses:
+units:
 
-====== ============== ============= =============
-e (dB) BPSK           QPSK          8PSK
-====== ============== ============= =============
-3      126.6 (-0.4)   28.7 (+0.7)   7.4 (+2.4)
-4      138.9 (-1.1)   35.9 (+0.9)   7.8 (-2.2)
-5      149.4 (-2.6)   41.7 (-0.3)   12.7 (+2.7)
-6      162.2 (-2.8)   49.5 (-2.5)   11.6 (-0.4)
-7      175.0 (0.0)    60.2 (+0.2)   10.4 (-1.6)
-8      183.3 (-1.7)   65.3 (-2.7)   15.2 (+3.2)
-9      193.3 (+1.3)   75.4 (+0.4)   16.4 (+1.4)
-10     200.5 (-0.5)   81.6 (-0.4)   18.8 (+0.8)
-11     207.0 (-1.0)   90.0 (0.0)    21.8 (-0.2)
-12     215.1 (+3.1)   95.0 (-1.0)   26.5 (+1.5)
-13     220.0 (+2.0)   100.2 (-1.8)  28.8 (-2.2)
-14     224.1 (+2.1)   107.0 (-1.0)  35.5 (+0.5)
-====== ============== ============= =============
+====== ======= ======= =======
+e (dB) BPSK    QPSK    8PSK
+====== ======= ======= =======
+3      126.6   28.7    7.4
+4      138.9   35.9    7.8
+5      149.4   41.7    12.7
+6      162.2   49.5    11.6
+7      175.0   60.2    10.4
+8      183.3   65.3    15.2
+9      193.3   75.4    16.4
+10     200.5   81.6    18.8
+11     207.0   90.0    21.8
+12     215.1   95.0    26.5
+13     220.0   100.2   28.8
+14     224.1   107.0   35.5
+====== ======= ======= =======
 
-The largest difference is 3.2 units (8PSK at 8 dB) and the RMS difference 1.7
-units over the 36 points. At 600 bursts a point, 2 % is 12 bursts, so the
-crossing moves by a few units from one set of bursts to another, and the 8PSK
-column, whose grid steps are as wide as H itself, is not monotonic. The model
-takes Q_HOLD from the table of doc/interface.rst and does not derive it from
-these figures.
+At 600 bursts a point, 2 % is 12 bursts, so the crossing moves by a few units
+from one set of bursts to another, and the 8PSK column, whose grid steps are
+as wide as H itself, is not monotonic. The model takes Q_HOLD from the table
+of doc/interface.rst and does not derive it from these figures.
 
 ``make model-hold-tight`` (outside CI) runs the same measurement at a loss
 share of 0.2 % (``--loss-share 0.002``) with 5,000 bursts a point, so that
 the crossing rests on about 10 lost bursts. Each point's grid ends once more
 than 2 % are lost (``--stop 0.02``), and the three modulations run in three
-processes. Because doc/units.rst gives H at 2 %, the script makes no
-comparison at this share. The full run took about 20 minutes on a shared
+processes. Its figures are H' of doc/units.rst, against which the script
+compares them. The full run took about 20 minutes on a shared
 machine. On the model of commit 02f4ed4 it gives, in units:
 
 ====== ======= ======= =======
@@ -1004,11 +1005,12 @@ above 11 to 82.
 The clock flag at the implementation-loss points was counted with 256 data
 symbols and 2,000 bursts per point, the conditions of ``make
 test-model-loss-qpsk`` and ``-8psk`` otherwise (``impl_loss.py --modulation
-8psk qpsk --pilots off --payload 256 --bursts 2000``). It is set on every QPSK
-burst at 10.85 dB and on 1,558 of the 2,000 8PSK bursts at 14.05 dB (77.9 %),
-where Q_HOLD is 9. Without the echo (``--echo 0``) it is set on every burst of
-both. The class is formed from the centre samples ahead of the equalizer, so
-the -12 dB echo at T/2 counts as noise in it.
+8psk qpsk --pilots off --payload 256 --bursts 2000``). On the model of commit
+8f32918 it is set on 648 of the 2,000 QPSK bursts at 10.85 dB (32.4 %), where
+Q_HOLD is 8, and on none of the 8PSK bursts at 14.05 dB, where Q_HOLD is 13.
+Without the echo (``--echo 0``) it is set on 1,684 of the QPSK bursts
+(84.2 %) and on no 8PSK burst. The class is formed from the centre samples
+ahead of the equalizer, so the -12 dB echo at T/2 counts as noise in it.
 
 Known limits
 ------------

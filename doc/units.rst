@@ -356,24 +356,25 @@ missed and takes the loss at 2.0 % (doc/known_issues.rst).
 Q_HOLD(M, L) is the lowest class q at which the decision-directed loop is expected to hold the residual that
 the estimate leaves::
 
-   H_M(e) >= 2.5 s_L(e),  e = min(14, floor(e_q))
+   H'_M(e) >= 3 s_L(e),  e = min(14, floor(e_q))
 
-H_M(e) is the residual frequency, in the descriptor's units, at which 2 % of the payloads of modulation M at
-Es/N0 e lose the phase, measured with ``make model-hold`` (doc/model.rst) at the reset loop gains. It is
-given at whole dB and does not fall as e grows, so e_q is taken down to the whole dB below it:
+H'_M(e) is the residual frequency, in the descriptor's units, at which 0.2 % of the payloads of modulation M at
+Es/N0 e lose the phase, measured with ``make model-hold-tight`` (doc/model.rst) on the model of commit 02f4ed4
+at the reset loop gains, with L = 64, 128 data symbols and 5,000 bursts a point. It counts every payload that
+loses the phase, those that noise slips at zero residual included. It is given at whole dB and rises with e,
+so e_q is taken down to the whole dB below it. Where more than 0.2 % of the payloads are lost at zero residual
+there is no H' (none), and no class taken at that Es/N0 passes:
 
 ========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
 e (dB)     3     4     5     6     7     8     9     10    11    12    13    14
 ========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
-BPSK       127   140   152   165   175   185   192   201   208   212   218   222
-QPSK       28    35    42    52    60    68    75    82    90    96    102   108
-8PSK       5     10    10    12    12    12    15    18    22    25    31    35
+BPSK       112.3 126.4 140.2 151.5 165.4 176.0 186.1 193.8 200.4 206.2 211.0 215.9
+QPSK       13.3  21.0  33.1  38.2  49.5  56.7  65.7  72.9  80.8  88.6  93.3  100.8
+8PSK       none  none  none  none  0.6   4.3   9.4   11.6  15.6  20.9  25.3  30.3
 ========== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
 
-A class for which no q up to 12 meets the test gives Q_HOLD = 13, and the flag is then never set. The
-table holds for the reset values of CR_KP_TRK and CR_KI_TRK and does not follow other gains. Phase slips
-that noise causes with a well-estimated frequency, which the loop also suffers at the lowest Es/N0 of a
-modulation, are outside this rule (doc/known_issues.rst).
+A class for which no q up to 12 meets the test gives Q_HOLD = 13, and the flag is then never set. The table
+holds for the reset values of CR_KP_TRK and CR_KI_TRK and does not follow other gains.
 
 The same rule holds at every preamble length from 32 to MAX_PREAMBLE. It was chosen from the trade below
 between misses and wrong sectors. ``make model-handoff`` runs each rule over the same 1,000 QPSK bursts per
