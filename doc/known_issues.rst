@@ -15,90 +15,66 @@ Missed targets
 
    * - Target
      - Status
-   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit 722c04a)
-     - The RTL finds 86.3 % of 1,000 bursts (84.03 to 88.29 %), with 52 misses at the detector, 13 in
-       training, 17 in the carrier lock and 55 at the capture check, and the model 86.2 % of the same bursts.
-       64- and 128-symbol preambles reach 100 % and 99.6 %. The detector alone loses 5.2 % of the bursts. The
-       capture guard (doc/interface.rst, Burst processing) takes 128 units off CAPTURE at L = 32 and a low
-       Es/N0 class, because with the 52.5-unit spread of the estimate there 2.0 % and 2.5 % of the symbol rate
-       lie only 3.1 standard deviations apart (doc/units.rst, Fine frequency), and the requirements ask for
-       2.5 % to be missed. The guard therefore turns away bursts near the edge of the +-2 % over which the run
-       draws its offsets. Without any guard the model finds 91.1 % of 4,000 such bursts (doc/model.rst), so
-       this figure stays below both 99 % and the 92.4 % that the RTL reached before a guard existed, which then
-       found about one burst in 25 at 2.5 %. The bound below, from the model of commit b9b4439, shows that the
-       specified statistic with the reset eta_4 passes about 95 % of 32-symbol bursts at 3 dB over the stated
-       conditions, and 99.19 % (interval 99.06 to 99.31 %) only with every candidate at the pulse peak. This
-       target therefore stays missed with the false-alarm point and the 2.5 % corner unchanged. The breakdown
-       of misses below is that of commit b9b4439, whose RTL had no capture guard.
-   * - Detection of 40-symbol preambles at 3 dB (``make targets-capture-decode SCREEN_PREAMBLE=mixed`` on
-       commit 722c04a)
-     - With offsets uniform over +-2 %, 128 data symbols and every length from 32 to 128 drawn in turn, the RTL
-       finds 96.0 % of 479 bursts at L = 40 (93.89 to 97.45 %) and 83.3 % at L = 32. From L = 48 on every
-       length reaches 99 % as a point estimate (99.17 to 100 %, 434 to 498 bursts a length). At L = 40 the
-       guard takes up to 68 units (model without the guard, 97.7 %), and the misses in training and at the
-       detector cost about 2 % more in the model. The detection figure of the requirements is measured at
-       L = 32, 64 and 128 only (``make targets-detect``).
+   * - Detection of 32-symbol preambles at 3 dB (``make targets-detect`` on commit a12ce48)
+     - The RTL finds 85.8 % of 1,000 bursts (83.50 to 87.83 %), with 52 misses at the detector, 13 in
+       training, 17 in the carrier lock and 60 at the capture check, and the model 85.7 % of the same bursts.
+       64- and 128-symbol preambles reach 100 % and 99.6 %. With offsets uniform over +-2 % and 128 data
+       symbols the decoding screen finds 84.52 % of 6,144 bursts (83.60 to 85.40 %), 397 of the misses at the
+       capture check (``make targets-capture-decode``, a12ce48). The two requirements that meet here cannot both
+       hold at L = 32 and 3 dB: the preamble's estimate spreads by 52.5 units, so 2.0 % and 2.5 % of the symbol
+       rate (655 and 819 units) lie 3.1 standard deviations apart, and a limit that keeps bursts at 2.5 %
+       missed at four standard deviations (609 units, the guard of a class at 3 dB) turns away bursts near the
+       edge of +-2 %. The guard keeps the 2.5 % rule (doc/units.rst, End-of-preamble checks). This figure is
+       therefore below 99 % and below the 92.4 % that the RTL of commit b9b4439 reached with no guard, when
+       about one burst in 25 at 2.5 % was found. The detector alone passes about 95 % of these bursts at the
+       reset eta_4 (Detection bound at L = 32, below).
+   * - Detection of 40-symbol preambles at 3 dB (``make targets-capture-decode SCREEN_PREAMBLE=40`` on commit
+       a12ce48)
+     - With offsets uniform over +-2 % and 128 data symbols the RTL finds 96.78 % of 6,144 bursts at L = 40
+       (96.31 to 97.19 %), with 70 misses at the capture check, 57 in training, 45 at the detector, 17 in the
+       carrier lock and 9 in timing or ambiguity. The guard of a class at 3 dB is 68 units there (limit 669),
+       four standard deviations of the 37.6-unit estimate inside 2.5 %. From L = 48 on every length reaches
+       99 % (``SCREEN_PREAMBLE=48``: 99.27 % of 6,144; ``mixed``: 99.17 to 100 % at each length from 48 to
+       128, 434 to 498 bursts a length). The detection figure of the requirements is measured at L = 32, 64
+       and 128 (``make targets-detect``).
    * - Decoding at the capture limit, 3 dB (``make targets-capture`` on commit 722c04a)
      - The capture check's rule that every burst at +-2.5 % is missed holds. On the RTL of commit 722c04a the
        screen at the requirements' corner (QPSK, L = 64, N = 128, 3 dB, all 32 carriers, +-100 ppm) finds none
        of 15,360 bursts at each sign of 2.5 % and misses 15,317 and 15,315 with the frequency reason, the rest
        in timing, training or the detector (``make targets-capture-beyond``), and finds 99.48 and 99.58 % of
-       3,072 bursts at +2.0 and -2.0 % (``make targets-capture-limit``). The descriptor's frequency has
-       0.056 % RMS error there against the 0.054 % of the architecture's budget. The decoding part of the
-       check fails: the found bursts at 2.0 % decode at SER 0.214 and 0.213 in that screen, and 0.240 and 0.225
-       in ``make targets-capture`` (200 bursts a point), above the 0.174 that theory allows 0.5 dB lower,
-       because about 5 % of them lose the phase in the payload (Decoding at 3 dB with short preambles,
-       below). Only 0.46 and 0.52 % of the found bursts there have the clock flag set, and those decode at SER
-       0.183 and 0.177. With the true frequency loaded at the end of the preamble the model's SER is 0.175 to
-       0.181. No setting of the tracking gains reached the rule (best 0.219). At 10 dB every figure is met.
-   * - Capture at +-2.0 % with short preambles (``make targets-capture-limit`` with ``SCREEN_PREAMBLE`` 32 to
-       56 and ``SCREEN_LEVEL`` 3 and 10, commit 722c04a)
+       3,072 bursts at +2.0 and -2.0 % (``make targets-capture-limit``). The guard is zero at L = 64, so these
+       outcomes are those of the present RTL as well. The descriptor's frequency has 0.056 % RMS error there
+       against the 0.054 % of the architecture's budget. The decoding part of the check fails: the found
+       bursts at 2.0 % decode at SER 0.214 and 0.213 in that screen, and 0.240 and 0.225 in ``make
+       targets-capture`` (200 bursts a point), above the 0.174 that theory allows 0.5 dB lower, because about
+       5 % of them lose the phase in the payload (Decoding at 3 dB with short preambles, below). With the true
+       frequency loaded at the end of the preamble the model's SER is 0.175 to 0.181. No setting of the
+       tracking gains reached the rule (best 0.219). At 10 dB every figure is met.
+   * - Capture at +-2.0 % with short preambles (``make targets-capture-limit SCREEN_PREAMBLE=32
+       SCREEN_LEVEL=10`` on commit a12ce48)
      - The requirements ask for bursts at the +-2 % capture limit to be found and at 2.5 % to be missed, and
-       name no preamble length. Below L = 56 at low Es/N0 the two cannot both hold, because the preamble's
-       estimate spreads too far (Detection of 32-symbol preambles, above). The guard keeps 2.5 % missed (none
-       found of 2,304 bursts at each of L = 32 at 3 and at 10 dB, L drawn from 32 to 128 at 3 dB and L = 64 at
-       3 dB, ``make targets-capture-beyond`` with ``SCREEN_SIZE=1152``), and the found share at exactly 2.0 %
-       falls where the guard is not zero. RTL, 512 bursts at each sign:
-
-       ====== ================== =================== ===================
-       L      3 dB, +2 / -2 %    SER of found, 3 dB  10 dB, +2 / -2 %
-       ====== ================== =================== ===================
-       32     19.7 / 21.7 %      0.555 / 0.590       99.2 / 99.2 %
-       40     64.1 / 65.0 %      0.267 / 0.278       100 / 100 %
-       48     94.7 / 95.7 %      0.243 / 0.246       100 / 100 %
-       56     99.4 / 99.4 %      0.225 / 0.228       100 / 100 %
-       ====== ================== =================== ===================
-
-       At L = 32 and 10 dB the screen of 768 bursts a sign finds 1,522 of 1,536 (99.09 and 99.48 %), the
-       other 14 missed with the frequency reason. None of the found bursts at 3 dB in these screens has the
-       clock flag set, and 81 % of those at L = 32 and 10 dB have it. In the model, which ran more bursts, the
-       guard let 2 of 28,000 bursts at 2.5 % through at L = 32 and 3 dB, and 1 of 8,000 at each of L = 48 and
-       56, each with its clock flag clear and decoding as noise (doc/model.rst).
-   * - Decoding at 3 dB with short preambles (``make targets-capture-decode`` with ``SCREEN_PREAMBLE`` 32 and
-       ``mixed``, commit 722c04a)
+       name no preamble length. Below L = 48 the two cannot both hold. At 3 dB the estimate spreads too far
+       (Detection of 32-symbol preambles, above). At higher Es/N0 the guard must assume the lowest Es/N0 that
+       the preamble's class admits, because at L = 32 the class of a burst at 3.7 dB reaches 6 with probability
+       1e-4 and the class of a 10 dB burst lies as low as 6 and 7. At L = 32 and 10 dB the RTL finds 1,515 and
+       1,557 of 3,072 bursts at +2.0 and -2.0 % (49.3 and 50.7 %), every other one missed with the frequency
+       reason, against the 99 % that the screen asks at 10 dB, and ``test-top-capture_limit_l32_10db_top``
+       fails on four such bursts (Failing tests). The guard lets no burst at 2.5 % through: none found of
+       30,720 at each of L = 32 at 5, 7 and 10 dB and L = 40 at 7 dB (interval 0 to 1.20e-4 each, ``make
+       targets-capture-beyond`` with ``SCREEN_PREAMBLE`` 32 or 40 and ``SCREEN_LEVEL`` 5, 7 or 10, 7 dB at
+       L = 32 on commit a12ce48, the others on the RTL of commit faf1304, whose guard is the present one).
+       Exactly 2.0 % at L = 40 to 56 was not run on this RTL.
+   * - Decoding at 3 dB with short preambles (``make targets-capture-decode`` with ``SCREEN_PREAMBLE`` 32, 40
+       and ``mixed``, commit a12ce48)
      - Found bursts inside +-2 % do not all decode at short preambles and 3 dB. The payload's decision-directed
-       loop holds a residual frequency of about 28 units in 98 % of QPSK payloads at 3 dB (H of doc/units.rst,
-       ``make model-hold``), while the preamble's estimate errs by 52.5 units RMS at L = 32. No gain schedule
-       or soft-decision detector tried in the model held much more without noise-driven slips. The clock flag
-       therefore needs the preamble's class to reach Q_HOLD, and at 3 dB QPSK bursts of up to 64 symbols
-       practically never reach it. With offsets uniform over +-2 % the RTL finds 85.2 % of 6,144 bursts at
-       L = 32 and 3 dB, none of them with the clock flag set, and 34 % of them decode at an SER above 0.4 (the
-       noise alone gives about 0.2). With every length drawn in turn the share of found bursts above SER 0.4 is
-       35 % at L = 32, 21 % at 40, 11 % at 48, 8.4 % at 56 and 3.6 % at 64, every one with its clock flag
-       clear. The flag is also clear on most bursts that decode: on 99.5 % of the found bursts at L = 64, 3 dB
-       and +-2 %, and on 18 % at L = 32 and 10 dB.
-   * - Found bursts with both locks set that decode as noise (``make targets-capture-decode`` with
-       ``SCREEN_PREAMBLE=mixed`` and with ``SCREEN_PREAMBLE=32 SCREEN_LEVEL=10``, commit 722c04a)
-     - The decoding screen's rule that no found burst with tlock and clock set decodes above SER 0.4 fails in
-       two ways. At 3 dB and L = 72 to 128, 20 of 4,209 found bursts with both locks set (0.2 to 1.5 % a
-       length, 7 of 475 at L = 96) decode as noise: their frequency error lies within about 3 standard
-       deviations of the estimate, at or below the 28 units that the loop holds in 98 % of payloads, and the
-       decision-directed loop slips on noise, which no pilot catches in these bursts. Q_HOLD admits them by
-       design, because it tests the estimate's spread and not such slips. At L = 32 and 10 dB, 1 of 5,044
-       found bursts with both locks set (run seed 109006, tag 104, carrier 7) decodes as noise: its coarse
-       estimate lies 123 units off and the fine estimate took back only 11, an error of 4.8 standard
-       deviations at class 9, which the reference model repeats. Its cause was not investigated further. Both
-       are data corruption with both locks set.
+       loop holds a residual frequency of about 28 units in 98 % of QPSK payloads at 3 dB (``make
+       model-hold``), while the preamble's estimate errs by 52.5 units RMS at L = 32. No gain schedule or
+       soft-decision detector tried in the model held much more without noise-driven slips. With offsets
+       uniform over +-2 % the RTL finds 5,193 of 6,144 bursts at L = 32 and 3 dB, and 1,775 of them (34 %)
+       decode at an SER above 0.4 (the noise alone gives about 0.2), 1,229 of 5,946 at L = 40 (21 %). With
+       every length drawn in turn the share is 35 % at L = 32, 21 % at 40, 11 % at 48, 8.4 % at 56 and 3.6 %
+       at 64. None of these bursts has the clock flag set, so the descriptor does not vouch for their data:
+       at 3 dB no QPSK burst of any length reaches Q_HOLD in these screens.
    * - Implementation loss of 8PSK without pilots (``make targets-loss-8psk`` on commit 45d6b18)
      - On the RTL of commit 45d6b18 the RTL reaches SER 9.889e-3 (9.776e-3 to 1.000e-2, 2,949,120 symbols),
        still undecided and the best figure after two attempts, and 9.648e-3 with 1-symbol pilots. On the RTL
@@ -300,6 +276,11 @@ Failing tests
        burst at +-2.5 % missed with the frequency reason, but the found bursts decode at SER 0.354 at +2 % and
        0.309 at -2 % against 0.174 (the model 0.331 and 0.317 on the same bursts), which fails the two SER
        checks at 3 dB. Decoding at the capture limit, above, gives the cause.
+   * - ``test-top-capture_limit_l32_10db_top``
+     - Four QPSK bursts at +-2.0 % with L = 32 at 10 dB, which the test expects found, estimate 666 to 702
+       units at Es/N0 classes 6 and 7, above the limits of 625 and 649 that the guard leaves at those
+       classes, so the RTL and the model both miss them with the frequency reason (8 mismatches, 4 of them
+       unexplained by a differing decision). Capture at +-2.0 % with short preambles, above, gives the cause.
    * - ``test-model-detect-32``
      - The model finds 85.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
@@ -368,14 +349,13 @@ Missing features and weaknesses
    * - SER intervals
      - The Wilson interval of a symbol error rate treats symbol errors as independent. A carrier slip makes
        every later error of its burst depend on it, so the true interval is wider than the one printed.
-   * - Clock margin (``make synth``, ``make synth-units``)
-     - The whole block meets 600 MHz with +2.1 ps by the layout estimate of synthesis on the RTL of commit
-       722c04a, which times every path, the reset included, with the worst path in the equalizer's LMS. The
-       margin is thin, and it moves with changes anywhere in the block, because synthesis gives up slack for
-       area on every path that meets the clock (doc/synthesis.rst). On commit 5720d34 it missed by 42.4 ps on a
-       carrier add whose RTL had not changed, and on commit 844d539, after that add was split, by 2.3 ps on a
-       Farrow add, which was split in turn. The wires of a unit layout can take such paths past the clock, but
-       every unit layout meets setup at WC, by +77.5 ps at least (eq, commit 8d1c0bf).
+   * - Clock margin (``make synth``)
+     - The whole block meets 600 MHz with +18 ps by the layout estimate of synthesis on the RTL of commit
+       a12ce48, which times every path, the reset included, with the worst path in the equalizer's
+       feed-forward sum. The margin is thin, and it moves with changes anywhere in the block, because synthesis
+       gives up slack for area on every path that meets the clock (doc/synthesis.rst). The wires of a unit
+       layout can take such paths past the clock, but every unit layout meets setup at WC, by +48.4 ps at
+       least (carrier, commit a12ce48).
    * - Window-to-descriptor proof (``make formal-bc``, ``make formal-bc-out``)
      - Both proofs are bounded, at 4 carriers. Burst control alone reaches depth 16. Burst control with the
        output unit and free lanes between them reaches depth 17 with every input free, depth 30 with commands
@@ -402,10 +382,10 @@ Missing features and weaknesses
        of its 21 assertions proved, f_no_extra, f_no_overflow and the queue occupancy invariant among them, and
        the age bound f_within_bound still open.
    * - Unit layouts (``make pnr``)
-     - The carrier and timing units pass every check of ``pnr/check_layout.py`` on the RTL of commit 722c04a,
-       the acq and eq units on that of commit 8d1c0bf, and the other six on the RTL of release 1.1 (commit
-       98a93d7), each of them the RTL that the unit still has. The ten were not laid out again together on one
-       commit, so ``make pnr-check`` was last run over all ten on release 1.1 (doc/synthesis.rst).
+     - Each unit passes every check of ``pnr/check_layout.py`` on the RTL that it has now: the carrier unit on
+       that of commit a12ce48, the timing unit on 722c04a, the acq and eq units on 8d1c0bf and the other six
+       on the RTL of release 1.1 (commit 98a93d7). The ten were not laid out together in one tree, so ``make
+       pnr-check``, which needs the reports of every unit, has not been run over this set (doc/synthesis.rst).
    * - Port budgets at a register of the unit
      - Each unit is laid out alone, with its port delays taken against the clock at one of its own registers,
        which stands for the register of the neighbouring unit. The clock tree of the whole block, and the skew
@@ -422,24 +402,26 @@ Missing features and weaknesses
        reached only step 53 of its 56 within 1,800 s in two earlier runs on a loaded machine, so ``make
        signoff`` allows 3,600 s a target; it took 1,910 s in this run.
    * - Coverage of the capture guard and hold tables
-     - The generated guard table (``rtl/cnr_carrier_guard_table.vh``) now holds 23 entries, at L = 32 to 56,
-       and the hold table (``rtl/cnr_carrier_hold_table.vh``) 37, of which the 8PSK entries above L = 128 are
-       reached by no test at the default MAX_PREAMBLE of 128. ``make coverage`` on the data of ``make test`` on
-       commit 6a0180c, whose RTL is the present one, reports 99.3 % of lines and 98.8 % of branches.
+     - The generated guard table (``rtl/cnr_carrier_guard_table.vh``) holds 37 entries, at L = 32 to 56, and
+       the hold table (``rtl/cnr_carrier_hold_table.vh``) 48, of which the 8PSK entries above L = 128 are
+       reached by no test at the default MAX_PREAMBLE of 128. The last ``make coverage`` (99.3 % of lines and
+       98.8 % of branches) was made on commit 6a0180c, whose tables were the earlier ones.
    * - Clock flag and the preamble's class
      - Q_HOLD and the guard are tabulated for the reset values of CR_KP_TRK, CR_KI_TRK and CAPTURE and do not
        follow values written by software (doc/units.rst). The class is formed from the equalizer's centre
-       samples ahead of the feed-forward sum, so an echo lowers it: at the 8PSK implementation-loss point
-       (L = 64, 14.05 dB, echo at T/2 of -12 dB) the model sets the clock flag on 77.9 % of 2,000 bursts that
-       decode, and on every one without the echo (doc/model.rst). The RTL's loss runs do not report the flag.
-       The hold table rests on ``make model-hold``, whose rerun on commit ee1a8cc lay within 3.2 units of the
-       table (1.7 units RMS over 36 points). Fed into the rule, the rerun would give Q_HOLD 5 instead of 4 for
-       QPSK at L = 48 and other values at 18 of the 29 8PSK lengths, so entries next to a class boundary rest
-       on the measurement's noise.
+       samples ahead of the feed-forward sum, so an echo lowers it, and so do timing and gain errors: at L = 32
+       and 10 dB the class of a burst lies as low as 6, where ideal samples give 8. Q_HOLD asks for a class
+       whose 1e-4 lower Es/N0 bound lets the loop hold three standard deviations of the estimate at a loss of
+       0.2 % of payloads (``make model-hold-tight``), so the flag is set on few bursts below about 10 dB: none
+       of the QPSK bursts of the decoding screens at 3 dB, 1 of 6,037 found bursts at L = 32 and 10 dB, and
+       no 8PSK burst below L = 88, where Q_HOLD is 13. H' rests on 5,000 bursts a point, and entries next to a class boundary rest on
+       that measurement's noise: BPSK at L = 40, QPSK at L = 112 and 168 and 8PSK at L = 104, 128 and 240 lie
+       within half a unit of the test. A burst with a longer payload than the 128 symbols of that measurement
+       has more time to slip, and the flag does not follow the payload length.
    * - A class decision at its threshold
      - The Es/N0 class is compared with its thresholds on words that differ from the model's floating-point
        samples by their rounding, so a burst whose class lies at a threshold can take another class, and with
-       it another clock flag, in the RTL than in the model (burst 901 of ``test-top-hold_mix_top``). The bench
+       it another clock flag, in the RTL than in the model. The bench
        counts such a clock flag as an explained difference only within the rounding bounds that the model
        exports (doc/model.rst, Class margin), and a burst whose timing loop takes another error shift or lock
        symbol than the model's falls outside them.

@@ -206,12 +206,12 @@ Reset).
 Results
 -------
 
-Whole-block synthesis, 32 carriers, with the layout estimate of the slack:
+Whole-block synthesis (``make synth SYNTH_THREADS=3``), 32 carriers, with the layout estimate of the slack:
 
 =============== ======== ======== ========= ======== ======== ===================================================
 target          RTL      cells    registers area um2 slack ps worst path
 =============== ======== ======== ========= ======== ======== ===================================================
-TBD-LEAD        TBD-LEAD TBD-LEAD TBD-LEAD  TBD-LEAD TBD-LEAD TBD-LEAD
+``make synth``  a12ce48  566,206  129,380   170,205  +18      ``u_eq/u_ffsum.ff_rr_reg[3][1]`` to ``u_eq/u_ffsum.head_re_reg[34]``
 =============== ======== ======== ========= ======== ======== ===================================================
 
 Unit layouts, each made with ``make pnr-unit-<module> pnr-eq-<module>`` on the RTL of the commit in the RTL
@@ -235,7 +235,7 @@ burst_ctrl 98a93d7  85,403   25,101   +132.4   +47.9    +664.9   +20.3    0     
 replay     98a93d7  17,184   56,604   +189.5   +8.6     +892.2   +6.6     0        0        equivalent  72+13    485.7 (264.7-493.6) 281.0 (149.9-287.6) PASS
 timing     722c04a  112,209  18,698   +122.7   +38.9    +851.1   +14.8    0        0        equivalent  230+83   243.3 (211.1-248.8) 141.5 (120.7-147.2) PASS
 eq         8d1c0bf  87,382   14,261   +77.5    +43.4    +723.1   +20.2    0        0        equivalent  111+76   351.3 (136.3-361.5) 193.6 (83.2-202.5)  PASS
-carrier    TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD TBD-LEAD    TBD-LEAD TBD-LEAD            TBD-LEAD            TBD-LEAD
+carrier    a12ce48  55,506   8,657    +48.4    +40.9    +712.7   +12.9    0        0        equivalent  197+114  203.4 (174.6-207.1) 114.7 (100.4-126.9) PASS
 output     98a93d7  30,888   7,301    +256.8   +39.9    +737.6   +16.5    0        0        equivalent  95+7     222.5 (55.0-233.3)  131.5 (42.0-140.5)  PASS
 ========== ======== ======== ======== ======== ======== ======== ======== ======== ======== =========== ======== =================== =================== ========
 
@@ -244,6 +244,6 @@ Netlist simulation, each run on the ``make synth`` netlist of the RTL in the sec
 ============================= ======================= ==================================================
 run                           netlist of              result
 ============================= ======================= ==================================================
-``make sim-gate``             TBD-LEAD                TBD-LEAD
-``make sim-gate-reset-x``     TBD-LEAD                TBD-LEAD
+``make sim-gate``             a12ce48                 PASS: ``one_qpsk_burst``, 1 descriptor and 256 soft beats against the model, worst soft error 1 LSB, 0 failures
+``make sim-gate-reset-x``     a12ce48                 PASS: every control output known from the last reset cycle to 64 cycles after, and low in the last reset cycle and the first after it
 ============================= ======================= ==================================================

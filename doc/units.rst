@@ -322,8 +322,8 @@ estimate of a class, q + 2 dB, can lie well above the burst's Es/N0. By the dist
 0.0012.
 
 On ideal samples (x_k a_k = A plus complex white noise of variance N0, with no frequency residual or timing
-error, both of which only lower the class) the test of threshold T_q reads 7/8 sum |S_j|^2 >= W (1 + T_q / 8),
-with W = E - C / 8 the scatter of the samples about their segment means. sum |S_j|^2 / (4 N0) is noncentral
+error, both of which only lower the class) the test of threshold T_q reads 7/8 sum abs(S_j)^2 >= W (1 + T_q / 8),
+with W = E - C / 8 the scatter of the samples about their segment means. sum abs(S_j)^2 / (4 N0) is noncentral
 chi-square with 2 J degrees of freedom and noncentrality 16 J Es/N0, and W / (N0 / 2) is chi-square with
 14 J degrees of freedom and independent of it, so a burst at Es/N0 e reaches class q or above with the
 probability::
@@ -342,16 +342,16 @@ s_L(e) is the Cramer-Rao bound of a frequency estimate over L known symbols at E
 widened by the spread of the fixed-point estimate over the bound (1.05, from the table above) and scaled to the
 descriptor's units. 819.2 is 2.5 % of the symbol rate in those units and 737 the reset CAPTURE, so at the reset
 CAPTURE a burst at 2.5 % lies at least 4 standard deviations of its estimate outside the limit at every
-length and class, taken at e_q. Fewer than 3.5 would let through about one burst in 2,000 at L = 32 and 3 dB,
-because the estimate's tail is heavier than a normal one there and a class can lie above the burst's Es/N0.
-The guard does not follow a CAPTURE written by software. It is zero from L = 64 on and in the high classes of
+length and class, taken at e_q. The guard does not follow a CAPTURE written by software. It is zero from L = 64 on and in the high classes of
 L = 40 to 56, and 9 or more at L = 32. The unit registers CAPTURE - G ahead of the compare, and the subtraction's
 borrow, set when CAPTURE is below G, blocks the pass.
 
 At L = 32 the preamble carries too little to separate 2.0 % from 2.5 % of the symbol rate at low Es/N0: at
 3 dB the two offsets lie 164 units apart, 3.1 standard deviations of the estimate (52.5 units), so a limit
-cannot both find nearly every burst at 2.0 % and miss nearly every burst at 2.5 %. The guard keeps 2.5 %
-missed and takes the loss at 2.0 % (doc/known_issues.rst).
+cannot both find nearly every burst at 2.0 % and miss nearly every burst at 2.5 %. At higher Es/N0 the
+spread of the class costs as well, because the guard takes each class at the lowest Es/N0 that reaches it: at
+L = 32 a class of 6 holds down to 3.7 dB, where it gives a limit of 625 units. The guard keeps 2.5 % missed
+and takes the loss at 2.0 % (doc/known_issues.rst).
 
 Q_HOLD(M, L) is the lowest class q at which the decision-directed loop is expected to hold the residual that
 the estimate leaves::
