@@ -282,7 +282,7 @@ Failing tests
        classes, so the RTL and the model both miss them with the frequency reason (8 mismatches, 4 of them
        unexplained by a differing decision). Capture at +-2.0 % with short preambles, above, gives the cause.
    * - ``test-model-detect-32``
-     - The model finds 85.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
+     - The model finds 84.3 % of 300 bursts with 32-symbol preambles at 3 dB, over the preambles of all 32
        carriers, against 99 %. Detection of 32-symbol preambles, above, gives the cause.
    * - ``test-model-bound``
      - One 8PSK burst at 14 dB with the echo differs by up to 2.33 soft LSB between the float and the rounded

@@ -686,7 +686,7 @@ model of commit 8f32918, whose SER figures are the same.
      - 0.0144, 0.0142 and 0.0138 symbol at roll-off 0.20, 0.25 and 0.35 (MCRB 0.0152 to 0.0149), mean +0.0003 to +0.0012
    * - found >= 99 %
      - ``make test-model-detect-32``, ``-64`` and ``-128``. QPSK 3 dB, +-2 %, +-100 ppm, 300 bursts per length, each with the preamble of a carrier drawn evenly over the 32
-     - L = 128: 99.7 %. L = 64: 99.3 %. L = 32: 85.3 % (missed)
+     - L = 128: 99.7 %. L = 64: 99.3 %. L = 32: 84.3 % (missed)
    * - false detections <= 2 per 10^6 positions
      - ``make test-model-false-alarm``. Noise only, 10^6 positions per length, noise 64 and 24 LSB per rail
      - one at L = 32 on 24 LSB of noise, none in the other five cases. Exceedances at the Beta law's 1e-3 point 924 to 1,069 per 1,000 expected. With 6-bit rails the model gave the same figures but 1,003 exceedances at L = 32 on 64 LSB of noise, one more
@@ -1015,9 +1015,9 @@ ahead of the equalizer, so the -12 dB echo at T/2 counts as noise in it.
 Known limits
 ------------
 
-- A 32-symbol preamble is found in 85.3 % of bursts at 3 dB with +-2 % of
-  frequency offset (``make test-model-detect-32``). Of the 44 misses in 300
-  bursts, 12 have no peak, 5 fail the training, 5 the carrier lock and 22 the
+- A 32-symbol preamble is found in 84.3 % of bursts at 3 dB with +-2 % of
+  frequency offset (``make test-model-detect-32``). Of the 47 misses in 300
+  bursts, 12 have no peak, 5 fail the training, 5 the carrier lock and 25 the
   frequency test. Over 4,000 bursts with 128 data symbols 84.75 % are found,
   and 91.10 % without the guard (capture limit, above). A 40-symbol preamble
   is found in 96.83 % of the same bursts.
