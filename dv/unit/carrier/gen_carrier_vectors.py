@@ -20,22 +20,13 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "eq"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import gen_eq_vectors as eqv  # noqa: E402
-from cnrmodel import demod  # noqa: E402
+from cnrmodel import demod, params  # noqa: E402
 
 CAPTURE_LIMIT = 737
-# G of doc/interface.rst by preamble length and Es/N0 class 0 to 12, zero from 64 on
-CAPTURE_GUARD = {
-    32: (128, 128, 128, 128, 128, 128, 112, 88, 67, 50, 34, 21, 9),
-    40: (68, 68, 68, 68, 68, 67, 48, 33, 19, 7, 0, 0, 0),
-    48: (33, 33, 33, 33, 33, 26, 13, 2, 0, 0, 0, 0, 0),
-    56: (9, 9, 9, 9, 9, 1, 0, 0, 0, 0, 0, 0, 0),
-}
-# Q_HOLD of doc/interface.rst by modulation, as (first preamble length, class) steps
-HOLD_CLASS = {
-    eqv.MOD_BPSK: ((32, 8), (40, 6), (48, 0)),
-    eqv.MOD_QPSK: ((32, 12), (40, 11), (48, 10), (56, 8), (72, 7), (80, 6), (120, 5), (144, 4), (168, 0)),
-    eqv.MOD_8PSK: ((32, 13), (88, 12), (104, 11), (112, 10), (136, 9), (248, 8)),
-}
+# G and Q_HOLD of doc/interface.rst, from the reference model
+CAPTURE_GUARD = params.CAPTURE_GUARD
+HOLD_CLASS = {eqv.MOD_BPSK: params.HOLD_CLASS["bpsk"], eqv.MOD_QPSK: params.HOLD_CLASS["qpsk"],
+              eqv.MOD_8PSK: params.HOLD_CLASS["8psk"]}
 # class thresholds round(64 x 10^(i / 10)), i = 3 to 14, on rails shifted right by CLASS_SHIFT
 CLASS_THRESHOLDS = (128, 161, 202, 255, 321, 404, 508, 640, 806, 1014, 1277, 1608)
 CLASS_SHIFT = 6
